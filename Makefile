@@ -1,0 +1,32 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+RTL_F := rtl/sq_top.f
+RTL_D4_F := rtl/sq_top_d4.f
+VLT_WAIVERS := rtl/sq_lint.vlt
+
+.PHONY: all lint lint-verilator lint-slang elab test test-fpu test-gj test-dma test-model test-tb clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module sq_top $(VLT_WAIVERS) -f $(RTL_F)
+	verilator --lint-only -Wall --top-module sq_top $(VLT_WAIVERS) -f $(RTL_D4_F)
+
+lint-slang:
+	slang --top sq_top -f $(RTL_F)
+	slang --top sq_top -f $(RTL_D4_F)
+
+elab:
+	scripts/elab.sh $(RTL_F) $(BUILD)/elab/d16.log
+	scripts/elab.sh $(RTL_D4_F) $(BUILD)/elab/d4.log
+
+test: test-fpu test-gj test-dma test-model test-tb
+
+clean:
+	rm -rf $(BUILD)

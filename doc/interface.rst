@@ -1,0 +1,523 @@
+Interface
+=========
+
+Suqian-MIMO is one synchronous block with one clock and one reset. Software programs it through an
+APB4 subordinate and posts jobs to a descriptor ring in system memory. The block reads descriptors
+and writes their status over a 256-bit AXI4 manager, and reads channel estimates and samples and
+writes layer outputs and group records over two 512-bit AXI4 managers. A level interrupt reports
+job completion, job failure and a ring halt.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 12 58
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 368.64 MHz in the product.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset. It is also PRESETn of the APB interface and ARESETn of all
+       three AXI interfaces.
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control.
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB byte address. Bits 1:0 are ignored.
+   * - ``i_pwdata``, ``i_pstrb``
+     - in
+     - 32, 4
+     - APB write data and byte strobes.
+   * - ``i_pprot``
+     - in
+     - 3
+     - Accepted and ignored.
+   * - ``o_prdata``, ``o_pready``, ``o_pslverr``
+     - out
+     - 32, 1, 1
+     - APB read data, ready and error.
+   * - ``o_dm_*``, ``i_dm_*``
+     - both
+     - data 256, ID 1, address 64
+     - Descriptor manager: AW, W, B, AR and R channels of AXI4.
+   * - ``o_m0_*``, ``i_m0_*``
+     - both
+     - data 512, ID 5, address 64
+     - Sample manager 0: AW, W, B, AR and R channels of AXI4.
+   * - ``o_m1_*``, ``i_m1_*``
+     - both
+     - data 512, ID 5, address 64
+     - Sample manager 1. Group records are written on this manager only.
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, the OR of the enabled interrupt status bits.
+
+Every AXI manager carries the signals ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``,
+``awcache``, ``awprot``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wlast``, ``wvalid``,
+``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``, ``arid``, ``araddr``, ``arlen``,
+``arsize``, ``arburst``, ``arcache``, ``arprot``, ``arvalid``, ``arready``, ``rid``, ``rdata``,
+``rresp``, ``rlast``, ``rvalid`` and ``rready``. Signals not listed (lock, QoS, region, user) are
+absent and take their AXI defaults in the interconnect.
+
+Parameters of ``sq_top``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Function
+   * - ``D``
+     - 16
+     - Array dimension. The product uses 16; the layout build uses 4.
+   * - ``GJ_LANES``
+     - 4
+     - Complex lanes of the Gauss-Jordan engine.
+
+AXI behaviour
+~~~~~~~~~~~~~
+
+All bursts are INCR with ``awsize``/``arsize`` equal to the full bus width, ``awcache`` and
+``arcache`` 4'b0011 and ``awprot``/``arprot`` 3'b000. No burst is longer than 16 beats and no burst
+crosses a 4 KB boundary. Every address issued is aligned to the bus width.
+
+* The descriptor manager uses ID 0 only. It reads a descriptor as one 2-beat burst and writes
+  the status word as one single-beat burst with a 4-byte strobe.
+* Each sample manager keeps up to 32 read bursts outstanding, with a distinct ARID per burst,
+  and up to 16 write bursts outstanding, with a distinct AWID per burst. Read data may return
+  interleaved across IDs and in any order between IDs.
+* The block never asserts ``wvalid`` for a burst before its ``awvalid``.
+* ``bready`` and ``rready`` may be deasserted for backpressure. A response or read beat whose ID
+  does not match an outstanding transaction is a protocol violation by the subordinate; the
+  behaviour is undefined and an assertion fires in simulation.
+
+Reset
+-----
+
+``i_rst_n`` resets every register of the block in the cycle it is sampled low. While it is low
+``o_pready`` is low, no AXI ``valid`` is asserted, ``bready`` and ``rready`` are low, and
+``o_irq`` is low. Because the same reset is ARESETn of the AXI interfaces, the interconnect and
+memory must be reset with the block. An APB access or a ring enable in the first cycle after
+``i_rst_n`` rises is served normally. A job interrupted by reset leaves the descriptor status and
+the output memory in an undefined but written-only-inside-its-regions state.
+
+For a clean stop without reset, software clears ENABLE, sets ABORT if a job runs, and waits for
+STATUS.IDLE. IDLE means that no job runs, no descriptor fetch or status write is pending and no
+transaction is outstanding on any AXI manager.
+
+Registers
+---------
+
+All registers are 32 bits. An access to an address not listed below completes with
+``o_pslverr`` high; a read returns 0 and a write has no effect. ``i_pstrb`` applies to every
+writable field; a read ignores it. The APB interface inserts one wait state (``o_pready`` is high
+in the second cycle of the access phase).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 14 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x53510100
+     - Identification.
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - bit 0 ENABLE: the ring runs while set. bit 1 ABORT: writing 1 requests an abort; reads as 0.
+   * - 0x008
+     - STATUS
+     - RO
+     - 0x1
+     - bit 0 IDLE, bit 1 BUSY (a job runs), bit 2 HALTED (the ring halted on a descriptor
+       fetch or status write error; cleared by writing ENABLE from 0 to 1).
+   * - 0x00c
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - bit 0 DONE (a job completed with status DONE), bit 1 FAIL (a job completed with any
+       other status), bit 2 HALT (the ring halted).
+   * - 0x010
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Enable per IRQ_STATUS bit.
+   * - 0x014
+     - RING_BASE_LO
+     - RW
+     - 0
+     - Ring base address bits 31:0. Bits 5:0 read as 0.
+   * - 0x018
+     - RING_BASE_HI
+     - RW
+     - 0
+     - Ring base address bits 63:32.
+   * - 0x01c
+     - RING_SIZE
+     - RW
+     - 0
+     - bits 4:0 log2 of the entry count (0 to 15; larger values read back as 15).
+   * - 0x020
+     - RING_HEAD
+     - RW
+     - 0
+     - bits 15:0 index of the next entry software will fill.
+   * - 0x024
+     - RING_TAIL
+     - RO
+     - 0
+     - bits 15:0 index of the next entry the block will run.
+   * - 0x028
+     - SLOT_LEN
+     - RW
+     - 184320
+     - Slot length in cycles for admission.
+   * - 0x02c
+     - PIVOT_THRESH
+     - RW
+     - 0x33800000
+     - Pivot threshold ``t`` (binary32, 2^-24).
+   * - 0x030
+     - RETRY_LOAD
+     - RW
+     - 0x3c000000
+     - Retry loading as a fraction of the largest Gram diagonal (binary32, 2^-7).
+   * - 0x034
+     - MMSE_FLOOR
+     - RW
+     - 0x35800000
+     - Floor on the bias factor ``mu`` (binary32, 2^-20).
+   * - 0x038
+     - REF_FLOOR
+     - RW
+     - 0x2f800000
+     - Absolute floor on the pivot reference (binary32, 2^-32).
+   * - 0x040
+     - LAST_TAG
+     - RO
+     - 0
+     - Tag of the last completed job.
+   * - 0x044
+     - LAST_STATUS
+     - RO
+     - 0
+     - Status word of the last completed job, as written to its descriptor.
+   * - 0x048
+     - ERR_CODE
+     - RO
+     - 0
+     - bits 3:0 channel of the first bus error of the last failed job or halt, bits 5:4 its
+       response (2 SLVERR, 3 DECERR).
+   * - 0x04c
+     - ERR_ADDR_LO
+     - RO
+     - 0
+     - Address of that error, bits 31:0.
+   * - 0x050
+     - ERR_ADDR_HI
+     - RO
+     - 0
+     - Address bits 63:32.
+   * - 0x060
+     - JOB_CYCLES
+     - RO
+     - 0
+     - Cycles from the start of the last completed job to its completion.
+   * - 0x080 to 0x0fc
+     - counters
+     - RO
+     - 0
+     - Reserved for the running counters. Reads return 0 without error.
+
+Error channels in ERR_CODE: 1 channel read, 2 sample read, 3 sample write, 4 record write,
+5 descriptor read, 6 status write.
+
+Ring operation
+~~~~~~~~~~~~~~
+
+The ring holds ``2^RING_SIZE`` descriptors of 64 bytes at RING_BASE. Entry ``i`` is at
+``RING_BASE + 64 * i``. Software fills entries, then advances RING_HEAD modulo the entry count.
+While ENABLE is set and RING_HEAD differs from RING_TAIL, the block fetches the entry at
+RING_TAIL, runs it, writes its status word, advances RING_TAIL modulo the entry count and raises
+DONE or FAIL. Jobs run one at a time in ring order. The ring is empty when RING_HEAD equals
+RING_TAIL, so software keeps at least one entry free.
+
+The block may fetch the next entry while a job runs. A fetched descriptor is discarded whenever
+ENABLE is cleared or an abort is accepted, and is fetched again from RING_TAIL after ENABLE is
+set, so software may rewrite entries while the ring is disabled.
+
+When ENABLE is written from 0 to 1 the HALTED bit clears. RING_TAIL is reset only by
+``i_rst_n``. Software may write RING_HEAD at any time; a change is seen within two cycles, and a
+write in the cycle the block compares the pointers is seen at the next comparison.
+
+Concurrent events
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - APB write of IRQ_STATUS (one to clear) in the cycle the block sets the same bit
+     - The bit is set. The event is not lost.
+   * - APB write of CTRL clearing ENABLE while a job runs
+     - The running job completes normally; no further entry is started.
+   * - APB write of CTRL setting ENABLE in the cycle the ring halts
+     - The halt wins; ENABLE reads 0 and HALTED 1.
+   * - ABORT while a job runs
+     - The job terminates with status ABORTED (below), ENABLE is cleared and RING_TAIL advances
+       past the job.
+   * - ABORT in the cycle the job's last record response arrives
+     - The job has not completed until its status is written, so the abort applies: status
+       ABORTED, and every record already issued stays as written.
+   * - ABORT while no job runs
+     - ENABLE is cleared and any fetched descriptor is discarded. Nothing else changes.
+   * - Write of RING_HEAD in the cycle the block compares it with RING_TAIL
+     - The comparison uses the old value; the new value is used from the next cycle.
+   * - Two managers writing overlapping addresses
+     - Only possible when software makes output, record or ring regions overlap. The final
+       content of an overlapping byte is then undefined.
+   * - Output regions overlapping input regions of the same job
+     - Undefined results. Inputs of a group may be read after outputs of earlier groups are
+       written.
+
+Descriptor
+----------
+
+A descriptor is 64 bytes, little-endian, 64-byte aligned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Offset
+     - Field
+     - Content
+   * - 0x00
+     - ctrl
+     - bit 0 dir (0 UL, 1 DL); bits 2:1 mode (0 MMSE, 1 ZF, 2 RZF); bit 3 reserved;
+       bits 10:4 antennas N (8, 16, 32 or 64); bits 15:11 layers L; bits 18:16 group size G
+       (1, 2 or 4 resource blocks); bit 19 reserved; bits 23:20 symbols S (1 to 14);
+       bits 31:24 slot number.
+   * - 0x04
+     - range
+     - bits 8:0 first resource block; bits 24:16 last resource block (inclusive).
+   * - 0x08
+     - noise
+     - binary32 noise variance sigma^2 (UL) or regularization (DL RZF), in the Q1.15 power
+       scale (full-scale real part has power 1).
+   * - 0x0c
+     - tag
+     - Job tag, copied into LAST_TAG and every record.
+   * - 0x10
+     - h
+     - Channel base address.
+   * - 0x18
+     - in
+     - Input base: antenna samples y (UL) or layer symbols s (DL).
+   * - 0x20
+     - out
+     - Output base: layer outputs x (UL) or antenna samples z (DL).
+   * - 0x28
+     - rec
+     - Record base address.
+   * - 0x30
+     - ant_sym_stride
+     - Bytes between symbols of the antenna-side array (y or z).
+   * - 0x34
+     - ant_plane_stride
+     - Bytes between antenna planes of the antenna-side array.
+   * - 0x38
+     - lay_sym_stride
+     - Bytes between symbols of the layer-side array (x or s).
+   * - 0x3c
+     - status
+     - Written by the block at completion: bits 7:0 status code, bits 15:8 cause or flags,
+       bits 24:16 number of groups (0 for INVALID and REFUSED). Software writes 0 before posting.
+
+Reserved bits must be 0. All addresses and strides must be multiples of 64.
+
+Field checks
+~~~~~~~~~~~~
+
+A descriptor failing any check completes with status INVALID, writes no output and no record,
+and advances the ring. Status bits 15:8 hold one bit per failed check:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Check that failed
+   * - 8
+     - N is 8, 16, 32 or 64.
+   * - 9
+     - 1 <= L <= N, and L <= 8 for UL, L <= 16 for DL.
+   * - 10
+     - first <= last <= 272.
+   * - 11
+     - G is 1, 2 or 4.
+   * - 12
+     - 1 <= S <= 14.
+   * - 13
+     - Every address and stride is a multiple of 64, and reserved bits are 0.
+   * - 14
+     - noise is finite and not negative (a negative zero is accepted, and a subnormal value counts as
+       a zero of its sign).
+   * - 15
+     - mode is MMSE or ZF for UL, ZF or RZF for DL.
+
+Admission
+~~~~~~~~~
+
+A descriptor that passes the field checks is costed before it starts. With ``E_g = 12 * G_g * S``
+resource elements in group ``g``, ``P`` planes and ``L`` layers, the array cycles of a group are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Direction
+     - Gram
+     - Filter
+     - Apply
+   * - UL
+     - ``P * L``
+     - ``P * L + 8``
+     - ``ceil(E_g / 8) * max(N, 16) / 4``
+   * - DL
+     - ``N``
+     - ``P * L``
+     - ``ceil(E_g / 16) * P * max(L, 16)``
+
+The inversion cycles of a group are ``ceil(5 * L^3 / 16)`` for ``L <= 8`` and ``ceil(75 * L^3 /
+256)`` for ``L > 8`` (160 for 8 x 8 and 1,200 for 16 x 16). The job's array cycles and inversion
+cycles are the sums over its groups. Consecutive accepted jobs with the same slot number share a
+slot: their costs add up. A job with a different slot number than the previous accepted job starts
+a new sum. A job is refused (status REFUSED, no records) when either sum including the job would
+exceed ``9 * SLOT_LEN / 10``, that is when ``10 * sum > 9 * SLOT_LEN``. A refused job does not add
+to the sums. An INVALID job leaves the sums unchanged.
+
+Status codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 1
+     - DONE
+     - Every group ran; bits 15:8 hold the OR of all record flags.
+   * - 2
+     - INVALID
+     - A field check failed.
+   * - 3
+     - REFUSED
+     - The job would take its slot over budget.
+   * - 4
+     - BUS_ERROR
+     - A bus error terminated the job or a record write failed.
+   * - 5
+     - ABORTED
+     - Software aborted the job.
+
+Data in memory
+--------------
+
+Let ``A = min(N, 16)`` be the antennas per plane, ``P = N / A`` the plane count, ``Lp`` the
+layer count rounded up to a power of two, and ``G_g`` the resource blocks in group ``g``. Groups
+are numbered from 0 in resource block order; group ``g`` starts at resource block ``first + g *
+G`` and the last group may be partial. The group count is ``ceil((last - first + 1) / G)``. A
+resource element of group ``g`` has the index ``e = s * 12 * G_g + c`` where ``s`` is the symbol
+and ``c`` the subcarrier within the group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Data
+     - Layout
+   * - y, z (antenna samples)
+     - Element (symbol ``s``, plane ``p``, subcarrier ``k``, antenna ``a``) at ``base + s *
+       ant_sym_stride + p * ant_plane_stride + 4 * (A * k + a)``, with ``k = 12 * rb + c`` and
+       ``rb`` the absolute resource block.
+   * - x, s (layer symbols)
+     - Element (symbol ``s``, subcarrier ``k``, layer ``l``) at ``base + s * lay_sym_stride + 4 *
+       (Lp * k + l)``. Padding layers of x are written as 0.
+   * - h (channel)
+     - One block per group in group order, each ``ceil(4 * N * L / 64) * 64`` bytes. Within
+       the block of group ``g`` the coefficient of plane ``p``, layer ``l`` and antenna ``a`` is
+       at ``4 * (A * (L * p + l) + a)``.
+   * - records
+     - One 128-byte record per group at ``rec + 128 * g``.
+
+Record format:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Offset
+     - Content
+   * - 0x00
+     - bits 15:0 group index; bits 23:16 record status (1 DONE, 4 BUS_ERROR, 5 ABORTED);
+       bits 31:24 flags: bit 24 RETRIED, 25 SINGULAR, 26 REF_FLOOR, 27 LAYER_FLOOR, 28 SINR_SAT.
+   * - 0x04
+     - Loading ``lambda`` applied to the group (binary32).
+   * - 0x08
+     - Job tag.
+   * - 0x0c
+     - bits 15:0 floor mask, one bit per layer whose factor was floored.
+   * - 0x10 to 0x1f
+     - Output shift ``r_k`` of layer ``k`` at byte ``0x10 + k`` (signed 8 bits, UL); 0 for
+       unused layers.
+   * - 0x20 to 0x3f
+     - 0.
+   * - 0x40 to 0x7f
+     - 16 binary32 values: post-detection SINR per layer (UL) or column scale (DL); 0 for
+       ``k >= L``.
+
+A record of a group that did not run (BUS_ERROR or ABORTED) holds the group index, status and
+tag, and zeros elsewhere.
+
+Job completion
+--------------
+
+Every group of an accepted job gets exactly one record write, in group order, including after an
+abort or a bus error. A group's record is issued only after every sample write of the group has
+been acknowledged, so a record in memory implies that the group's outputs are in memory. The
+status write-back, the RING_TAIL update and the interrupt follow the write response of the last
+record.
+
+A read error (channel or samples) or a sample write error terminates the job: the block stops
+issuing reads and array work, completes every outstanding AXI transaction (read data is
+discarded, write bursts send all their beats), and then writes a BUS_ERROR record for every group
+whose record was not yet issued. The job status is BUS_ERROR with the first error's channel and
+address in ERR_CODE and ERR_ADDR. An error response to a record write gives status BUS_ERROR with
+channel 4; the record is not reissued and every later group still gets its record.
+
+An abort terminates the job the same way with ABORTED records and status ABORTED, and clears
+ENABLE.
+
+An error response to a descriptor read or status write halts the ring: ENABLE clears, HALTED and
+the HALT interrupt status are set, ERR_CODE and ERR_ADDR hold the cause, and RING_TAIL does not
+advance.
