@@ -432,7 +432,7 @@ Status codes
      - A field check failed.
    * - 3
      - REFUSED
-     - The job would take its slot over budget.
+     - The job would take its slot over budget. Bits 15:8 are 0.
    * - 4
      - BUS_ERROR
      - A bus error terminated the job or a record write failed.

@@ -1,0 +1,115 @@
+#ifndef SQ_MODEL_H
+#define SQ_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Downlink is checked and costed like uplink (INVALID, REFUSED and the slot sums), but an accepted
+   downlink job is not modelled yet: sq_model_run_job then writes nothing and returns -1. */
+
+typedef struct {
+  uint32_t slot_len, pivot_thresh, retry_load, mmse_floor, ref_floor;
+} sq_model_regs_t;
+
+typedef struct {
+  uint8_t (*read8)(void *ctx, uint64_t addr);
+  void (*write8)(void *ctx, uint64_t addr, uint8_t value);
+  void *ctx;
+} sq_model_mem_t;
+
+typedef struct {
+  uint32_t status_word;
+  uint32_t groups;
+  uint32_t record_flags_or;
+  uint64_t array_cycles, inv_cycles;
+} sq_model_result_t;
+
+/* status codes */
+#define SQ_STATUS_DONE 1u
+#define SQ_STATUS_INVALID 2u
+#define SQ_STATUS_REFUSED 3u
+#define SQ_STATUS_BUS_ERROR 4u
+#define SQ_STATUS_ABORTED 5u
+
+/* record flags, bit 0 is record bit 24 */
+#define SQ_FLAG_RETRIED 0x01u
+#define SQ_FLAG_SINGULAR 0x02u
+#define SQ_FLAG_REF_FLOOR 0x04u
+#define SQ_FLAG_LAYER_FLOOR 0x08u
+#define SQ_FLAG_SINR_SAT 0x10u
+
+/* register reset values */
+#define SQ_SLOT_LEN_RESET 184320u
+#define SQ_PIVOT_THRESH_RESET 0x33800000u
+#define SQ_RETRY_LOAD_RESET 0x3c000000u
+#define SQ_MMSE_FLOOR_RESET 0x35800000u
+#define SQ_REF_FLOOR_RESET 0x2f800000u
+
+#define SQ_SINR_MAX 0x49800000u
+#define SQ_QNAN 0x7fc00000u
+
+/* block reset: clears the admission slot sums */
+void sq_model_reset(void);
+
+/* Runs the descriptor at desc_addr as the block would. Inputs are read through mem->read8 and every
+   byte the block writes (outputs with padding layers, records, the status word at desc_addr + 0x3c)
+   goes through mem->write8. Returns 0, or -1 on a model error. */
+int sq_model_run_job(const sq_model_regs_t *regs, const sq_model_mem_t *mem, uint64_t desc_addr,
+                     sq_model_result_t *res);
+
+/* binary32 operators on bit patterns */
+uint32_t sq_fadd(uint32_t a, uint32_t b);
+uint32_t sq_fsub(uint32_t a, uint32_t b);
+uint32_t sq_fmul(uint32_t a, uint32_t b);
+uint32_t sq_recip(uint32_t x);
+uint32_t sq_rsqrt(uint32_t x);
+uint32_t sq_fix2f(int64_t value, int frac_bits);
+int16_t sq_f2fix(uint32_t x, int shift);
+uint8_t sq_recip_seed(unsigned index);
+uint8_t sq_rsqrt_seed(unsigned index);
+
+/* round half up by shift bits (negative shifts left), saturated to 16 bits */
+int16_t sq_round_sat16(int64_t value, int shift);
+
+/* Gauss-Jordan on row-major n x n complex (re, im) patterns; returns 0, or 1 on a pivot failure */
+int sq_model_gj(int n, const uint32_t *a, uint32_t thresh, uint32_t *b);
+
+/* one uplink group, from channel to filter */
+typedef struct {
+  uint32_t flags;
+  uint32_t lambda;
+  uint32_t floor_mask;
+  int8_t out_shift[16];
+  uint32_t sinr[16];
+  int8_t filter_shift[16];
+} sq_model_group_t;
+
+/* h is N x L row-major (h[a * L + l]) and w is L x N row-major (w[k * N + a]), both as 32-bit
+   words with the real part in bits 15:0 and the imaginary part in bits 31:16. mode is 0 for MMSE,
+   1 for ZF. Returns 0, or -1 on bad arguments. */
+int sq_model_ul_filter(const sq_model_regs_t *regs, int mode, int antennas, int layers,
+                       uint32_t sigma2, const uint32_t *h, uint32_t *w, sq_model_group_t *group);
+
+/* uplink detection of one element: y has N words, x gets L words (Q4.12) */
+void sq_model_ul_detect(int antennas, int layers, const uint32_t *w, const sq_model_group_t *group,
+                        const uint32_t *y, uint32_t *x);
+
+/* 128-byte record image of a group that ran */
+void sq_model_ul_record(const sq_model_group_t *group, int layers, uint32_t group_index,
+                        uint32_t tag, uint8_t *record);
+
+/* 128-byte record image of a group that did not run (status BUS_ERROR or ABORTED) */
+void sq_model_stub_record(uint32_t group_index, uint32_t status, uint32_t tag, uint8_t *record);
+
+/* admission cost of one job from its descriptor fields, without touching the slot sums */
+void sq_model_cost(int dir, int antennas, int layers, int first, int last, int group_size,
+                   int symbols, uint64_t *array_cycles, uint64_t *inv_cycles);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
