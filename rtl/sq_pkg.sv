@@ -74,6 +74,15 @@ package sq_pkg;
   localparam int unsigned FP_CMSUB_LAT = FP_MUL_LAT + 2 * FP_ADD_LAT;
   localparam int unsigned FP_RECIP_LAT = 1 + 2 * (2 * FP_MUL_LAT + FP_ADD_LAT);
   localparam int unsigned FP_RSQRT_LAT = 1 + 2 * (4 * FP_MUL_LAT + FP_ADD_LAT);
+  localparam int unsigned FP_MAG2_LAT = FP_MUL_LAT + FP_ADD_LAT;
+
+  // shared operator unit, request accepted to response valid
+  localparam int unsigned FPU_ADD_LAT = FP_ADD_LAT + 2;
+  localparam int unsigned FPU_MUL_LAT = FP_MUL_LAT + 2;
+  localparam int unsigned FPU_RECIP_LAT = FP_RECIP_LAT + 2;
+  localparam int unsigned FPU_RSQRT_LAT = FP_RSQRT_LAT + 2;
+  localparam int unsigned FPU_MAG2_LAT = FP_MAG2_LAT + 2;
+  localparam int unsigned FPU_MAX_LAT = FPU_RSQRT_LAT;
 
   // array values
   localparam int unsigned SAMPLE_W = 16;
