@@ -1,0 +1,335 @@
+Sample DMA
+==========
+
+``sq_dma`` drives the two 512-bit AXI4 managers m0 and m1. It turns fetch requests of the
+scheduler into read bursts whose beats land straight in ``sq_hbuf``, and it turns write requests
+of the packer into write bursts with one acknowledgement per sample group or record. Reads are
+reordered by ID only in the sense that every returning beat carries its own destination through
+its tag, so there is no reorder buffer.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Function
+   * - ``sq_dma``
+     - Manager choice for reads, error reports, termination, idle and the starved event.
+   * - ``sq_dma_gather``
+     - Three-stage expansion of a fetch request into runs, and the burst splitter.
+   * - ``sq_dma_fetch_tab``
+     - Burst counts per fetch request and in-order completion per kind.
+   * - ``sq_dma_rd``
+     - One per manager: AR register, 32-entry read tag table, landing register, burst
+       addresses for error reports.
+   * - ``sq_dma_wr``
+     - Write request splitter, beat routing and the acknowledgement ring.
+   * - ``sq_dma_wr_port``
+     - One per manager: AW and W registers, 16-entry write tag table, B handling.
+
+Ports other than the two managers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Function
+   * - ``i_job``, ``i_job_start``
+     - in
+     - Job fields, stable while the job runs. The start pulse clears the error state.
+   * - ``i_term``
+     - in
+     - Termination in progress (abort or bus error).
+   * - ``i_fetch_valid``, ``i_fetch``, ``o_fetch_ready``
+     - in, in, out
+     - Fetch request (``fetch_req_t``).
+   * - ``o_fetch_done_valid``, ``o_fetch_done_kind``
+     - out
+     - One pulse per accepted fetch request.
+   * - ``o_hbuf_wr_valid``, ``o_hbuf_wr``, ``i_hbuf_wr_ready``
+     - out, out, in
+     - One landing write port per manager (index 0 for m0).
+   * - ``i_wr_req_*``, ``i_wr_beat_*``
+     - in
+     - Write requests (``wr_req_t``) and their beats (``wr_beat_t``).
+   * - ``o_wr_ack``
+     - out
+     - Write acknowledgement, one-cycle valid.
+   * - ``o_err``
+     - out
+     - Bus error report, one-cycle valid.
+   * - ``o_read_starved``
+     - out
+     - Counter event, one per cycle.
+   * - ``o_idle``
+     - out
+     - Nothing outstanding and nothing pending.
+
+Fetch expansion
+---------------
+
+With ``A = min(N, 16)`` antennas per plane and ``P = N / A`` planes, group ``g`` covers resource
+blocks ``rb0 = first + g * G`` to ``rb1 = min(rb0 + G - 1, last)``, so ``G_g = rb1 - rb0 + 1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 28 28
+
+   * - Kind
+     - Runs
+     - Source of beat ``b``
+     - Buffer word of beat ``b``
+   * - channel
+     - one run of ``Bc = ceil(N * L / 16)`` beats
+     - ``h + (g * Bc + b) * 64``
+     - channel slot ``ch_slot``, word ``b``
+   * - samples, ``A = 16``
+     - one run of ``12 * G_g`` beats per plane ``p``
+     - ``y + s * ant_sym_stride + p * ant_plane_stride + 768 * rb0 + 64 * b``
+     - sample word ``(smp_base + b * P + p) mod 768``
+   * - samples, ``A = 8``
+     - one run of ``6 * G_g`` beats
+     - ``y + s * ant_sym_stride + 384 * rb0 + 64 * b``
+     - sample word ``(smp_base + b) mod 768``
+
+Runs are issued in plane order. Every run is split into INCR bursts of
+``min(16, beats left in the run, beats left to the next 4 KB boundary)`` beats, so a burst is
+never longer than 16 beats and never crosses 4 KB. A fetch request reaches the splitter four
+cycles after it is accepted, the splitter offers one burst per cycle, and the burst's AR is valid
+in the following cycle.
+
+Each burst goes to the manager with fewer read beats outstanding (beats issued minus beats
+returned), m0 on a tie. When the chosen manager has no free tag or its AR register is still
+held, the burst goes to the other manager if that one can take it.
+
+Read tags
+---------
+
+The ARID is the tag, 0 to 31 on each manager, and the lowest free tag is taken. A tag is free
+again in the cycle after its RLAST beat is accepted. Each entry holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Field
+     - Bits
+     - Content
+   * - ``sel``
+     - 1
+     - Channel slots or sample buffer.
+   * - ``dest``
+     - 10
+     - Buffer word of the next beat (``ch_slot * 64 + word`` for channel slots).
+   * - ``stride``
+     - 2
+     - log2 of the word step per beat (0 for channel blocks, log2 ``P`` for samples).
+   * - ``beats_left``
+     - 8
+     - Beats still expected, checked against RLAST.
+   * - ``fetch_ref``
+     - 6
+     - Kind and index of the fetch request in the fetch table.
+
+Beats of different IDs may arrive interleaved and in any order between IDs. A returning beat reads
+its entry by RID, goes to the landing register with the entry's ``dest``, and the entry steps
+``dest`` by ``2^stride`` (modulo 768 in the sample buffer). RREADY is high when the landing
+register is empty, holds a discarded beat, or is being accepted by ``sq_hbuf``. It is low while
+``sq_hbuf`` refuses the landing write, so a full landing queue stalls the R channel of that
+manager only.
+
+Completion
+----------
+
+The fetch table has 16 channel entries and 32 sample entries, each a ring in request order. An
+entry counts bursts issued minus bursts landed and is closed when its last burst has been issued.
+A burst has landed when ``sq_hbuf`` accepts its last beat, or when its last beat is discarded.
+The head of each ring completes when it is closed with no burst outstanding. Completions of one
+kind are therefore reported in request order, and the two kinds alternate when both heads are
+ready in the same cycle. ``o_fetch_done_valid`` rises two cycles after the last beat is accepted
+by ``sq_hbuf``, and every read issued by the array from that cycle on returns the landed data (see
+the buffer chapter on the landing queue). ``o_fetch_ready`` is low while the ring of the presented
+kind is full.
+
+Writes
+------
+
+A write request is split like a read run, into bursts of at most 16 beats that never cross 4 KB,
+and all its bursts go to one manager. Records (``WR_RECORD``) always use m1. Sample writes use the
+manager with fewer write bursts outstanding when the request is accepted, m0 on a tie. The AWID
+is the write tag, 0 to 15 on each manager. The AW of a burst is valid at least one cycle before its
+first W beat. Beats from the packer are routed in burst order through a four-entry queue, and
+WLAST is generated at every burst end. The packer's ``last`` flag must mark the last beat of the
+request, which an assertion checks.
+
+Acknowledgements come from a 16-entry ring in request order. A sample group opens an entry with its
+first request, and the entry is closed once the last burst of the request marked ``group_last`` is
+issued. A record takes an entry of its own. The head entry is acknowledged when it is closed and
+every burst of it has its B response, so sample acknowledgements leave in group order, and a
+record acknowledgement can wait behind a sample group requested before it. Every record gets
+exactly one acknowledgement, also when it was split at a 4 KB boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Kind
+     - ``o_wr_ack`` fields
+   * - ``WR_SAMPLES``
+     - Group of the entry. ``resp`` is the first SLVERR or DECERR among its bursts, otherwise
+       OKAY.
+   * - ``WR_RECORD``
+     - Group of the record. ``resp`` as for samples, over the record's bursts.
+
+``o_wr_req_ready`` is low while a request is being split, and while the ring is full unless the
+request continues an open sample group. A new sample group must not start before the previous
+group's ``group_last`` request, which an assertion checks.
+
+Errors and termination
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Response
+     - Channel code
+     - Effect
+   * - SLVERR or DECERR on a channel read beat
+     - ``CH_CHAN_READ``
+     - Terminating
+   * - SLVERR or DECERR on a sample read beat
+     - ``CH_SMP_READ``
+     - Terminating
+   * - SLVERR or DECERR on a sample write
+     - ``CH_SMP_WRITE``
+     - Terminating
+   * - SLVERR or DECERR on a record write
+     - ``CH_REC_WRITE``
+     - Reported in ``o_wr_ack`` and on ``o_err``
+
+``o_err`` carries the first terminating error of a job and the first record error of a job, each
+once, with the start address of the failing burst. It is valid two cycles after a failing read
+beat or sample write response, and three cycles after a failing record write response. When both
+kinds are due in one cycle the terminating error goes first and the record error follows.
+
+From the cycle a terminating error beat is accepted, and while ``i_term`` is high, no new read
+burst is issued, every returning beat is accepted and discarded, and fetch requests are still
+accepted and completed without reading. An AR already held in a manager's AR register is still
+issued. Write requests, sample writes of terminated groups included, are written normally, and
+issued write bursts always send all their beats. ``i_job_start`` clears the error state.
+
+The packer may stop a terminated group before its ``group_last`` request. While ``i_term`` is
+high the open sample entry is therefore closed as soon as none of its requests is being split,
+and every sample request closes its own entry with its last burst. A terminated group can then
+be acknowledged in more than one pulse, each after the B responses of the bursts it covers, and
+records behind it are never held up by a group that will not end.
+
+Counters and idle
+-----------------
+
+``o_read_starved`` is high in each cycle after one in which the splitter offered a read burst and
+neither manager had a free read tag, so it counts cycles lost to the 32-tag limit.
+
+``o_idle`` is high, one cycle late, when no fetch request is in the pipeline or the fetch table,
+no read or write tag is in use on either manager, no AR, AW, W or landing register is full, no
+write request or beat route is pending, no acknowledgement or error report is pending and neither
+``i_fetch_valid`` nor ``i_wr_req_valid`` is high.
+
+Reset
+-----
+
+Every control register is reset. RREADY and BREADY are low in reset and in the first cycle after
+it, because they are gated by a flag that sets one cycle after reset ends. A fetch or write
+request presented in the first cycle after reset is accepted in that cycle.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Check
+   * - ``rid_outstanding``, ``bid_outstanding``
+     - Every RID and BID matches a tag in use.
+   * - ``ar_stable``, ``aw_stable``, ``w_stable``
+     - AXI payload is held while valid is high and ready is low.
+   * - ``ar_in_page``, ``aw_in_page``, ``ar_short``, ``aw_short``
+     - No burst crosses 4 KB, is longer than 16 beats or is misaligned.
+   * - ``w_after_aw``
+     - No W beat before the AW of its burst.
+   * - ``rlast_matches``
+     - RLAST arrives exactly on the last beat of the burst.
+   * - ``records_on_m1``, ``beat_last_matches``, ``group_continues``
+     - Packer protocol.
+   * - ``err_once``, ``no_issue_after_error``
+     - One terminating error per job, no read issued after it or during termination.
+
+Verification
+------------
+
+The unit testbench in ``dv/dma`` connects ``sq_dma`` to ``sq_hbuf`` and to two AXI subordinate
+models. The models accept bursts with random ready timing, return read beats after a random
+latency of 1 to 200 cycles, interleave beats of different IDs at random, and send B responses out
+of order. A scheduler model issues channel and sample fetches with its own slot and sample-buffer
+allocation, a packer model issues sample writes of 1 to 40 beats with random strobes and a record
+per group after the group's acknowledgement (on termination it drops the rest of its sample
+requests at a random point and sends every remaining record at once), and an array model reads
+every landed word back
+through the buffer's read ports and adds random reads that collide with landing writes, at
+times aimed for a few hundred cycles at the bank being landed. The filter store is written at
+random while both read ports read either slot.
+
+The checks cover every landed word and its address, landing after completion, completion order
+per kind, every written byte against its strobe, acknowledgement order and timing against the B
+responses, error channels and addresses, the outstanding limits, ID reuse, 4 KB crossings and
+ready or valid in reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Content
+   * - traffic
+     - N = 8, 16, 32 and 64, each with G = 1, 2 and 4, random L from 1 to 16, S from 1 to 4,
+       1 to 24 resource blocks, random latency and backpressure.
+   * - outstanding read limit
+     - N = 64, L = 16, G = 4, 16 groups, no backpressure, 32 reads outstanding per manager and
+       read-starved cycles required.
+   * - read bandwidth
+     - N = 64, L = 8, G = 1, S = 12, 12 groups, read latency 100 to 200 cycles, no backpressure.
+   * - outstanding write limit
+     - Single-beat writes with responses held up to 400 cycles, 16 writes outstanding per
+       manager.
+   * - 4 KB crossings
+     - Channel, sample and write runs ending near page boundaries, partial last group.
+   * - read errors
+     - SLVERR on a channel beat, DECERR on a sample beat, termination from the error report.
+   * - write errors
+     - SLVERR on a sample write, DECERR on a record write.
+   * - next job without reset
+     - The sample read and record write error cases start right after the previous error case
+       with only ``i_job_start``, so the error state of the previous job must be cleared.
+   * - termination
+     - ``i_term`` raised in mid-job without an error.
+   * - reset
+     - Reset in mid-traffic with the models reset alongside, then the job from the first cycle
+       after reset.
+
+``bash dv/dma/run.sh`` builds into ``build/mem/dma`` and runs the seeds listed in ``SEEDS``
+(default 1 to 5), printing the cases passed and failed. Each seed runs 22 cases, and a seed that
+ends without its closing line counts as a failure.
+
+In the read bandwidth case the two managers together return 1.53 to 1.70 read beats per cycle
+over the whole job (seeds 1 to 5, fill and tail included). The 768-word sample buffer of the
+testbench's scheduler is full for most of that job, because it holds only 16 sample fetches of
+48 words while each waits up to 200 cycles for its slowest burst. Both managers reach 32 reads
+outstanding only while the buffer fills at the start.

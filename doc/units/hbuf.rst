@@ -1,0 +1,165 @@
+Buffers
+=======
+
+``sq_hbuf`` holds the channel slots, the filter ping-pong and the sample buffer. Every word is
+512 bits. The array reads through fixed-latency ports that always succeed, and the DMA writes
+through a small landing queue per manager that fills the banks in the cycles the array leaves
+them free. The channel slots and the sample buffer are banks of 64 words, each built from two
+64 x 256 instances of the one-port RAM wrapper ``sq_ram_sp`` side by side, so a DMA write and an
+array read can share a cycle only when they use different banks. The filter store has its own
+write port.
+
+Organization
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 30 18 18
+
+   * - Buffer
+     - Words
+     - Banks
+     - Wrapper instances
+     - Macros at present
+   * - channel slots
+     - 16 x 64
+     - one per slot
+     - 32 ``sq_ram_sp`` 64 x 256
+     - 128 ``fakeram7_128x64``
+   * - sample buffer
+     - 768
+     - 12
+     - 24 ``sq_ram_sp`` 64 x 256
+     - 96 ``fakeram7_128x64``
+   * - filter ping-pong
+     - 2 x 64
+     - one copy of both slots per read port
+     - 2 ``sq_ram_1r1w`` 128 x 512
+     - 16 ``fakeregfile_128x64``
+
+The buffers hold 128 KB, and the second filter copy (8 KB) is the only redundancy. Each 64 x 256
+instance matches ``fakeram7_64x256``, but the wrapper picks the tiling by macro area, and its
+present rule maps such an instance to four ``fakeram7_128x64`` with half their rows unused.
+
+The channel slots and the sample buffer use one-port macros because their banking already
+separates DMA writes from array reads, and one-read one-write register files would need the same
+banking for two reads per cycle. The filter store uses register files because the array drains
+a filter into one slot while detection reads the other slot, or both slots in a pass that
+straddles two groups, and a separate write port lets both happen in any cycle.
+
+Bank mapping
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Buffer
+     - Bank
+     - Row in the bank
+   * - channel slot ``s``, word ``w``
+     - ``s``
+     - ``w``
+   * - sample word ``w``
+     - ``((w + (w div 4)) mod 4) + 4 * (w div 256)``
+     - ``(w div 4) mod 64``
+   * - filter slot ``s``, word ``w``
+     - copy 0 for read port 0, copy 1 for read port 1
+     - ``64 * s + w``
+
+Channel writes go to a slot that the array does not read, so a channel read never delays them.
+Adding bits 3:2 of the sample word to bits 1:0 puts any two words 1, 2 or 4 apart (modulo 768)
+in different banks. Detection reads the same plane of two neighbouring subcarriers, which are
+``P`` words apart, so its two reads of a cycle never collide. A filter write goes to both copies.
+
+Data layout
+-----------
+
+A channel slot holds one group's channel block in memory order. Word ``i`` is beat ``i`` of the
+block, so with ``A = 16`` word ``L * p + l`` holds plane ``p``, layer ``l`` and antenna ``a`` in
+bits ``32a + 31 : 32a``. With ``A = 8`` word ``l div 2`` holds layer ``l``, antenna ``a`` in bits
+``32 * (8 * (l mod 2) + a) + 31`` down to ``32 * (8 * (l mod 2) + a)``.
+
+The sample buffer is a ring of 768 words, allocated per fetch request from ``smp_base``. A fetch
+of symbol ``s`` of group ``g`` with ``C = 12 * G_g`` subcarriers fills it as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 55
+
+   * - Antennas
+     - Words
+     - Word content
+   * - ``A = 16``
+     - ``C * P`` from ``smp_base``
+     - Word ``(smp_base + c * P + p) mod 768`` holds subcarrier ``c`` of plane ``p``, antenna
+       ``a`` in bits ``32a + 31 : 32a``.
+   * - ``A = 8``
+     - ``C / 2`` from ``smp_base``
+     - Word ``(smp_base + b) mod 768`` holds subcarriers ``2b`` (bits 255:0) and ``2b + 1``
+       (bits 511:256), antenna ``a`` of subcarrier ``2b + k`` in bits ``32 * (8k + a) + 31``
+       down to ``32 * (8k + a)``.
+
+Each 32-bit element carries I in bits 15:0 and Q in bits 31:16, as in memory.
+
+Read ports
+----------
+
+A read requested in cycle ``t`` returns its data in cycle ``t + 2`` (``HBUF_RD_LAT``) and the
+output holds until the next read of that port completes. Reads always succeed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Rule for the array
+   * - channel, one per cycle
+     - Any slot and word.
+   * - sample, two per cycle
+     - The two words must be in different banks or be the same word. Words 1, 2 or 4 apart
+       always satisfy this.
+   * - filter, two per cycle
+     - Any words of either slot. A read of the word written in the same cycle returns the old
+       content.
+
+An assertion checks the sample rule. A violation returns the port 0 word on both sample ports.
+
+Landing queues
+--------------
+
+Each manager has a two-entry landing queue. ``o_dma_wr_ready`` is high while the queue has a
+free entry. The head of a queue is written in a cycle in which the array does not read its bank.
+When both heads want the same free bank, the queues take turns. A write accepted in cycle ``t``
+is visible to every read requested from cycle ``t + 1`` on: a read that finds its word still in
+a queue is served from the queue. This is what lets the DMA report a fetch complete as soon as
+the last beat is accepted.
+
+Channel landing never waits for the array, because the array only reads slots whose fetch has
+completed. Sample landing waits only in cycles in which the array reads the same bank. The DMA
+never writes a word twice while the first write is still queued, because a sample word is
+rewritten only after the array has consumed it, and an assertion checks this.
+
+Reset
+-----
+
+Only the landing queues and the turn flag are reset. Buffer contents are undefined after reset,
+and a read of a word not written since reset returns an undefined value.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Check
+   * - ``smp_read_banks``
+     - Sample reads of one cycle use different banks or the same word.
+   * - ``landing_unique``
+     - No two queued writes to one word.
+   * - ``smp_read_range``, ``smp_write_range``
+     - Sample words below 768.
+   * - ``dma_wr_stable``
+     - Landing writes are held while not accepted.

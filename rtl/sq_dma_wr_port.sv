@@ -1,0 +1,263 @@
+module sq_dma_wr_port
+  import sq_pkg::*;
+#(
+    parameter int unsigned TAGS   = SMP_WR_TAGS,
+    parameter int unsigned INFO_W = 12
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_run,
+
+    // piece from the write splitter
+    input logic i_piece_valid,
+    input logic [ADDR_W-1:0] i_piece_addr,
+    input logic [AXI_LEN_W-1:0] i_piece_len,
+    input logic [INFO_W-1:0] i_piece_info,
+    output logic o_piece_ready,
+    output logic [$clog2(TAGS+1)-1:0] o_busy_count,
+
+    // beats
+    input logic i_beat_valid,
+    input logic [SMP_DATA_W-1:0] i_beat_data,
+    input logic [SMP_STRB_W-1:0] i_beat_strb,
+    input logic i_beat_last,
+    output logic o_beat_ready,
+
+    // write channels
+    output logic [SMP_ID_W-1:0] o_awid,
+    output logic [ADDR_W-1:0] o_awaddr,
+    output logic [7:0] o_awlen,
+    output logic [2:0] o_awsize,
+    output logic [1:0] o_awburst,
+    output logic [3:0] o_awcache,
+    output logic [2:0] o_awprot,
+    output logic o_awvalid,
+    input logic i_awready,
+    output logic [SMP_DATA_W-1:0] o_wdata,
+    output logic [SMP_STRB_W-1:0] o_wstrb,
+    output logic o_wlast,
+    output logic o_wvalid,
+    input logic i_wready,
+    input logic [SMP_ID_W-1:0] i_bid,
+    input logic [1:0] i_bresp,
+    input logic i_bvalid,
+    output logic o_bready,
+
+    // responses, one cycle after B
+    output logic o_resp_valid,
+    output logic [INFO_W-1:0] o_resp_info,
+    output logic [1:0] o_resp_code,
+    output logic [ADDR_W-1:0] o_resp_addr,
+    output logic o_idle
+);
+
+  localparam int unsigned TAG_IDX_W = $clog2(TAGS);
+  localparam int unsigned BUSY_W = $clog2(TAGS + 1);
+
+  logic [TAGS-1:0] busy_r;
+  logic [TAGS-1:0][INFO_W-1:0] info_r;
+  logic [TAG_IDX_W-1:0] free_tag;
+  logic free_any;
+  logic [BUSY_W-1:0] busy_count_r;
+
+  always_comb begin
+    free_tag = '0;
+    free_any = 1'b0;
+    for (int i = TAGS - 1; i >= 0; i--) begin
+      if (!busy_r[i]) begin
+        free_tag = TAG_IDX_W'(i);
+        free_any = 1'b1;
+      end
+    end
+  end
+
+  // address channel
+  logic aw_valid_r;
+  logic [TAG_IDX_W-1:0] aw_id_r;
+  logic [ADDR_W-1:0] aw_addr_r;
+  logic [AXI_LEN_W-1:0] aw_len_r;
+  logic aw_take;
+
+  assign o_piece_ready = free_any && (!aw_valid_r || i_awready);
+  assign aw_take = i_piece_valid && o_piece_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_valid_r <= 1'b0;
+    end else if (aw_take) begin
+      aw_valid_r <= 1'b1;
+    end else if (i_awready) begin
+      aw_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_take) begin
+      aw_id_r   <= free_tag;
+      aw_addr_r <= i_piece_addr;
+      aw_len_r  <= i_piece_len;
+    end
+  end
+
+  assign o_awid = SMP_ID_W'(aw_id_r);
+  assign o_awaddr = aw_addr_r;
+  assign o_awlen = aw_len_r;
+  assign o_awsize = 3'($clog2(BEAT_BYTES));
+  assign o_awburst = AXI_BURST_INCR;
+  assign o_awcache = 4'b0011;
+  assign o_awprot = 3'b000;
+  assign o_awvalid = aw_valid_r;
+
+  // data channel
+  logic w_valid_r;
+  logic [SMP_DATA_W-1:0] w_data_r;
+  logic [SMP_STRB_W-1:0] w_strb_r;
+  logic w_last_r;
+
+  assign o_beat_ready = !w_valid_r || i_wready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_valid_r <= 1'b0;
+    end else if (i_beat_valid && o_beat_ready) begin
+      w_valid_r <= 1'b1;
+    end else if (i_wready) begin
+      w_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat_valid && o_beat_ready) begin
+      w_data_r <= i_beat_data;
+      w_strb_r <= i_beat_strb;
+      w_last_r <= i_beat_last;
+    end
+  end
+
+  assign o_wdata  = w_data_r;
+  assign o_wstrb  = w_strb_r;
+  assign o_wlast  = w_last_r;
+  assign o_wvalid = w_valid_r;
+
+  // responses
+  logic b_take;
+  logic [TAG_IDX_W-1:0] b_tag;
+  logic resp_valid_r;
+
+  assign o_bready = i_run;
+  assign b_take = i_bvalid && o_bready;
+  assign b_tag = TAG_IDX_W'(i_bid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+      busy_count_r <= '0;
+      resp_valid_r <= 1'b0;
+    end else begin
+      if (aw_take) begin
+        busy_r[free_tag] <= 1'b1;
+      end
+      if (b_take) begin
+        busy_r[b_tag] <= 1'b0;
+      end
+      busy_count_r <= busy_count_r + BUSY_W'(aw_take) - BUSY_W'(b_take);
+      resp_valid_r <= b_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_take) begin
+      info_r[free_tag] <= i_piece_info;
+    end
+    if (b_take) begin
+      o_resp_info <= info_r[b_tag];
+      o_resp_code <= i_bresp;
+    end
+  end
+
+  sq_ram_1r1w #(
+      .WORDS(TAGS),
+      .WIDTH(ADDR_W)
+  ) u_addr_ram (
+      .i_clk(i_clk),
+      .i_re(b_take),
+      .i_raddr(b_tag),
+      .o_rdata(o_resp_addr),
+      .i_we(aw_take),
+      .i_waddr(free_tag),
+      .i_wdata(i_piece_addr)
+  );
+
+  assign o_resp_valid = resp_valid_r;
+  assign o_busy_count = busy_count_r;
+  assign o_idle = busy_count_r == '0 && !aw_valid_r && !w_valid_r && !resp_valid_r;
+
+  // assertions
+`ifndef SYNTHESIS
+  logic [BUSY_W:0] w_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_owed_r <= '0;
+    end else begin
+      w_owed_r <= w_owed_r + (BUSY_W + 1)'(aw_take)
+          - (BUSY_W + 1)'(o_wvalid && i_wready && o_wlast);
+    end
+  end
+
+  aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_awvalid && !i_awready |=> o_awvalid && $stable(
+      o_awid
+  ) && $stable(
+      o_awaddr
+  ) && $stable(
+      o_awlen
+  ))
+  else $error("AW changed while stalled");
+
+  w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wvalid && !i_wready |=> o_wvalid && $stable(
+      o_wdata
+  ) && $stable(
+      o_wstrb
+  ) && $stable(
+      o_wlast
+  ))
+  else $error("W changed while stalled");
+
+  aw_in_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_awvalid |-> (13'(o_awaddr[11:0]) + 13'(({5'd0, o_awlen} + 13'd1) << 6)) <= 13'(PAGE_BYTES))
+  else $error("write burst crosses 4 KB");
+
+  aw_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_awvalid |-> 32'(o_awlen) < MAX_BURST_BEATS && o_awaddr[5:0] == '0)
+  else $error("write burst too long or misaligned");
+
+  w_after_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wvalid |-> w_owed_r != '0)
+  else $error("W beat ahead of its AW");
+
+  b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bvalid && !o_bready |=> i_bvalid && $stable(
+      i_bid
+  ) && $stable(
+      i_bresp
+  ))
+  else $error("B changed while stalled");
+
+  bid_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bvalid && o_bready |-> 32'(i_bid) < TAGS && busy_r[b_tag])
+  else $error("BID matches no outstanding write");
+
+  no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_run |-> !o_bready)
+  else $error("BREADY while not running");
+`endif
+
+endmodule

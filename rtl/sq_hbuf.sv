@@ -1,0 +1,342 @@
+module sq_hbuf
+  import sq_pkg::*;
+#(
+    parameter int unsigned LAND_DEPTH = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // landing writes from the two managers
+    input logic [1:0] i_dma_wr_valid,
+    input hbuf_wr_t [1:0] i_dma_wr,
+    output logic [1:0] o_dma_wr_ready,
+
+    // channel read
+    input logic i_ch_rd_en,
+    input logic [CH_SLOT_W-1:0] i_ch_rd_slot,
+    input logic [CH_WORD_W-1:0] i_ch_rd_word,
+    output logic [SMP_DATA_W-1:0] o_ch_rd_data,
+
+    // sample reads
+    input logic [1:0] i_smp_rd_en,
+    input logic [1:0][SMP_ADDR_W-1:0] i_smp_rd_addr,
+    output logic [1:0][SMP_DATA_W-1:0] o_smp_rd_data,
+
+    // filter store
+    input logic i_flt_wr_en,
+    input logic i_flt_wr_slot,
+    input logic [FLT_WORD_W-1:0] i_flt_wr_word,
+    input logic [SMP_DATA_W-1:0] i_flt_wr_data,
+    input logic [1:0] i_flt_rd_en,
+    input logic [1:0] i_flt_rd_slot,
+    input logic [1:0][FLT_WORD_W-1:0] i_flt_rd_word,
+    output logic [1:0][SMP_DATA_W-1:0] o_flt_rd_data
+);
+
+  localparam int unsigned SMP_LANES = 4;
+  localparam int unsigned SMP_THIRDS = 3;
+  localparam int unsigned SMP_BANKS = SMP_LANES * SMP_THIRDS;
+  localparam int unsigned SMP_BANK_W = $clog2(SMP_BANKS);
+  localparam int unsigned SMP_ROW_W = 6;
+  localparam int unsigned ENTRIES = 2 * LAND_DEPTH;
+
+  // the lane adds bits 3:2 to bits 1:0 so that words 1, 2 or 4 apart never share a bank
+  // bank and row each take some bits of the word address, hence the waiver
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SMP_BANK_W-1:0] smp_bank(input logic [SMP_ADDR_W-1:0] addr);
+    logic [1:0] lane;
+    lane = addr[1:0] + addr[3:2];
+    return SMP_BANK_W'({addr[SMP_ADDR_W-1:SMP_ADDR_W-2], lane});
+  endfunction
+
+  function automatic logic [SMP_ROW_W-1:0] smp_row(input logic [SMP_ADDR_W-1:0] addr);
+    return addr[SMP_ROW_W+1:2];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // landing queues
+  logic [1:0][LAND_DEPTH-1:0] land_valid;
+  hbuf_wr_t [1:0][LAND_DEPTH-1:0] land_entry;
+  logic [1:0] land_pop;
+
+  for (genvar q = 0; q < 2; q++) begin : g_land
+    sq_hbuf_land #(
+        .DEPTH(LAND_DEPTH)
+    ) u_land (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (i_dma_wr_valid[q]),
+        .i_entry(i_dma_wr[q]),
+        .o_ready(o_dma_wr_ready[q]),
+        .i_pop  (land_pop[q]),
+        .o_valid(land_valid[q]),
+        .o_entry(land_entry[q])
+    );
+  end
+
+  // banks used by the array this cycle
+  logic [CH_SLOTS-1:0] ch_use;
+  logic [1:0][SMP_BANKS-1:0] smp_port_use;
+  logic [SMP_BANKS-1:0] smp_use;
+
+  always_comb begin
+    ch_use = '0;
+    smp_port_use = '0;
+    if (i_ch_rd_en) begin
+      ch_use[i_ch_rd_slot] = 1'b1;
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (i_smp_rd_en[p]) begin
+        smp_port_use[p][smp_bank(i_smp_rd_addr[p])] = 1'b1;
+      end
+    end
+  end
+
+  assign smp_use = smp_port_use[0] | smp_port_use[1];
+
+  // drain of the queue heads into free banks
+  hbuf_wr_t [1:0] head;
+  logic [1:0][CH_SLOT_W-1:0] head_bank;
+  logic [1:0] head_blocked;
+  logic [1:0] head_want;
+  logic same_bank;
+  logic prefer_q1_r;
+  logic [1:0][CH_SLOTS-1:0] ch_write;
+  logic [1:0][SMP_BANKS-1:0] smp_write;
+
+  always_comb begin
+    for (int q = 0; q < 2; q++) begin
+      head[q] = land_entry[q][0];
+      if (head[q].sel == HBUF_CHAN) begin
+        head_bank[q] = head[q].addr[SMP_ADDR_W-1:CH_WORD_W];
+        head_blocked[q] = ch_use[head_bank[q]];
+      end else begin
+        head_bank[q] = CH_SLOT_W'(smp_bank(head[q].addr));
+        head_blocked[q] = smp_use[head_bank[q]];
+      end
+      head_want[q] = land_valid[q][0] && !head_blocked[q];
+    end
+  end
+
+  assign same_bank   = head[0].sel == head[1].sel && head_bank[0] == head_bank[1];
+  assign land_pop[0] = head_want[0] && !(same_bank && head_want[1] && prefer_q1_r);
+  assign land_pop[1] = head_want[1] && !(same_bank && head_want[0] && !prefer_q1_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prefer_q1_r <= 1'b0;
+    end else if (same_bank && &head_want) begin
+      prefer_q1_r <= !prefer_q1_r;
+    end
+  end
+
+  always_comb begin
+    ch_write  = '0;
+    smp_write = '0;
+    for (int q = 0; q < 2; q++) begin
+      if (land_pop[q] && head[q].sel == HBUF_CHAN) begin
+        ch_write[q][head[q].addr[SMP_ADDR_W-1:CH_WORD_W]] = 1'b1;
+      end
+      if (land_pop[q] && head[q].sel == HBUF_SMP) begin
+        smp_write[q][smp_bank(head[q].addr)] = 1'b1;
+      end
+    end
+  end
+
+  // channel slots, one bank per slot
+  logic [CH_SLOTS-1:0][SMP_DATA_W-1:0] ch_rdata;
+
+  for (genvar b = 0; b < CH_SLOTS; b++) begin : g_ch
+    logic en;
+    logic we;
+    logic [CH_WORD_W-1:0] addr;
+    logic [SMP_DATA_W-1:0] wdata;
+
+    assign en = ch_use[b] || ch_write[0][b] || ch_write[1][b];
+    assign we = !ch_use[b];
+    assign addr = ch_use[b] ? i_ch_rd_word
+        : (ch_write[0][b] ? head[0].addr[CH_WORD_W-1:0] : head[1].addr[CH_WORD_W-1:0]);
+    assign wdata = ch_write[0][b] ? head[0].data : head[1].data;
+
+    sq_hbuf_bank #(
+        .WORDS(CH_SLOT_WORDS)
+    ) u_bank (
+        .i_clk(i_clk),
+        .i_en(en),
+        .i_we(we),
+        .i_addr(addr),
+        .i_wdata(wdata),
+        .o_rdata(ch_rdata[b])
+    );
+  end
+
+  // sample buffer, banks by word modulo 4 and by 256-word third
+  logic [SMP_BANKS-1:0][SMP_DATA_W-1:0] smp_rdata;
+
+  for (genvar b = 0; b < SMP_BANKS; b++) begin : g_smp
+    logic en;
+    logic we;
+    logic [SMP_ROW_W-1:0] addr;
+    logic [SMP_DATA_W-1:0] wdata;
+
+    assign en = smp_use[b] || smp_write[0][b] || smp_write[1][b];
+    assign we = !smp_use[b];
+    always_comb begin
+      if (smp_port_use[0][b]) begin
+        addr = smp_row(i_smp_rd_addr[0]);
+      end else if (smp_port_use[1][b]) begin
+        addr = smp_row(i_smp_rd_addr[1]);
+      end else if (smp_write[0][b]) begin
+        addr = smp_row(head[0].addr);
+      end else begin
+        addr = smp_row(head[1].addr);
+      end
+    end
+    assign wdata = smp_write[0][b] ? head[0].data : head[1].data;
+
+    sq_hbuf_bank #(
+        .WORDS(1 << SMP_ROW_W)
+    ) u_bank (
+        .i_clk(i_clk),
+        .i_en(en),
+        .i_we(we),
+        .i_addr(addr),
+        .i_wdata(wdata),
+        .o_rdata(smp_rdata[b])
+    );
+  end
+
+  // reads still in a landing queue are served from it
+  logic [2:0] byp_hit;
+  logic [2:0][SMP_DATA_W-1:0] byp_data;
+  hbuf_wr_t [ENTRIES-1:0] queued;
+  logic [ENTRIES-1:0] queued_valid;
+  hbuf_wr_t [2:0] read_key;
+  logic [2:0] read_en;
+
+  always_comb begin
+    for (int q = 0; q < 2; q++) begin
+      for (int e = 0; e < LAND_DEPTH; e++) begin
+        queued[q*LAND_DEPTH+e] = land_entry[q][e];
+        queued_valid[q*LAND_DEPTH+e] = land_valid[q][e];
+      end
+    end
+    read_key = '0;
+    read_key[0].sel = HBUF_CHAN;
+    read_key[0].addr = {i_ch_rd_slot, i_ch_rd_word};
+    read_key[1].sel = HBUF_SMP;
+    read_key[1].addr = i_smp_rd_addr[0];
+    read_key[2].sel = HBUF_SMP;
+    read_key[2].addr = i_smp_rd_addr[1];
+    read_en = {i_smp_rd_en, i_ch_rd_en};
+    byp_hit = '0;
+    byp_data = '0;
+    for (int r = 0; r < 3; r++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (read_en[r] && queued_valid[e] && queued[e].sel == read_key[r].sel
+            && queued[e].addr == read_key[r].addr) begin
+          byp_hit[r]  = 1'b1;
+          byp_data[r] = queued[e].data;
+        end
+      end
+    end
+  end
+
+  logic [2:0] byp_hit_r;
+  logic [2:0][SMP_DATA_W-1:0] byp_data_r;
+  logic [CH_SLOT_W-1:0] ch_slot_r;
+  logic [1:0][SMP_BANK_W-1:0] smp_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    byp_hit_r <= byp_hit;
+    for (int r = 0; r < 3; r++) begin
+      if (byp_hit[r]) begin
+        byp_data_r[r] <= byp_data[r];
+      end
+    end
+    if (i_ch_rd_en) begin
+      ch_slot_r <= i_ch_rd_slot;
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (i_smp_rd_en[p]) begin
+        smp_bank_r[p] <= smp_bank(i_smp_rd_addr[p]);
+      end
+    end
+  end
+
+  // filter ping-pong, one register-file copy of both slots per read port
+
+  logic [1:0][SMP_DATA_W-1:0] flt_rdata;
+
+  for (genvar c = 0; c < 2; c++) begin : g_flt
+    sq_ram_1r1w #(
+        .WORDS(FLT_SLOTS * FLT_SLOT_WORDS),
+        .WIDTH(SMP_DATA_W)
+    ) u_copy (
+        .i_clk(i_clk),
+        .i_re(i_flt_rd_en[c]),
+        .i_raddr({i_flt_rd_slot[c], i_flt_rd_word[c]}),
+        .o_rdata(flt_rdata[c]),
+        .i_we(i_flt_wr_en),
+        .i_waddr({i_flt_wr_slot, i_flt_wr_word}),
+        .i_wdata(i_flt_wr_data)
+    );
+  end
+
+  // output registers, two cycles after the request
+  always_ff @(posedge i_clk) begin
+    o_ch_rd_data <= byp_hit_r[0] ? byp_data_r[0] : ch_rdata[ch_slot_r];
+    for (int p = 0; p < 2; p++) begin
+      o_smp_rd_data[p] <= byp_hit_r[p+1] ? byp_data_r[p+1] : smp_rdata[smp_bank_r[p]];
+      o_flt_rd_data[p] <= flt_rdata[p];
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  logic [ENTRIES-1:0][ENTRIES-1:0] dup;
+
+  always_comb begin
+    dup = '0;
+    for (int a = 0; a < ENTRIES; a++) begin
+      for (int b = a + 1; b < ENTRIES; b++) begin
+        dup[a][b] = queued_valid[a] && queued_valid[b] && queued[a].sel == queued[b].sel
+            && queued[a].addr == queued[b].addr;
+      end
+    end
+  end
+
+  landing_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dup == '0)
+  else $error("two queued landing writes to one buffer word");
+
+  smp_read_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &i_smp_rd_en |-> smp_bank(
+      i_smp_rd_addr[0]
+  ) != smp_bank(
+      i_smp_rd_addr[1]
+  ) || i_smp_rd_addr[0] == i_smp_rd_addr[1])
+  else $error("two sample reads of one cycle in one bank");
+
+  for (genvar p = 0; p < 2; p++) begin : g_check
+    smp_read_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_smp_rd_en[p] |-> 32'(i_smp_rd_addr[p]) < SMP_WORDS)
+    else $error("sample read address out of range");
+
+    smp_write_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_dma_wr_valid[p] && i_dma_wr[p].sel == HBUF_SMP |-> 32'(i_dma_wr[p].addr) < SMP_WORDS)
+    else $error("sample landing address out of range");
+
+    dma_wr_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_dma_wr_valid[p] && !o_dma_wr_ready[p] |=> i_dma_wr_valid[p] && $stable(
+        i_dma_wr[p]
+    ))
+    else $error("landing write changed while stalled");
+  end
+
+`endif
+
+endmodule
