@@ -426,7 +426,9 @@ module sq_top
       .o_flt_rd_data(flt_rd_data)
   );
 
-  sq_sched u_sched (
+  sq_sched #(
+      .D(D)
+  ) u_sched (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_job(job),

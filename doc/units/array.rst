@@ -1,0 +1,405 @@
+Array
+=====
+
+``sq_array`` is the shared compute core. It has D x D complex multiply-accumulate cells in four
+quadrants of D/2 x D/2, and it runs the uplink Gram, filter formation and detection passes that
+the scheduler sends it, one command at a time and in order. Every quadrant takes its own row and
+column operand vector in every cycle. A cell forms a complex product with three real multipliers
+and accumulates it exactly in 48-bit I and Q accumulators. At the end of a pass the accumulators
+are copied into shadow registers, and the drain reads the shadows while the next pass accumulates.
+The drain sends Gram rows to ``sq_cvt``, filter words to the filter store in ``sq_hbuf`` and
+detection results to ``sq_post``.
+
+The product uses D = 16. The layout build uses D = 4, which supports N = 8 with L of 1 or 2
+only. The downlink phases are not implemented.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Content
+   * - ``sq_array``
+     - Pipeline taps, buffer read ports, completion and idle.
+   * - ``sq_array_seq``
+     - Command register, pass sequencer, drain and filter-store gates, staging bank selection.
+   * - ``sq_array_stage``
+     - Operand staging (sample, filter and Gram transposes, filter channel delay) and the
+       operand build for the quadrants.
+   * - ``sq_array_quad``
+     - One quadrant: operand registers, row and column pre-adds, and its cells.
+   * - ``sq_array_cell``
+     - Three products, combine, accumulate and shadow.
+   * - ``sq_array_drain``
+     - Shadow read-out, quadrant sums for the Gram, filter rounding, detection beats.
+   * - ``sq_array_coef``
+     - Coefficient store with two slots.
+   * - ``sq_array_delay``
+     - Shift register for the tap lines.
+   * - ``sq_array_pkg``
+     - Tap positions and the internal slot words. It must be compiled after ``sq_pkg`` and
+       before the other ``sq_array`` files.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 16 46
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``i_job``
+     - in
+     - ``job_t``
+     - Antennas, planes and layers of the running job.
+   * - ``i_term``
+     - in
+     - 1
+     - Termination. Empties the coefficient store and holds ``o_coef_ready`` high.
+   * - ``i_cmd_valid``, ``i_cmd``, ``o_cmd_ready``
+     - in, in, out
+     - ``array_cmd_t``
+     - Commands. Ready is high while the one-entry command register is empty.
+   * - ``o_pass_done``
+     - out
+     - ``pass_done_t``
+     - Command completion and the owner of the issue slot (below).
+   * - ``o_ch_rd_*``, ``i_ch_rd_data``
+     - out, in
+     - 512-bit word
+     - Channel slot read, data ``HBUF_RD_LAT`` cycles after the request.
+   * - ``o_smp_rd_*``, ``i_smp_rd_data``
+     - out, in
+     - 2 x 512-bit word
+     - Sample buffer reads, two ports.
+   * - ``o_flt_wr_*``
+     - out
+     - 512-bit word
+     - Filter store write, one word per cycle.
+   * - ``o_flt_rd_*``, ``i_flt_rd_data``
+     - out, in
+     - 2 x 512-bit word
+     - Filter store reads. Port 0 serves the pass's own group, port 1 the next group.
+   * - ``i_coef_valid``, ``i_coef``, ``o_coef_ready``
+     - in, in, out
+     - ``coef_t``
+     - Filter coefficients B'q and row shifts, one element per beat.
+   * - ``o_gram_valid``, ``o_gram``
+     - out
+     - ``gram_row_t``
+     - Gram drain, one row per cycle. The consumer always accepts.
+   * - ``o_det_valid``, ``o_det``
+     - out
+     - ``det_drain_t``
+     - Detection drain, two elements per cycle. The consumer always accepts.
+   * - ``o_idle``
+     - out
+     - 1
+     - No command held, no slot in the pipeline and the drain empty.
+
+Commands
+--------
+
+A command is one Gram pass, one filter formation for a whole group (one pass per plane) or one
+detection pass. The fields of ``array_cmd_t`` are used as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Use
+   * - ``phase``
+     - ``PH_GRAM``, ``PH_FILTER`` or ``PH_DETECT``. Other values fire an assertion.
+   * - ``epoch``, ``retry``, ``mat_slot``
+     - Copied to the Gram rows (epoch also to the detection beats).
+   * - ``group``
+     - Group of the pass. It selects the filter slot and the coefficient slot (``group[0]``).
+   * - ``ch_slot``
+     - Channel slot of a Gram or filter command.
+   * - ``elem_first``
+     - Detection: element of ``group`` in the first column of quadrant 0.
+   * - ``elem_count``
+     - Detection: elements of ``group`` in the pass, from quadrant 0 on. At least 1.
+   * - ``group_next``, ``elem_count_next``
+     - Detection: elements 0 to ``elem_count_next - 1`` of the next group, starting at the first
+       quadrant after those of ``group``. Zero when the pass does not straddle.
+   * - ``smp_base``
+     - Detection: sample ring word of element ``elem_first``, plane 0.
+   * - ``smp_base_next``
+     - Detection: sample ring word of element 0, plane 0, of ``group_next``.
+
+The two counts together must not exceed 2D (32 in the product, 8 at D = 4).
+
+``o_pass_done.valid`` is high for one cycle per command, when the last issue slot of the command
+reaches the operand tap. By then every buffer read of the command has returned, so its channel
+slot, its sample words and (for the last pass of a group) its filter slot may be reused. The drain
+of the command may still be running. ``o_pass_done.owner`` is the phase of the issue slot in every
+cycle: the phase of the command being issued, or of the command waiting on a gate, and
+``PH_IDLE`` otherwise. It is one cycle late and feeds the per-phase counters through the
+scheduler.
+
+Pipeline
+--------
+
+The sequencer emits one issue slot per cycle into a line of registers. Buffer reads and operand
+builds take the slot word at fixed taps, so every command sees the same latency. With
+``HBUF_RD_LAT`` = 2 the taps are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Tap
+     - Action
+   * - 0
+     - Sample and filter store reads of detection.
+   * - 12
+     - Channel reads of the Gram and the filter.
+   * - 18
+     - Operand build into the quadrant operand registers.
+   * - 19
+     - Row and column pre-adds.
+   * - 20
+     - Products (17 x 16 bits).
+   * - 21
+     - Combine and accumulate. The last slot of a pass copies into the shadows.
+   * - 22
+     - First shadow read of the drain. Gram rows leave two cycles later, filter words three and
+       detection beats one.
+
+Detection reads run one plane (16 slots) ahead of the operands, because a plane needs 32 sample
+words and 2L filter words before its first antenna can be used. The Gram reads run four slots
+ahead, because an antenna's layer vector is complete only after the last word of its plane.
+Filter channel words wait four cycles in a delay line so that the Gram and the filter share one
+channel read tap.
+
+Passes
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 22 24 20
+
+   * - Phase
+     - Issue slots
+     - Operand slots
+     - Shadow copy
+     - Drain beats
+   * - Gram
+     - ``P * M``, ``M = max(L, 4)``
+     - the last ``A / 4`` slots of each plane window of ``M`` slots
+     - last slot
+     - L rows
+   * - Filter
+     - L per plane
+     - every slot (layer ``l = slot``)
+     - last slot of the plane
+     - L words
+   * - Detection
+     - ``16 * P``
+     - ``16 * p + a`` for antennas ``a < A``
+     - slot ``16 * (P - 1) + A - 1``
+     - D beats
+
+``A`` is 16 for N of 16 and more and 8 for N = 8. Two gates can hold the start of a pass (or of a
+filter plane) and so lengthen it:
+
+* Drain gate. The shadow copy of a pass must not come before the last shadow read of the previous
+  drain. A pass starts only when its copy slot is no earlier than the end of the previous drain.
+  The assertion ``shadow_not_overwritten`` checks it at the drain.
+* Filter-store gate. A detection pass reads a group's filter 16 slots ahead of its operands. It
+  starts only when the last filter write to the slots it reads is at most ``(P - 1) * L`` cycles
+  away, which is never the case at P = 4 on the reference schedule.
+
+On a stall-free stream the pass lengths therefore are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Case
+     - Array cycles
+     - Admission cost
+   * - Gram, ``L >= 4``
+     - ``P * L``
+     - ``P * L``
+   * - Gram, ``L < 4``
+     - ``P * 4``
+     - ``P * L``
+   * - Gram right after a detection pass
+     - ``max(P * max(L, 4), 16)``, at N = 8 ``max(L, 8)``
+     - ``P * L``
+   * - Filter, first plane after a detection pass
+     - ``max(L, 16)``, at N = 8 ``max(L, 8)``
+     - ``L + 8``
+   * - Filter, other planes
+     - L
+     - L
+   * - Detection pass
+     - ``16 * P``
+     - ``4 * P`` per quadrant of eight elements
+
+The figures agree for the reference job (N = 64, L = 8). The last detection pass of a job costs
+``16 * P`` even when only some of its quadrants carry elements.
+
+Mapping
+-------
+
+Gram. Quadrant ``q`` accumulates antennas ``q * A / 4`` to ``q * A / 4 + A / 4 - 1`` of every
+plane, one antenna per cycle. Its row and column operands are the same layer vector of that
+antenna, and the row is conjugated, so cell ``(i, j)`` forms ``conj(h[a][i]) * h[a][j]``. The
+channel words of a plane land in one bank of the Gram transpose (bank per plane, alternating), so
+a plane can be read while the previous one is reduced. The drain sums the four quadrants.
+
+Filter. Rows are layers ``k``, columns are the antennas of one plane, and the reduction runs over
+layers ``l``. The row operand is column ``l`` of B'q (layers ``k >= L`` are zero). The column
+operand is the channel word of layer ``l`` of the plane. Antenna ``a`` of the plane sits in
+quadrant ``2 * (a / D) + (a mod D) / (D / 2)``, column ``a mod (D / 2)``, so at D = 16 only the
+upper two quadrants are used. The cell forms ``conj(conj(B'q) * h)``, which is B'q times
+``conj(h)``, with the output conjugate folded into the accumulate as a subtract.
+
+Detection. Rows are layers and columns are eight elements per quadrant (D / 2 in general), so a
+pass holds 2D elements. Quadrants before the first quadrant of ``group_next`` use filter port 0,
+the others port 1. The sample transpose has two banks of 2D element words. A word is written when
+it lands and read one antenna per cycle one plane later.
+
+Buffer layouts
+--------------
+
+The array reads and writes the buffers of ``sq_hbuf`` in these layouts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Buffer
+     - Layout
+   * - Channel slot
+     - N >= 16: word ``p * L + l`` holds the 16 antennas of plane ``p``, layer ``l``, antenna
+       ``a`` in lane ``a``. N = 8: word ``l / 2``, antenna ``a`` in lane ``8 * (l mod 2) + a``.
+   * - Sample ring
+     - The symbols of a group are contiguous. N >= 16: element ``e``, plane ``p`` at
+       ``(base + e * P + p) mod 768``, antenna in the lane. N = 8: element ``e`` at
+       ``(base + e / 2) mod 768``, antenna ``a`` in lane ``8 * (e mod 2) + a``.
+   * - Filter store
+     - Slot ``group[0]``, word ``p * L + k`` holds ``W[k][a]`` for the 16 antennas of plane
+       ``p`` in lane ``a``. At N = 8 lanes 8 to 15 are written as 0.
+
+Lane ``i`` of a word is bits ``32 * i + 31`` to ``32 * i``, with I in the lower 16 bits.
+
+Drain and rounding
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Phase
+     - Output
+     - Rounding
+   * - Gram
+     - ``o_gram``, one row ``i`` per cycle, rows 0 to L-1, ``last`` on row L-1
+     - None. ``values[j]`` is ``acc_ij`` for ``j < L`` and 0 above, exact in 48 bits (sum of
+       the four quadrant partial sums).
+   * - Filter
+     - ``o_flt_wr_*``, word ``p * L + k`` in the group's slot
+     - Each part rounded half up by the row shift ``sh_k`` of the coefficient beat and saturated
+       to 16 bits, as in the numerics chapter. A shift of 48 or more gives 0, a negative shift
+       is a left shift (clamped at 17 places).
+   * - Detection
+     - ``o_det``, beat ``t`` carries pass elements ``2t`` and ``2t + 1``
+     - None. ``values[k]`` is layer ``k`` of element ``elem`` and ``values[8 + k]`` of element
+       ``elem + 1``, exact in 48 bits. Layers ``k >= L`` are 0.
+
+A 96-bit value holds I in bits 47:0 and Q in bits 95:48, both two's complement. Every detection
+pass drains exactly D beats (16 in the product), including beats whose elements are not valid,
+and ``pass_last`` marks beat D-1. ``group`` and ``elem`` of a beat are those of the quadrant that
+holds it. ``elem_valid`` is never 2'b10.
+
+Coefficient store
+-----------------
+
+The store has two slots, selected by ``group[0]``, each with L x L 16-bit coefficients and L row
+shifts. ``o_coef_ready`` is low while the addressed slot holds a complete group (``last`` seen)
+whose filter command has not yet started the drain of its last plane. At that point every
+coefficient has been used and the row shifts have been taken into the drain. The scheduler must
+issue a filter command only after ``o_coef_done_valid`` from ``sq_cvt`` for that group.
+
+Termination and idle
+--------------------
+
+The array finishes every command it has accepted, because the scheduler stops issuing. While
+``i_term`` is high the coefficient store accepts and discards beats and its slots are empty.
+``o_idle`` is high when the command register and the sequencer are empty, the last issued slot
+has left the pipeline and the drain has finished.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Name
+     - Property
+   * - ``cmd_handshake_stable``
+     - A command is held unchanged until accepted.
+   * - ``cmd_phase_known``, ``det_pass_fits``
+     - Only uplink phases, and detection counts within the pass size.
+   * - ``shape_supported``
+     - L <= D / 2, and N = 8 at D = 4.
+   * - ``shadow_not_overwritten``
+     - No shadow copy before the previous drain has read its last beat.
+   * - ``coef_handshake_stable``, ``coef_no_overwrite``
+     - Coefficient beats are held until accepted and never land in a full slot.
+   * - ``smp_addr_in_range``, ``flt_word_in_range``, ``ch_word_in_range``
+     - Buffer addresses stay inside their buffer or slot.
+   * - ``pass_done_known``
+     - Completions carry an uplink phase.
+
+Verification
+------------
+
+``dv/array/tb_array.sv`` drives the array alone with behavioural buffers and an integer reference
+(Gram, rounded filter, detection) for eight job shapes at D = 16 and three at D = 4. The shapes
+cover every N, L of 1, 3, 4, 5 and 8, partial last groups, straddling passes, ring wrap, random
+coefficient stalls, extreme row shifts and a full-scale negative channel coefficient.
+``dv/array/tb_core.sv`` runs the scheduler and the array against behavioural DMA, inversion and
+output models. ``make -C dv/array`` runs both at D = 16 and D = 4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Run
+     - Result
+   * - Array shapes, D = 16
+     - 1,435 checks passed
+   * - Array shapes, D = 4
+     - 218 checks passed
+   * - Scheduler and array, D = 16, seven jobs, an abort and a reset
+     - 7,351 checks passed
+   * - Scheduler and array, D = 4, two jobs, an abort and a reset
+     - 101 checks passed
+   * - Reference job, N = 64, L = 8, 273 groups, G = 1, S = 12, one retry
+     - 97,885 cycles to the last detection beat (target 110,592)
+
+Limitations
+-----------
+
+* The downlink Gram, filter and precoding passes are not implemented.
+* The staging is in flip-flops: about 62 Kbit at D = 16 (sample transpose 32 Kbit, filter
+  transpose 16 Kbit, Gram transpose 8 Kbit, channel delay 2 Kbit, coefficients 4 Kbit).
+* The pass lengths differ from the admission cost in the cases listed under Passes.
+* The array has been mapped at D = 4 with Yosys and ABC, but not placed. Without buffering its
+  select nets have fanouts above 800, so the timing report of that netlist says nothing. The
+  longest logic path found runs from the drain beat counter through the shadow row select into
+  the filter rounding shifter, which is why the filter drain has its own select stage. Timing at
+  D = 16 is unverified.

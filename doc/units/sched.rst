@@ -1,0 +1,215 @@
+Scheduler
+=========
+
+``sq_sched`` runs the per-group pipeline of an uplink job. It requests channel blocks and samples
+from ``sq_dma``, issues Gram, filter and detection commands to ``sq_array``, and passes credits
+between the stages. Groups enter and leave every stage in group order, so each stage is a single
+group pointer, and a resource held by a group is returned in the same order. The one exception is
+a retry, which re-runs the Gram of a group that ``sq_gj`` could not invert.
+
+The lookahead is what keeps the inversion latency off the array: the Gram of a group runs as soon
+as its channel has landed and a matrix slot is free, and its filter as soon as its coefficients
+are in the array and a filter slot is free. Detection passes fill the array in between.
+
+The parameter ``D`` must equal the array dimension, because the scheduler shapes detection passes
+of 2D elements.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 14 46
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``i_job``, ``i_job_start``
+     - in
+     - ``job_t``, 1
+     - Job fields, held for the whole job, and the start pulse that resets the per-job state.
+   * - ``i_job_active``
+     - in
+     - 1
+     - Issue is allowed only while it is high.
+   * - ``i_term``, ``o_flush_done``
+     - in, out
+     - 1
+     - Termination and the end of its flush (below).
+   * - ``o_fetch_valid``, ``o_fetch``, ``i_fetch_ready``
+     - out, out, in
+     - ``fetch_req_t``
+     - Fetch requests. A request is held until accepted, except that ``i_term`` withdraws it.
+   * - ``i_fetch_done_valid``, ``i_fetch_done_kind``
+     - in
+     - 1, ``fetch_kind_e``
+     - Fetch completion, in request order per kind.
+   * - ``o_cmd_valid``, ``o_cmd``, ``i_cmd_ready``
+     - out, out, in
+     - ``array_cmd_t``
+     - Array commands, held until accepted.
+   * - ``i_pass_done``
+     - in
+     - ``pass_done_t``
+     - Command completions in issue order, and the owner of the array issue slot.
+   * - ``i_retry_valid``, ``i_retry``, ``o_retry_ready``
+     - in, in, out
+     - ``gj_retry_t``
+     - Retry request. Ready is high in the cycle the retry Gram is loaded into the command
+       register, and always while ``i_term`` is high.
+   * - ``i_mat_free_valid``, ``i_mat_free_slot``
+     - in
+     - 1, 3
+     - A matrix slot is free again.
+   * - ``i_coef_done_valid``, ``i_coef_done_group``
+     - in
+     - 1, 9
+     - The coefficients of a group are in the array, in group order.
+   * - ``i_out_free``
+     - in
+     - 1
+     - One output credit returned (one detection pass written).
+   * - ``i_dma_idle`` to ``i_post_idle``
+     - in
+     - 1 each
+     - Idle flags of the other units, used by the flush.
+   * - ``o_array_phase``
+     - out
+     - ``phase_e``
+     - Phase that owns the array issue slot, taken from ``i_pass_done.owner``.
+   * - ``o_idle``
+     - out
+     - 1
+     - No job work in flight and no request held.
+
+Stages and credits
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Resource
+     - Held
+     - Rule
+   * - 16 channel slots
+     - From the channel fetch until the filter command completes
+     - Group ``g`` uses slot ``g mod 16``. A channel fetch is issued while fewer than 16 groups
+       hold slots.
+   * - 8 matrix slots
+     - From Gram issue until ``i_mat_free_valid``
+     - The lowest free slot is taken. A retry reuses the slot named in the request.
+   * - 2 filter slots
+     - From filter issue until the last detection pass of the group is issued
+     - Group ``g`` uses slot ``g mod 2``. The slot is free once the last pass of group ``g - 2``
+       is issued, because the array runs commands in order and that pass reads its filters before
+       any later filter command drains.
+   * - 768 sample words
+     - From the sample fetch until the detection pass that reads the words completes
+     - A fetch of one symbol of group ``g`` reserves ``12 * G_g * N / 16`` words (``6 * G_g``
+       at N = 8) before it is requested. A completed pass returns the words of its elements.
+   * - ``OUT_CREDITS`` passes
+     - From detection issue until ``i_out_free``
+     - One credit per detection pass.
+
+The stage pointers are: next channel fetch, channel blocks landed, next Gram, coefficient groups
+done, next filter, filters completed, next detection element, groups detected, next sample fetch
+and samples landed. The assertion ``stage_order`` checks that no pointer passes the one it
+depends on.
+
+Fetches
+-------
+
+Channel and sample requests share ``o_fetch``. A channel fetch goes first while it is less than
+four groups ahead of the sample fetches, otherwise samples go first. Sample fetches are issued in
+(group, symbol) order into a ring: each fetch starts where the previous one ended, modulo 768,
+so the symbols of a group are contiguous and a group follows its predecessor. ``sq_dma`` wraps
+the words of a fetch at the end of the buffer in the same way.
+
+Array commands
+--------------
+
+A command is loaded whenever the command register is empty or being accepted, with this priority:
+
+1. Retry: a Gram with ``retry`` set, the group's own channel and matrix slots, outside stage
+   order.
+2. Gram of the next group whose channel has landed, if a matrix slot is free.
+3. Filter of the next group whose coefficients are done, if its filter slot is free.
+4. Detection pass of the current group, if its filter command has been issued, the samples of
+   its elements have landed and an output credit is available.
+
+Exactly one phase is loaded in any cycle (assertion ``one_phase_issues``). A detection pass takes
+up to 2D elements of the current group. When the group ends before the fourth quadrant, the
+remaining quadrants take the first elements of the next group if its filter has been issued and
+its samples have landed, otherwise they stay empty. A pass never spans three groups. The pass
+shape is computed in three register stages from the pointers, so after every detection issue the
+next one waits three cycles, which is far shorter than a pass.
+
+A retry waits at most for the command held in the scheduler to be accepted, which takes the
+rest of the array's current pass and its queued command, under 150 cycles in the product. The
+assertion ``retry_served_in_bound`` fails when a request waits 256 cycles. In the reference run
+below the retry was served 22 cycles after it was requested.
+
+Termination
+-----------
+
+While ``i_term`` is high no fetch or command is loaded, a held fetch request is withdrawn, and
+retry requests are accepted and dropped. A command already held stays until the array accepts
+it. The scheduler then waits until it holds no command and ``sq_dma``, ``sq_array``, ``sq_cvt``,
+``sq_gj`` and ``sq_post`` are all idle, clears the matrix slots, output credits, sample space and
+pass records, and pulses ``o_flush_done`` once. Nothing more is issued until the next
+``i_job_start``.
+
+A job ends normally when every group has been detected and no pass is outstanding. A downlink
+job, or a job with no group, ends at once without work.
+
+Results
+-------
+
+The scheduler and the array were run against behavioural models of ``sq_dma`` (random latency of
+40 to 200 cycles, two beats per cycle shared), of the inversion path (420 cycles from the last
+Gram row, one inverse per 160 cycles, in group order, one retry) and of the output path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 16 16 16
+
+   * - Job
+     - Cycles
+     - Gram
+     - Filter
+     - Detection
+   * - N = 64, L = 8, 273 groups, G = 1, S = 12
+     - 97,885
+     - 8,768
+     - 9,872
+     - 78,787
+   * - N = 32, L = 8, 273 groups, G = 1, S = 12
+     - 50,891
+     - 4,368
+     - 6,544
+     - 39,366
+   * - N = 16, L = 8, 273 groups, G = 1, S = 12
+     - 44,399
+     - 4,296
+     - 2,184
+     - 29,211
+
+Cycles are counted from the job start to the last detection beat. The per-phase columns are the
+cycles owned by each phase. The target for the first job is 110,592 cycles. The third job is bound
+by the modelled inversion rate (273 x 160 cycles). The same testbench checks every Gram row and
+every detected element bit for bit, a retry in the middle of the reference job, an abort and a
+reset in the middle of a job, and a job started after each.
+
+``sq_sched`` alone was mapped with Yosys and ABC to the ASAP7 slow-corner library. Its worst
+register-to-register path is 2.04 ns before placement, against the 2.71 ns cycle.
+
+Limitations
+-----------
+
+* Downlink jobs are not scheduled.
+* Detection passes of the last groups do not wait for a straddle, so a group whose successor's
+  filter is late loses up to three quadrants of one pass.
+* The scheduler has not yet been run with the real ``sq_dma``, ``sq_cvt``, ``sq_gj`` and
+  ``sq_post``.

@@ -1,0 +1,97 @@
+module sq_array_coef
+  import sq_pkg::*;
+#(
+    parameter int unsigned D = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_term,
+
+    input  logic  i_coef_valid,
+    input  coef_t i_coef,
+    output logic  o_coef_ready,
+
+    // column of B'q for the filter operands
+    input logic i_rd_slot,
+    input logic [MAT_IDX_W-1:0] i_rd_col,
+    output logic [D/2-1:0][CPLX16_W-1:0] o_col,
+
+    // row shifts for the filter drain
+    input logic i_shift_slot,
+    output logic signed [D/2-1:0][SHIFT_W-1:0] o_shift,
+
+    // end of a filter command
+    input logic i_release,
+    input logic i_release_slot
+);
+
+  localparam int unsigned Q = D / 2;
+  localparam int unsigned IDX_W = (Q > 1) ? $clog2(Q) : 1;
+
+  logic [CPLX16_W-1:0] value_r[FLT_SLOTS][Q][Q];
+  logic signed [SHIFT_W-1:0] shift_r[FLT_SLOTS][Q];
+  logic [FLT_SLOTS-1:0] full_r;
+  logic [FLT_SLOTS-1:0] full_nxt;
+  logic slot;
+  logic write;
+
+  logic [IDX_W-1:0] row;
+  logic [IDX_W-1:0] col;
+  logic [IDX_W-1:0] rd_col;
+
+  assign slot = i_coef.group[0];
+  assign row = IDX_W'(i_coef.row);
+  assign col = IDX_W'(i_coef.col);
+  assign rd_col = IDX_W'(i_rd_col);
+  assign o_coef_ready = !full_r[slot] || i_term;
+  assign write = i_coef_valid && o_coef_ready && !i_term;
+
+  // coefficient slots
+  always_ff @(posedge i_clk) begin
+    if (write && 32'(i_coef.row) < Q && 32'(i_coef.col) < Q) begin
+      value_r[slot][row][col] <= i_coef.value;
+      shift_r[slot][row] <= i_coef.row_shift;
+    end
+  end
+
+  always_comb begin
+    full_nxt = full_r;
+    if (i_release) begin
+      full_nxt[i_release_slot] = 1'b0;
+    end
+    if (write && i_coef.last) begin
+      full_nxt[slot] = 1'b1;
+    end
+    if (i_term) begin
+      full_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_r <= '0;
+    end else begin
+      full_r <= full_nxt;
+    end
+  end
+
+  // read ports
+  always_comb begin
+    for (int k = 0; k < int'(Q); k++) begin
+      o_col[k]   = (32'(i_rd_col) < Q) ? value_r[i_rd_slot][k][rd_col] : '0;
+      o_shift[k] = shift_r[i_shift_slot][k];
+    end
+  end
+
+`ifndef SYNTHESIS
+  coef_handshake_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_coef_valid && !o_coef_ready |=> i_coef_valid)
+  else $error("coefficient beat withdrawn before it was accepted");
+
+  coef_no_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> !full_r[slot])
+  else $error("coefficient slot overwritten while full");
+`endif
+
+endmodule

@@ -1,0 +1,280 @@
+module sq_array_drain
+  import sq_pkg::*;
+  import sq_array_pkg::*;
+#(
+    parameter int unsigned D = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input arr_op_t i_op,
+    input logic [3:0][D/2-1:0][D/2-1:0][CPLX_ACC_W-1:0] i_shadow,
+
+    output logic o_shift_slot,
+    input logic signed [D/2-1:0][SHIFT_W-1:0] i_shift,
+    output logic o_coef_release,
+    output logic o_coef_release_slot,
+
+    output logic o_gram_valid,
+    output gram_row_t o_gram,
+
+    output logic o_flt_wr_en,
+    output logic o_flt_wr_slot,
+    output logic [FLT_WORD_W-1:0] o_flt_wr_word,
+    output logic [SMP_DATA_W-1:0] o_flt_wr_data,
+
+    output logic o_det_valid,
+    output det_drain_t o_det,
+
+    output logic o_busy
+);
+
+  localparam int unsigned Q = D / 2;
+  localparam int unsigned Q_SHIFT = $clog2(Q);
+  localparam int unsigned PRE_W = ACC_W + 17;
+  localparam int unsigned BEAT_W = 5;
+
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [PRE_W-1:0] pre_t;
+
+  logic start;
+  logic active_r;
+  logic [BEAT_W-1:0] beat_r;
+  logic [BEAT_W-1:0] beats;
+  // verilator lint_off UNUSEDSIGNAL
+  // the drain keeps the whole operand word of its pass, some fields only steer the cells
+  arr_op_t job_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [Q-1:0][SHIFT_W-1:0] shift_r;
+  logic beat_last;
+
+  // gram stage
+  logic gram_v_r;
+  logic [EPOCH_W-1:0] gram_epoch_r;
+  logic gram_retry_r;
+  logic [GROUP_W-1:0] gram_group_r;
+  logic [MAT_SLOT_W-1:0] gram_mat_slot_r;
+  logic [MAT_IDX_W-1:0] gram_row_r;
+  logic gram_last_r;
+  logic [Q-1:0][CPLX_ACC_W-1:0] pair01_r;
+  logic [Q-1:0][CPLX_ACC_W-1:0] pair23_r;
+
+  // filter stage
+  logic flt_sel_v_r;
+  logic flt_sel_slot_r;
+  logic [FLT_WORD_W-1:0] flt_sel_word_r;
+  acc_t flt_sel_re_r[PLANE_ANT];
+  acc_t flt_sel_im_r[PLANE_ANT];
+  logic signed [SHIFT_W-1:0] flt_sel_shift_r;
+  logic flt_v_r;
+  logic flt_slot_r;
+  logic [FLT_WORD_W-1:0] flt_word_r;
+  pre_t flt_pre_re_r[PLANE_ANT];
+  pre_t flt_pre_im_r[PLANE_ANT];
+  logic [PLANE_ANT-1:0] flt_inc_r;
+
+  assign start = i_op.valid && i_op.last;
+  assign o_shift_slot = i_op.group[0];
+  assign o_coef_release = start && i_op.phase == PH_FILTER && i_op.cmd_last;
+  assign o_coef_release_slot = i_op.group[0];
+
+  always_comb begin
+    unique case (job_r.phase)
+      PH_DETECT: beats = BEAT_W'(D);
+      default:   beats = BEAT_W'(job_r.layers);
+    endcase
+  end
+
+  assign beat_last = beat_r == beats - 1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+      beat_r <= '0;
+      job_r <= '0;
+    end else begin
+      if (start) begin
+        active_r <= 1'b1;
+        beat_r <= '0;
+        job_r <= i_op;
+      end else if (active_r) begin
+        beat_r <= beat_r + 1;
+        if (beat_last) begin
+          active_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      shift_r <= i_shift;
+    end
+  end
+
+  function automatic logic [CPLX_ACC_W-1:0] cadd(input logic [CPLX_ACC_W-1:0] a,
+                                                 input logic [CPLX_ACC_W-1:0] b);
+    return {a[CPLX_ACC_W-1:ACC_W] + b[CPLX_ACC_W-1:ACC_W], a[ACC_W-1:0] + b[ACC_W-1:0]};
+  endfunction
+
+  // first rounding step: the shift, leaving the half bit in place
+  function automatic pre_t round_pre(input acc_t value, input logic signed [SHIFT_W-1:0] shift);
+    pre_t wide;
+    wide = PRE_W'(value);
+    if (shift >= SHIFT_W'(48)) begin
+      return '0;
+    end else if (shift > 0) begin
+      return wide >>> (shift - 1);
+    end else if (shift < -SHIFT_W'(16)) begin
+      return wide <<< 17;
+    end
+    return wide <<< (1 - shift);
+  endfunction
+
+  // second rounding step: add the half, drop it and saturate
+  function automatic logic [SAMPLE_W-1:0] round_sat(input pre_t pre, input logic inc);
+    logic signed [PRE_W:0] sum;
+    sum = ((PRE_W + 1)'(pre) + $signed((PRE_W + 1)'(inc))) >>> 1;
+    if (sum > (PRE_W + 1)'(32767)) begin
+      return 16'h7fff;
+    end else if (sum < -(PRE_W + 1)'(32768)) begin
+      return 16'h8000;
+    end
+    return sum[SAMPLE_W-1:0];
+  endfunction
+
+  // shadow read and first drain stage
+  always_ff @(posedge i_clk) begin
+    int row;
+    int pair;
+    row  = int'(beat_r);
+    pair = int'(beat_r);
+    if (!i_rst_n) begin
+      gram_v_r <= 1'b0;
+      flt_sel_v_r <= 1'b0;
+      o_det_valid <= 1'b0;
+    end else begin
+      gram_v_r <= active_r && job_r.phase == PH_GRAM;
+      flt_sel_v_r <= active_r && job_r.phase == PH_FILTER;
+      o_det_valid <= active_r && job_r.phase == PH_DETECT;
+    end
+
+    // gram rows, quadrant pairs summed
+    for (int j = 0; j < int'(Q); j++) begin
+      if (row < int'(Q)) begin
+        pair01_r[j] <= cadd(i_shadow[0][row][j], i_shadow[1][row][j]);
+        pair23_r[j] <= cadd(i_shadow[2][row][j], i_shadow[3][row][j]);
+      end
+    end
+    gram_epoch_r <= job_r.epoch;
+    gram_retry_r <= job_r.retry;
+    gram_group_r <= job_r.group;
+    gram_mat_slot_r <= job_r.mat_slot;
+    gram_row_r <= MAT_IDX_W'(beat_r);
+    gram_last_r <= beat_last;
+
+    // filter row k, antenna a of the plane
+    for (int a = 0; a < int'(PLANE_ANT); a++) begin
+      int   q;
+      int   c;
+      acc_t re;
+      acc_t im;
+      q  = (a / int'(D)) * 2 + (a % int'(D)) / int'(Q);
+      c  = a % int'(Q);
+      re = '0;
+      im = '0;
+      if (a < 2 * int'(D) && (!job_r.n8 || a < PLANE_ANT / 2) && row < int'(Q)) begin
+        re = i_shadow[q][row][c][ACC_W-1:0];
+        im = i_shadow[q][row][c][CPLX_ACC_W-1:ACC_W];
+      end
+      flt_sel_re_r[a] <= re;
+      flt_sel_im_r[a] <= im;
+    end
+    if (row < int'(Q)) begin
+      flt_sel_shift_r <= shift_r[row];
+    end
+    flt_sel_slot_r <= job_r.group[0];
+    flt_sel_word_r <= job_r.flt_base + FLT_WORD_W'(beat_r);
+
+    // detection, two elements of one quadrant
+    begin
+      int e;
+      int q;
+      int c;
+      e = 2 * pair;
+      q = e >> Q_SHIFT;
+      c = e & (int'(Q) - 1);
+      o_det.values <= '0;
+      if (pair < int'(D)) begin
+        for (int k = 0; k < int'(Q); k++) begin
+          o_det.values[k] <= i_shadow[q][k][c];
+          o_det.values[MAX_UL_LAYERS+k] <= i_shadow[q][k][c+1];
+        end
+        o_det.elem_valid <= {job_r.elem_valid[e+1], job_r.elem_valid[e]};
+        if (q < int'(job_r.quad_next)) begin
+          o_det.group <= job_r.group;
+          o_det.elem  <= job_r.elem_first + ELEM_W'(e);
+        end else begin
+          o_det.group <= job_r.group_next;
+          o_det.elem  <= ELEM_W'(e - int'(job_r.quad_next) * int'(Q));
+        end
+      end
+      o_det.epoch <= job_r.epoch;
+      o_det.pass_last <= beat_last;
+    end
+  end
+
+  // filter shift, the rounding bit kept
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flt_v_r <= 1'b0;
+    end else begin
+      flt_v_r <= flt_sel_v_r;
+    end
+    for (int a = 0; a < int'(PLANE_ANT); a++) begin
+      flt_pre_re_r[a] <= round_pre(flt_sel_re_r[a], flt_sel_shift_r);
+      flt_pre_im_r[a] <= round_pre(flt_sel_im_r[a], flt_sel_shift_r);
+      flt_inc_r[a] <= flt_sel_shift_r > 0 && flt_sel_shift_r < SHIFT_W'(48);
+    end
+    flt_slot_r <= flt_sel_slot_r;
+    flt_word_r <= flt_sel_word_r;
+  end
+
+  // gram sum and filter rounding
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_gram_valid <= 1'b0;
+      o_flt_wr_en  <= 1'b0;
+    end else begin
+      o_gram_valid <= gram_v_r;
+      o_flt_wr_en  <= flt_v_r;
+    end
+    o_gram.epoch <= gram_epoch_r;
+    o_gram.retry <= gram_retry_r;
+    o_gram.group <= gram_group_r;
+    o_gram.mat_slot <= gram_mat_slot_r;
+    o_gram.row <= gram_row_r;
+    o_gram.last <= gram_last_r;
+    o_gram.values <= '0;
+    for (int j = 0; j < int'(Q); j++) begin
+      o_gram.values[j] <= cadd(pair01_r[j], pair23_r[j]);
+    end
+    o_flt_wr_slot <= flt_slot_r;
+    o_flt_wr_word <= flt_word_r;
+    for (int a = 0; a < int'(PLANE_ANT); a++) begin
+      o_flt_wr_data[a*CPLX16_W+:CPLX16_W] <= {
+        round_sat(flt_pre_im_r[a], flt_inc_r[a]), round_sat(flt_pre_re_r[a], flt_inc_r[a])
+      };
+    end
+  end
+
+  assign o_busy = active_r || gram_v_r || o_gram_valid || flt_sel_v_r || flt_v_r || o_flt_wr_en ||
+      o_det_valid;
+
+`ifndef SYNTHESIS
+  shadow_not_overwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !active_r || beat_last)
+  else $error("shadow copied before the previous drain ended");
+`endif
+
+endmodule

@@ -1,0 +1,407 @@
+module sq_array_seq
+  import sq_pkg::*;
+  import sq_array_pkg::*;
+#(
+    parameter int unsigned D = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the shape fields of the job are used
+    input job_t i_job,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic i_cmd_valid,
+    input array_cmd_t i_cmd,
+    output logic o_cmd_ready,
+
+    output arr_det_rd_t o_det_rd,
+    output arr_ch_rd_t o_ch_rd,
+    output arr_op_t o_op,
+    output phase_e o_owner,
+    output logic o_busy
+);
+
+  localparam int unsigned Q = D / 2;
+  localparam int unsigned Q_SHIFT = $clog2(Q);
+  localparam int unsigned ELEMS = 2 * D;
+  localparam int unsigned PAIRS = D;
+  localparam int unsigned CNT_W = SLOT_CNT_W + 1;
+  localparam int unsigned FLT_TAIL = OP_TAP + CELL_STAGES + FLT_DRAIN_LAT + 2;
+
+  typedef struct packed {
+    logic [PLANE_W:0] plane;
+    logic [SLOT_CNT_W-1:0] step;
+  } pos_t;
+
+  // job shape
+  logic n8;
+  logic [PLANE_W:0] planes;
+  logic [LAYER_W-1:0] layers;
+  logic [LAYER_W-1:0] gram_plane_len;
+  logic [LAYER_W-1:0] gram_words;
+  logic [LAYER_W-1:0] gram_red;
+  logic [CNT_W-1:0] gram_len;
+  logic [CNT_W-1:0] det_copy;
+  logic [CNT_W-1:0] flt_window;
+
+  assign n8 = i_job.antennas == ANT_W'(8);
+  assign planes = i_job.planes;
+  assign layers = i_job.layers;
+  assign gram_plane_len = (layers > LAYER_W'(4)) ? layers : LAYER_W'(4);
+  assign gram_words = n8 ? (layers + LAYER_W'(1)) >> 1 : layers;
+  assign gram_red = n8 ? LAYER_W'(2) : LAYER_W'(4);
+  assign gram_len = CNT_W'(gram_plane_len) * CNT_W'(planes);
+  assign det_copy = CNT_W'(DET_PLANE_SLOTS) * (CNT_W'(planes) - 1) + (n8 ? CNT_W'(7) : CNT_W'(15));
+  assign flt_window = (CNT_W'(planes) - 1) * CNT_W'(layers);
+
+  // pending and active commands
+  logic queued_v_r;
+  array_cmd_t queued_r;
+  logic active_v_r;
+  array_cmd_t active_r;
+  pos_t active_pos_r;
+  logic [MAX_PASS_ELEMS-1:0] active_valid_r;
+  logic [QUAD_W-1:0] active_qnext_r;
+  logic [CNT_W-1:0] gap_r;
+  logic gram_bank_r;
+  logic det_bank_r;
+  logic [CNT_W-1:0] flt_busy_r[FLT_SLOTS];
+
+  // candidate slot of this cycle
+  logic slot_v;
+  logic slot_new;
+  array_cmd_t slot_cmd;
+  pos_t pos;
+  logic [MAX_PASS_ELEMS-1:0] slot_valid;
+  logic [QUAD_W-1:0] slot_qnext;
+  logic [QUAD_W-1:0] queued_qnext;
+  logic at_start;
+  logic [CNT_W-1:0] slot_copy;
+  logic [CNT_W-1:0] slot_drain;
+  logic gate_ok;
+  logic emit;
+  logic pass_end;
+  logic cmd_end;
+  pos_t pos_nxt;
+
+  arr_det_rd_t det_rd;
+  arr_ch_rd_t ch_rd;
+  arr_op_t op;
+
+  // element mask and quadrant split of a detection pass
+  function automatic logic [QUAD_W-1:0] first_next_quad(input logic [ELEM_W-1:0] count,
+                                                        input logic [ELEM_W-1:0] count_next);
+    int quads;
+    quads = (int'(count) + int'(Q) - 1) >> Q_SHIFT;
+    if (count_next == '0 || quads >= 4) begin
+      return QUAD_W'(NO_NEXT_QUAD);
+    end
+    return QUAD_W'(quads);
+  endfunction
+
+  function automatic logic [MAX_PASS_ELEMS-1:0] elem_mask(input logic [ELEM_W-1:0] count,
+                                                          input logic [ELEM_W-1:0] count_next,
+                                                          input logic [QUAD_W-1:0] qnext);
+    logic [MAX_PASS_ELEMS-1:0] mask;
+    mask = '0;
+    for (int e = 0; e < int'(ELEMS); e++) begin
+      if (e / int'(Q) < int'(qnext)) begin
+        mask[e] = e < int'(count);
+      end else begin
+        mask[e] = e - int'(qnext) * int'(Q) < int'(count_next);
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [SMP_ADDR_W-1:0] ring(input logic [SMP_ADDR_W:0] addr);
+    return (addr >= (SMP_ADDR_W + 1)'(SMP_WORDS)) ? SMP_ADDR_W'(addr - (SMP_ADDR_W + 1)'(SMP_WORDS))
+                                                 : SMP_ADDR_W'(addr);
+  endfunction
+
+  // candidate selection
+  always_comb begin
+    slot_new = !active_v_r && queued_v_r;
+    slot_v = active_v_r || queued_v_r;
+    slot_cmd = active_v_r ? active_r : queued_r;
+    pos = active_v_r ? active_pos_r : '0;
+    queued_qnext = first_next_quad(queued_r.elem_count, queued_r.elem_count_next);
+    slot_qnext = active_v_r ? active_qnext_r : queued_qnext;
+    slot_valid = active_v_r ? active_valid_r :
+        elem_mask(queued_r.elem_count, queued_r.elem_count_next, queued_qnext);
+  end
+
+  // start gates of every pass and filter plane
+  // A pass must not copy into the shadows before the previous drain has read them. A detection
+  // pass reads its filters one plane ahead of its operands, so it also waits until the last filter
+  // write into those slots is at most (P - 1) * L cycles away.
+  always_comb begin
+    at_start   = 1'b0;
+    slot_copy  = '0;
+    slot_drain = '0;
+    unique case (slot_cmd.phase)
+      PH_GRAM: begin
+        at_start   = pos.plane == '0 && pos.step == '0;
+        slot_copy  = gram_len - 1;
+        slot_drain = CNT_W'(layers);
+      end
+      PH_FILTER: begin
+        at_start   = pos.step == '0;
+        slot_copy  = CNT_W'(layers) - 1;
+        slot_drain = CNT_W'(layers);
+      end
+      PH_DETECT: begin
+        at_start   = pos.plane == '0 && pos.step == '0;
+        slot_copy  = det_copy;
+        slot_drain = CNT_W'(D);
+      end
+      default: begin
+      end
+    endcase
+    gate_ok = !at_start || slot_copy >= gap_r;
+    if (at_start && slot_cmd.phase == PH_DETECT) begin
+      if (flt_busy_r[slot_cmd.group[0]] > flt_window) begin
+        gate_ok = 1'b0;
+      end
+      if (slot_qnext != QUAD_W'(NO_NEXT_QUAD) &&
+          flt_busy_r[slot_cmd.group_next[0]] > flt_window) begin
+        gate_ok = 1'b0;
+      end
+    end
+    emit = slot_v && gate_ok;
+  end
+
+  // slot contents
+  always_comb begin
+    logic [PLANE_W:0] last_plane;
+    logic plane_end;
+    logic [SLOT_CNT_W-1:0] red_first;
+    int pair;
+    int elem;
+    int rel;
+    logic [SMP_ADDR_W:0] addr;
+    last_plane = planes - 1;
+    red_first = '0;
+    pair = 0;
+    elem = 0;
+    rel = 0;
+    addr = '0;
+    det_rd = '0;
+    ch_rd = '0;
+    op = '0;
+    plane_end = 1'b0;
+    cmd_end = 1'b0;
+    pass_end = 1'b0;
+
+    op.phase = slot_cmd.phase;
+    op.epoch = slot_cmd.epoch;
+    op.retry = slot_cmd.retry;
+    op.group = slot_cmd.group;
+    op.group_next = slot_cmd.group_next;
+    op.mat_slot = slot_cmd.mat_slot;
+    op.elem_first = slot_cmd.elem_first;
+    op.elem_count = slot_cmd.elem_count + slot_cmd.elem_count_next;
+    op.quad_next = slot_qnext;
+    op.elem_valid = slot_valid;
+    op.n8 = n8;
+    op.layers = layers;
+    op.index = INDEX_W'(pos.step);
+    op.flt_base = FLT_WORD_W'(pos.plane * layers);
+
+    unique case (slot_cmd.phase)
+      PH_GRAM: begin
+        red_first = SLOT_CNT_W'(gram_plane_len - gram_red);
+        plane_end = pos.step == SLOT_CNT_W'(gram_plane_len - 1);
+        pass_end = plane_end && pos.plane == last_plane;
+        cmd_end = pass_end;
+        ch_rd.en = pos.step < SLOT_CNT_W'(gram_words);
+        ch_rd.gram = 1'b1;
+        ch_rd.slot = slot_cmd.ch_slot;
+        ch_rd.word = n8 ? CH_WORD_W'(pos.step) : CH_WORD_W'(pos.plane * layers + pos.step);
+        ch_rd.bank = gram_bank_r ^ pos.plane[0];
+        ch_rd.index = INDEX_W'(pos.step);
+        ch_rd.n8 = n8;
+        op.acc = pos.step >= red_first;
+        op.index = INDEX_W'(pos.step - red_first);
+        op.first = pos.plane == '0 && pos.step == red_first;
+        op.last = pass_end;
+        op.bank = gram_bank_r ^ pos.plane[0];
+      end
+      PH_FILTER: begin
+        plane_end = pos.step == SLOT_CNT_W'(layers - 1);
+        pass_end = plane_end;
+        cmd_end = plane_end && pos.plane == last_plane;
+        ch_rd.en = 1'b1;
+        ch_rd.slot = slot_cmd.ch_slot;
+        ch_rd.word = n8 ? CH_WORD_W'(pos.step >> 1) : CH_WORD_W'(pos.plane * layers + pos.step);
+        ch_rd.index = INDEX_W'(pos.step);
+        ch_rd.n8 = n8;
+        op.acc = 1'b1;
+        op.first = pos.step == '0;
+        op.last = plane_end;
+      end
+      PH_DETECT: begin
+        pair = int'(pos.step);
+        plane_end = pos.step == SLOT_CNT_W'(DET_PLANE_SLOTS - 1);
+        pass_end = plane_end && pos.plane == last_plane;
+        cmd_end = pass_end;
+        det_rd.bank = det_bank_r ^ pos.plane[0];
+        det_rd.index = INDEX_W'(pos.step);
+        det_rd.n8 = n8;
+        if (pair < int'(PAIRS)) begin
+          for (int port = 0; port < 2; port++) begin
+            elem = 2 * pair + port;
+            if ((elem >> Q_SHIFT) < int'(slot_qnext)) begin
+              rel  = elem;
+              addr = (SMP_ADDR_W + 1)'(slot_cmd.smp_base);
+            end else begin
+              rel  = elem - int'(slot_qnext) * int'(Q);
+              addr = (SMP_ADDR_W + 1)'(slot_cmd.smp_base_next);
+            end
+            if (n8) begin
+              addr = addr + (SMP_ADDR_W + 1)'(rel >> 1);
+              if (port == 0) begin
+                det_rd.smp_en[0]   = slot_valid[elem] || slot_valid[elem+1];
+                det_rd.smp_addr[0] = ring(addr);
+              end
+            end else begin
+              addr = addr + (SMP_ADDR_W + 1)'(rel * int'(planes) + int'(pos.plane));
+              det_rd.smp_en[port] = slot_valid[elem];
+              det_rd.smp_addr[port] = ring(addr);
+            end
+          end
+        end
+        det_rd.flt_en[0] = pos.step < SLOT_CNT_W'(layers) && slot_qnext != '0;
+        det_rd.flt_en[1] = pos.step < SLOT_CNT_W'(layers) && slot_qnext != QUAD_W'(NO_NEXT_QUAD);
+        det_rd.flt_slot[0] = slot_cmd.group[0];
+        det_rd.flt_slot[1] = slot_cmd.group_next[0];
+        det_rd.flt_word[0] = FLT_WORD_W'(pos.plane * layers + pos.step);
+        det_rd.flt_word[1] = FLT_WORD_W'(pos.plane * layers + pos.step);
+        op.acc = pos.step < (n8 ? SLOT_CNT_W'(8) : SLOT_CNT_W'(16));
+        op.first = pos.plane == '0 && pos.step == '0;
+        op.last = pos.plane == last_plane && pos.step == (n8 ? SLOT_CNT_W'(7) : SLOT_CNT_W'(15));
+        op.bank = det_bank_r ^ pos.plane[0];
+      end
+      default: begin
+      end
+    endcase
+
+    op.valid = 1'b1;
+    op.cmd_last = cmd_end;
+
+    pos_nxt = pos;
+    if (plane_end) begin
+      pos_nxt.step  = '0;
+      pos_nxt.plane = pos.plane + 1;
+    end else begin
+      pos_nxt.step = pos.step + 1;
+    end
+  end
+
+  assign o_cmd_ready = !queued_v_r;
+
+  // command registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_v_r <= 1'b0;
+      active_v_r <= 1'b0;
+      queued_r <= '0;
+      active_r <= '0;
+      active_pos_r <= '0;
+      active_valid_r <= '0;
+      active_qnext_r <= '0;
+    end else begin
+      if (emit && slot_new) begin
+        queued_v_r <= 1'b0;
+        active_r <= queued_r;
+        active_valid_r <= slot_valid;
+        active_qnext_r <= slot_qnext;
+      end
+      if (i_cmd_valid && o_cmd_ready) begin
+        queued_v_r <= 1'b1;
+        queued_r   <= i_cmd;
+      end
+      if (emit) begin
+        active_v_r   <= !cmd_end;
+        active_pos_r <= pos_nxt;
+      end
+    end
+  end
+
+  // copy gate, staging banks and filter store write tails
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_r <= '0;
+      gram_bank_r <= 1'b0;
+      det_bank_r <= 1'b0;
+      for (int s = 0; s < int'(FLT_SLOTS); s++) begin
+        flt_busy_r[s] <= '0;
+      end
+    end else begin
+      if (emit && at_start) begin
+        gap_r <= slot_copy + slot_drain - 1;
+      end else if (gap_r != '0) begin
+        gap_r <= gap_r - 1;
+      end
+      if (emit && pass_end && planes == (PLANE_W + 1)'(1)) begin
+        if (slot_cmd.phase == PH_GRAM) begin
+          gram_bank_r <= !gram_bank_r;
+        end
+        if (slot_cmd.phase == PH_DETECT) begin
+          det_bank_r <= !det_bank_r;
+        end
+      end
+      for (int s = 0; s < int'(FLT_SLOTS); s++) begin
+        if (emit && cmd_end && slot_cmd.phase == PH_FILTER && slot_cmd.group[0] == 1'(s)) begin
+          flt_busy_r[s] <= CNT_W'(FLT_TAIL);
+        end else if (flt_busy_r[s] != '0) begin
+          flt_busy_r[s] <= flt_busy_r[s] - 1;
+        end
+      end
+    end
+  end
+
+  // slot outputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_det_rd <= '0;
+      o_ch_rd <= '0;
+      o_op <= '0;
+      o_owner <= PH_IDLE;
+    end else begin
+      o_det_rd <= emit && slot_cmd.phase == PH_DETECT ? det_rd : '0;
+      o_ch_rd <= emit && (slot_cmd.phase == PH_GRAM || slot_cmd.phase == PH_FILTER) ? ch_rd : '0;
+      o_op <= emit ? op : '0;
+      o_owner <= slot_v ? slot_cmd.phase : PH_IDLE;
+    end
+  end
+
+  assign o_busy = active_v_r || queued_v_r;
+
+`ifndef SYNTHESIS
+  cmd_handshake_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
+      i_cmd
+  ))
+  else $error("array command changed before it was accepted");
+
+  cmd_phase_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid |-> i_cmd.phase inside {PH_GRAM, PH_FILTER, PH_DETECT})
+  else $error("array command with a phase the array does not run");
+
+  det_pass_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && i_cmd.phase == PH_DETECT |->
+      32'(i_cmd.elem_count) + 32'(i_cmd.elem_count_next) <= ELEMS && i_cmd.elem_count != '0)
+  else $error("detection pass larger than the array");
+
+  shape_supported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid |-> 32'(i_job.layers) <= Q && (D >= 16 || i_job.antennas == ANT_W'(8)))
+  else $error("job shape not supported at this array size");
+`endif
+
+endmodule

@@ -1,0 +1,189 @@
+module sq_array_stage
+  import sq_pkg::*;
+  import sq_array_pkg::*;
+#(
+    parameter int unsigned D = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // landing and operand words carry fields for other taps of the same line
+    input arr_det_rd_t i_det_land,
+    input logic [1:0][SMP_DATA_W-1:0] i_smp_data,
+    input logic [1:0][SMP_DATA_W-1:0] i_flt_data,
+
+    // channel words landing from the channel slot
+    input arr_ch_rd_t i_ch_land,
+    input logic [SMP_DATA_W-1:0] i_ch_data,
+
+    // operand build
+    input arr_op_t i_op,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [D/2-1:0][CPLX16_W-1:0] i_coef_col,
+    output logic [3:0][D/2-1:0][CPLX16_W-1:0] o_row,
+    output logic [3:0][D/2-1:0][CPLX16_W-1:0] o_col,
+    output logic o_acc,
+    output logic o_first,
+    output logic o_last,
+    output logic o_conj_row,
+    output logic o_conj_out
+);
+
+  localparam int unsigned Q = D / 2;
+  localparam int unsigned ELEMS = 2 * D;
+  localparam int unsigned LANES = (D >= 8) ? PLANE_ANT : PLANE_ANT / 2;
+  localparam int unsigned HALF_LANES = PLANE_ANT / 2;
+
+  typedef logic [LANES-1:0][CPLX16_W-1:0] lanes_t;
+
+  lanes_t smp_r[2][ELEMS];
+  lanes_t flt_r[2][2][Q];
+  lanes_t gram_r[2][Q];
+  logic [FLT_DELAY-1:0][SMP_DATA_W-1:0] flt_delay_r;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the small build stages only the lower half of a word
+  function automatic lanes_t low_lanes(input logic [SMP_DATA_W-1:0] word);
+    return word[LANES*CPLX16_W-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic lanes_t high_lanes(input logic [SMP_DATA_W-1:0] word);
+    lanes_t out;
+    out = '0;
+    for (int i = 0; i < HALF_LANES && i < int'(LANES); i++) begin
+      out[i] = word[(HALF_LANES+i)*CPLX16_W+:CPLX16_W];
+    end
+    return out;
+  endfunction
+
+  // sample and filter landing
+  always_ff @(posedge i_clk) begin
+    int pair;
+    pair = int'(i_det_land.index);
+    if (i_det_land.smp_en[0] && 2 * pair + 1 < int'(ELEMS)) begin
+      smp_r[i_det_land.bank][2*pair] <= low_lanes(i_smp_data[0]);
+      if (i_det_land.n8) begin
+        smp_r[i_det_land.bank][2*pair+1] <= high_lanes(i_smp_data[0]);
+      end
+    end
+    if (i_det_land.smp_en[1] && 2 * pair + 1 < int'(ELEMS)) begin
+      smp_r[i_det_land.bank][2*pair+1] <= low_lanes(i_smp_data[1]);
+    end
+    for (int port = 0; port < 2; port++) begin
+      if (i_det_land.flt_en[port] && pair < int'(Q)) begin
+        flt_r[port][i_det_land.bank][pair] <= low_lanes(i_flt_data[port]);
+      end
+    end
+  end
+
+  // channel landing for the gram transpose
+  always_ff @(posedge i_clk) begin
+    int layer;
+    layer = int'(i_ch_land.index);
+    if (i_ch_land.en && i_ch_land.gram) begin
+      if (i_ch_land.n8) begin
+        if (2 * layer < int'(Q)) begin
+          gram_r[i_ch_land.bank][2*layer] <= low_lanes(i_ch_data);
+        end
+        if (2 * layer + 1 < int'(Q)) begin
+          gram_r[i_ch_land.bank][2*layer+1] <= high_lanes(i_ch_data);
+        end
+      end else if (layer < int'(Q)) begin
+        gram_r[i_ch_land.bank][layer] <= low_lanes(i_ch_data);
+      end
+    end
+  end
+
+  // filter channel words wait out the gram lead
+  always_ff @(posedge i_clk) begin
+    flt_delay_r[0] <= i_ch_data;
+    for (int i = 1; i < int'(FLT_DELAY); i++) begin
+      flt_delay_r[i] <= flt_delay_r[i-1];
+    end
+  end
+
+  // operand build
+  always_comb begin
+    int   index;
+    int   layers;
+    int   ants;
+    int   gram_ant;
+    int   flt_ant;
+    int   flt_lane;
+    logic det_port;
+    gram_ant = 0;
+    flt_ant = 0;
+    flt_lane = 0;
+    det_port = 1'b0;
+    index = int'(i_op.index);
+    layers = int'(i_op.layers);
+    ants = i_op.n8 ? HALF_LANES : PLANE_ANT;
+    o_row = '0;
+    o_col = '0;
+    for (int q = 0; q < 4; q++) begin
+      unique case (i_op.phase)
+        PH_GRAM: begin
+          gram_ant = i_op.n8 ? 2 * q + index : 4 * q + index;
+          for (int k = 0; k < int'(Q); k++) begin
+            if (k < layers && gram_ant < int'(LANES)) begin
+              o_row[q][k] = gram_r[i_op.bank][k][gram_ant];
+              o_col[q][k] = gram_r[i_op.bank][k][gram_ant];
+            end
+          end
+        end
+        PH_FILTER: begin
+          for (int k = 0; k < int'(Q); k++) begin
+            if (k < layers) begin
+              o_row[q][k] = i_coef_col[k];
+            end
+            flt_ant  = (q / 2) * int'(D) + (q % 2) * int'(Q) + k;
+            flt_lane = (i_op.n8 && i_op.index[0]) ? flt_ant + HALF_LANES : flt_ant;
+            if (flt_ant < ants) begin
+              o_col[q][k] = flt_delay_r[FLT_DELAY-1][flt_lane*CPLX16_W+:CPLX16_W];
+            end
+          end
+        end
+        PH_DETECT: begin
+          det_port = q >= int'(i_op.quad_next);
+          for (int k = 0; k < int'(Q); k++) begin
+            if (k < layers && index < int'(LANES)) begin
+              o_row[q][k] = flt_r[det_port][i_op.bank][k][index];
+            end
+            if (i_op.elem_valid[q*Q+k] && index < int'(LANES)) begin
+              o_col[q][k] = smp_r[i_op.bank][q*Q+k][index];
+            end
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign o_acc = i_op.valid && i_op.acc;
+  assign o_first = i_op.first;
+  assign o_last = i_op.last;
+  // the filter takes B'q times conj(h) as the conjugate of conj(B'q) times h
+  assign o_conj_row = i_op.phase != PH_DETECT;
+  assign o_conj_out = i_op.phase == PH_FILTER;
+
+`ifndef SYNTHESIS
+  sample_landing_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|i_det_land.smp_en) |-> 32'(i_det_land.index) < D)
+  else $error("sample word landing outside the transpose");
+
+  filter_landing_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|i_det_land.flt_en) |-> 32'(i_det_land.index) < Q)
+  else $error("filter word landing outside the transpose");
+
+  operand_lane_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_op.valid && i_op.acc && i_op.phase == PH_DETECT |-> 32'(i_op.index) < LANES)
+  else $error("detection operand lane outside the staging");
+`endif
+
+endmodule
