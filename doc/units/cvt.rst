@@ -1,0 +1,241 @@
+Conversion unit
+===============
+
+``sq_cvt`` sits on both sides of the Gauss-Jordan engine. Its loading path turns each Gram matrix
+drained from the array into a loaded binary32 matrix for ``sq_gj``. Its coefficient path turns the
+second read-out of each inverse, with the per-layer factors of ``sq_post``, into the 16-bit filter
+coefficients and drain shifts that the array uses for filter formation. The two paths share no
+state. Every value follows the numerics chapter (sections Gram, Loading, Filter coefficients and
+Conversions) bit for bit.
+
+``sq_cvt`` contains ``sq_cvt_load`` and ``sq_cvt_coef``. The converters ``sq_cvt_fix2f`` and
+``sq_cvt_f2fix`` and the queue ``sq_cvt_fifo`` are its building blocks. ``sq_post`` uses the same
+queue.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 16 50
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``i_job``, ``i_cfg``
+     - in
+     - ``job_t``, ``cfg_t``
+     - Running job (epoch, mode, layer count, noise) and the PIVOT_THRESH, RETRY_LOAD and
+       REF_FLOOR registers.
+   * - ``i_term``
+     - in
+     - 1
+     - Termination. While it is high every input is dropped and every queue is emptied.
+   * - ``i_gram_valid``, ``i_gram``
+     - in
+     - ``gram_row_t``
+     - Gram drain, one row per cycle. There is no ready, so a row is taken in the cycle it is
+       valid. Rows of another epoch are dropped.
+   * - ``o_mat_valid``, ``o_mat``, ``i_mat_ready``
+     - out
+     - ``gj_mat_t``
+     - Matrix header to ``sq_gj``.
+   * - ``o_elem_valid``, ``o_elem``, ``i_elem_ready``
+     - out
+     - ``gj_elem_t``
+     - The ``n * n`` elements of the matrix in row-major order, ``last`` on the final one.
+   * - ``i_rd_valid``, ``i_rd``, ``o_rd_ready``
+     - in
+     - ``gj_rd_t``
+     - Second read-out of the inverse, row-major.
+   * - ``i_fac_valid``, ``i_fac``, ``o_fac_ready``
+     - in
+     - ``factor_t``
+     - Bias factor ``d_k`` and filter exponent ``g_k`` of each layer, in row order.
+   * - ``o_coef_valid``, ``o_coef``, ``i_coef_ready``
+     - out
+     - ``coef_t``
+     - Coefficients to the array, one element per beat in row-major order, with the row shift
+       ``sh_k``.
+   * - ``o_coef_done_valid``, ``o_coef_done_group``
+     - out
+     - 1, 9
+     - One-cycle pulse one cycle after the last coefficient of a group is taken.
+   * - ``o_fpu_req_valid``, ``o_fpu_req``, ``i_fpu_req_ready``, ``i_fpu_rsp``
+     - both
+     - ``fpu_req_t``, ``fpu_rsp_t``
+     - Client 0 of ``sq_fpu``, used by the header engine.
+   * - ``o_idle``
+     - out
+     - 1
+     - Nothing is buffered, converted or waiting on an operator response.
+
+All handshakes follow the usual rule: a transfer takes place in a cycle where valid and ready are
+both high, and a valid output holds its value until it is taken. Complex values carry the real
+part in the low half (bits 47:0 of a Gram accumulator, bits 31:0 of a binary32 pair, bits 15:0 of
+a coefficient).
+
+Loading path
+------------
+
+Raw storage
+~~~~~~~~~~~
+
+A Gram row is written unconverted into 16 column banks (``sq_ram_1r1w``, 128 words of 96 bits).
+The word address is the matrix slot and the row, so a matrix stays in place until it has been
+streamed out. Row ``i`` writes only the banks ``j >= i``, which holds the upper triangle. Because
+the scheduler issues a Gram only into a free matrix slot, the storage can never overflow and the
+drain needs no ready.
+
+The diagonal element of each row is converted on arrival by its own ``fix2f``. The result goes
+into a 128-word diagonal memory and into a running maximum, ``dmax``. The last row of a matrix
+pushes the slot, group, epoch, retry flag and ``dmax`` into an eight-entry matrix queue.
+
+Header engine
+~~~~~~~~~~~~~
+
+The header engine takes one matrix at a time from the queue and works out its loading through
+the operator port. The operations run in this order, each waiting for the result it needs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Operations
+   * - Retry loading (retry only)
+     - ``fmul(RETRY_LOAD, dmax)``, then ``fadd(lambda0, product)``
+   * - Loaded diagonal
+     - ``fadd(G_ii, lambda)`` for every row, issued back to back, tag = row
+   * - Reference
+     - ``fmul(ref, ref)``, then ``fmul(PIVOT_THRESH, ref2)``
+
+``lambda0`` is the flushed noise for MMSE and +0 for ZF. The loaded diagonal is written into a
+second 128-word memory and compared into ``ref`` as the results return. The header then holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``tag``
+     - Group index modulo 256.
+   * - ``dim``
+     - Layer count of the job.
+   * - ``singular``, ``ref_floor``
+     - Both set when ``ref <= REF_FLOOR`` (binary32 compare).
+   * - ``thresh``, ``lambda``
+     - ``fmul(PIVOT_THRESH, ref2)`` and the loading applied.
+
+With the operator port free, the header of an 8 x 8 matrix is ready 45 cycles after its last
+Gram row (measured by the unit testbench). It is worked out while the previous matrix is being
+streamed, which takes 64 cycles.
+
+Element streamer
+~~~~~~~~~~~~~~~~
+
+The streamer presents the header and, once it is taken, reads one element per cycle. An element
+below the diagonal reads its mirror above the diagonal. The real and imaginary accumulators go
+through two ``fix2f`` converters. The imaginary part of a mirrored element has its sign bit
+inverted, so a zero imaginary part becomes -0 below the diagonal. A diagonal element is replaced
+by the loaded diagonal with an imaginary part of +0. Results enter an eight-entry output queue,
+and a read is issued only when the queue has room for every read in flight. The next header is
+presented after the last element of the current matrix has been taken.
+
+A group at the reference floor is still streamed in full, so ``sq_gj`` sees the same sequence for
+every matrix.
+
+Coefficient path
+----------------
+
+Factors enter a 32-entry queue, enough for two 16-layer groups or four 8-layer groups. A counter
+of complete groups (factors up to ``last``) gates the read-out: a beat of the second read-out is
+taken only when at least one complete group is queued and the head factor is visible. The head
+factor belongs to the row being read, and it is released with the row's last element.
+
+Each element is scaled by two ``sq_fp_mul`` instances, ``cscale(B, d_k)``. A singular group
+(``singular`` on the read-out) gives zero elements whatever the factor. After the multipliers the
+largest biased exponent of the row's parts gives ``e_k = 126 - emax`` (0 for an all-zero row) and
+the row shift ``sh_k = clamp(15 + e_k - g_k, -16, 63)``. Scaled elements wait in a 32-entry queue
+and the row's exponent and shift in a row queue, because no element of a row can be converted
+before the row's last element is known. Two ``f2fix`` converters with shift ``e_k + 15`` then fill
+an eight-entry output queue.
+
+The path takes one element per cycle. The last coefficient of an 8 x 8 group leaves 17 cycles
+after its last read-out beat when the array takes every coefficient at once (measured by the unit
+testbench).
+
+Converters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 27 28
+
+   * - Module
+     - Stage 1
+     - Stage 2
+     - Stage 3
+   * - ``sq_cvt_fix2f``
+     - Sign and magnitude (48-bit negate)
+     - Leading-zero count and normalizing shift
+     - Round to nearest even on guard and sticky bits, exponent, pack
+   * - ``sq_cvt_f2fix``
+     - Decode, bit position ``E - 150 + s``, class, signed mantissa
+     - Add half of the dropped weight, arithmetic shift
+     - Saturate to 16 bits
+
+``sq_cvt_fix2f`` takes ``IN_W``-bit values with ``FRAC`` fraction bits (48 and 30 here), a range
+for which no result is subnormal or infinite. An elaboration check rejects other ranges.
+``sq_cvt_f2fix`` treats zero and NaN as 0, infinity and any position at or above bit 0 as
+saturation, and a position below -24 as 0. Both carry a metadata word beside the value.
+
+Termination
+-----------
+
+``i_term`` clears every queue, pipeline valid bit and state machine in the cycle it is seen, and
+the unit drops all inputs while it stays high. The header engine counts operator requests in
+flight, ignores their late responses, and ``o_idle`` stays low until they have returned.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``mat_stable``, ``elem_stable``, ``coef_stable``, ``fpu_stable``
+     - A valid output that is not taken keeps its value.
+   * - ``gram_dim``
+     - A Gram row lies inside the job's matrix and ``last`` marks row ``L - 1``.
+   * - ``mat_queue_space``
+     - No more matrices wait than there are slots.
+   * - ``factor_matches_row``
+     - A read-out beat is taken only with the factor of its own group and row.
+   * - ``coef_done_after_last``
+     - The done pulse follows the last coefficient of its group.
+   * - ``no_overflow``, ``no_underflow`` (queue)
+     - No push into a full queue and no pop from an empty one.
+
+Verification
+------------
+
+The unit testbench ``dv/cvt/tb_cvt.sv`` runs ``sq_cvt`` with the real ``sq_fpu``. Expected values
+come from the reference model's binary32 operators over DPI (``sq_fix2f``, ``sq_fadd``,
+``sq_fmul``, ``sq_f2fix``). Gram matrices come from random channels of 8 to 64 antennas at random
+levels, all-zero channels, channels with two identical columns and raw 48-bit accumulators, with
+retries, random gaps or back-to-back drains of up to eight matrices, rows of another epoch and
+random backpressure. The coefficient side uses random inverses with zeros and subnormals, zero
+and infinite factors, singular groups and filter exponents from -64 to 63. Layer counts 1, 2, 3,
+4, 5, 8 and 16 and two terminations in mid-run are covered. Run it with ``dv/cvt/run.sh``.
+
+Known limitations
+-----------------
+
+The raw storage holds 96 bits per element for all eight slots (196,608 bits), which is more than
+the inversion engine's own slot storage. Packing the upper triangle would save about half.
+Downlink column scaling and the precoding side are not built.

@@ -1,0 +1,301 @@
+Factor and output unit
+======================
+
+``sq_post`` finishes each uplink group. Its factor engine reads the first read-out of the inverse
+and computes the per-layer bias factor, SINR, filter exponent and output shift. Its output path
+rounds the detection drain to Q4.12, packs it into the layout of ``x`` and writes it through the
+DMA. Its record sequencer writes one record per group in group order. A group table links the
+three: it keeps what the record and the output shift need from the factors of a group until the
+group's record is issued. The arithmetic follows the numerics chapter (sections Factors and
+Detection and output) and the memory images follow the interface chapter (sections Data in
+memory and Job completion).
+
+The unit contains ``sq_post_factor``, ``sq_post_round``, ``sq_post_pack`` and ``sq_post_record``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 16 48
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``i_job``, ``i_job_start``
+     - in
+     - ``job_t``, 1
+     - Running job and its start pulse, which clears the group table and the record state.
+   * - ``i_cfg``
+     - in
+     - ``cfg_t``
+     - MMSE_FLOOR register.
+   * - ``i_term``, ``i_term_status``, ``i_flush_done``
+     - in
+     - 1, ``status_e``, 1
+     - Termination (held high until the job ends), its record status, and the end of the flush.
+   * - ``i_rd_valid``, ``i_rd``, ``o_rd_ready``
+     - in
+     - ``gj_rd_t``
+     - First read-out of the inverse, row-major.
+   * - ``o_fac_valid``, ``o_fac``, ``i_fac_ready``
+     - out
+     - ``factor_t``
+     - ``d_k`` and ``g_k`` per layer to ``sq_cvt``, in row order.
+   * - ``o_fpu_req_valid``, ``o_fpu_req``, ``i_fpu_req_ready``, ``i_fpu_rsp``
+     - both
+     - ``fpu_req_t``, ``fpu_rsp_t``
+     - Client 1 of ``sq_fpu``.
+   * - ``i_det_valid``, ``i_det``
+     - in
+     - ``det_drain_t``
+     - Detection drain, taken in the cycle it is valid. Beats of another epoch are dropped.
+   * - ``o_out_free``
+     - out
+     - 1
+     - One pulse per detection pass whose outputs have all been handed to the DMA.
+   * - ``o_wr_req_valid``, ``o_wr_req``, ``i_wr_req_ready``
+     - out
+     - ``wr_req_t``
+     - Sample and record writes.
+   * - ``o_wr_beat_valid``, ``o_wr_beat``, ``i_wr_beat_ready``
+     - out
+     - ``wr_beat_t``
+     - Their beats, in request order.
+   * - ``i_wr_ack``
+     - in
+     - ``wr_ack_t``
+     - One WR_SAMPLES acknowledgement per group and one WR_RECORD acknowledgement per record.
+   * - ``o_out_backpressure``
+     - out
+     - 1
+     - High for one cycle after each cycle in which a sample request or any beat waited on the
+       DMA.
+   * - ``o_job_end``, ``o_job_end_flags``
+     - out
+     - 1, 8
+     - Pulse when the response of the last record has arrived, with the OR of all record flags.
+   * - ``o_idle``
+     - out
+     - 1
+     - The factor engine, the output path and the write port are empty. Records still owed to
+       later groups do not count, so the scheduler's flush can finish before the termination
+       records are written.
+
+Factor engine
+-------------
+
+Each row of the inverse gets one of four row contexts. A context is claimed by the row's first
+element, so the read-out stalls while all four are busy. Every element goes through
+``mag2`` (two ``sq_fp_mul`` and one ``sq_fp_add``) and then into an accumulating ``sq_fp_add``.
+Element ``j`` adds into partial sum ``p[j mod 4]`` of its context, and the first four elements add
+to +0. The partial sum that element ``j`` needs was started four elements earlier, which is more
+than the adder latency, so one element per cycle never waits. This is the interleaved
+accumulation of the conjugate-gradient thesis (section The Accumulator), with the final reduction
+done as two more additions per row. An elaboration check fails if ``FP_ADD_LAT`` exceeds four.
+The real part of element ``(k, k)`` is kept as ``Bkk``.
+
+When the last element of a row has left the adder, the context runs a fixed program of 19
+operations. Multiplications go to an own ``sq_fp_mul``, additions and subtractions to an own
+``sq_fp_add``, and the two reciprocals to the shared operator port:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 8 30
+
+   * - Op
+     - Result
+     - Op
+     - Result
+   * - 0-2
+     - ``s = (p0 + p1) + (p2 + p3)``
+     - 10
+     - ``h = sigma2 * t1``
+   * - 3
+     - ``a = lambda * Bkk``
+     - 11
+     - ``i = c * f``
+   * - 4
+     - ``c = lambda * lambda``
+     - 12
+     - ``den = h + i``
+   * - 5
+     - ``e = Bkk * Bkk``
+     - 13
+     - ``d = recip(mu)``
+   * - 6
+     - ``mu = 1 - a``
+     - 14
+     - ``mu2 = mu * mu``
+   * - 7
+     - ``b = lambda * s``
+     - 15
+     - ``rd = recip(den)``
+   * - 8
+     - ``t1 = Bkk - b``
+     - 16
+     - ``q = mu2 * rd``
+   * - 9
+     - ``f = s - e``
+     - 17, 18
+     - ``v = (d * d) * t1``
+
+Every cycle the engine issues, for each of the three, the lowest ready operation of the oldest
+context whose operands have returned. A port request is held in a request register until the port
+takes it. Its tag is the context and the operation index, so responses may return in any order. When all 19 results of the oldest
+context are in, the floors, saturation and exponent are applied in one cycle: a layer with
+``mu <= MMSE_FLOOR`` or a NaN ``mu`` gets ``d = 0``, ``sinr = 0``, ``g = 0`` and a floor flag, a
+layer with ``den <= 0``, NaN ``den``, ``q > SINR_MAX`` or NaN ``q`` gets ``SINR_MAX`` and a
+saturation flag, and a singular group gets ``d = 0``, ``sinr = 0`` and ``g = 0`` with no layer
+flags. ``d`` and ``recip(den)`` are computed for every row, and the selection discards what the
+rules exclude. The output shift is ``r_k = 18 + g_k``.
+
+``sigma2`` is the flushed noise of the job for MMSE and ZF alike, and ``lambda`` is taken from the
+read-out, so a retried group uses the loading that was really applied.
+
+Group table
+-----------
+
+The table has 16 entries, indexed by the group index modulo 16. An entry is claimed by the first
+element of a group's first read-out. The read-out of a group stalls while its entry is still held
+by the group 16 earlier, which has then not yet had its record issued.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Content
+   * - busy, done, acked
+     - Entry claimed, all factors out, WR_SAMPLES acknowledgement seen
+   * - ``r_k``
+     - Eight signed bytes, read by the output path and the record
+   * - ``sinr_k``
+     - ``sq_ram_1r1w`` of 128 words (entry, layer), read by the record sequencer
+   * - lambda, flags, floor mask
+     - Loading, record flags (RETRIED, SINGULAR and REF_FLOOR from the read-out, LAYER_FLOOR and
+       SINR_SAT from the layers) and one floor bit per layer
+
+Output path
+-----------
+
+A drain beat is registered together with the output shifts of its group. ``sq_post_round`` then
+rounds the 32 parts (two elements, eight layers, real and imaginary) in two stages. The first
+adds ``2^(r-1)`` for ``0 < r < 48``. The second shifts right by ``r``, gives 0 for ``r >= 48``,
+shifts left for ``r < 0`` (any nonzero value saturates for ``r <= -16``) and saturates to 16 bits.
+Layers ``l >= L`` give 0.
+
+``sq_post_pack`` places the elements without a divide. For the next group it works out, in a
+four-stage pipeline started as soon as the previous group begins, the first resource block
+``first + g * G``, the blocks ``G_g`` in the group, the run length ``12 * G_g`` and the run base
+``out + 48 * Lp * rb_first``. Within a group a subcarrier counter and a symbol counter advance by
+the elements of each beat, and the run base advances by ``lay_sym_stride`` at each symbol. The two
+elements of a beat are contiguous and never cross a 64-byte line, because every run starts at a
+multiple of ``8 * Lp`` bytes and the element index of a beat is even.
+
+The packed bytes are shifted to their offset in the line and merged into an open beat. The beat is
+closed when the line is full, at the end of a symbol run and at the end of a pass. Closing at every
+pass end keeps the output credits exact. Neighbouring groups never share a beat; where their bytes
+meet in one line each writes its own strobes. Closed beats form bursts of contiguous lines, closed
+at 16 beats, before a line that starts a new 4 KB page, at the end of a run and at the end of a
+pass. The burst carrying the last element of a group has ``group_last`` set.
+
+Closed beats go into a 64-entry beat queue and closed bursts into a 64-entry request queue. A
+detection pass has at most 16 drain beats and each closes at most one beat, so four passes (the
+four output credits) fit. A pass whose last drain beat carries no element and finds no open beat
+leaves a marker in the beat queue. The marker is never written and only returns the pass's
+credit once every earlier beat has gone.
+
+Record sequencer and write port
+-------------------------------
+
+The write port holds one request register and a four-entry queue of accepted requests, and sends
+beats strictly in the order of accepted requests. A record has priority over sample bursts when
+both are ready.
+
+The sequencer holds the next group whose record has not been issued. It starts a DONE record when
+that group's entry is busy, done and acknowledged, reads the group's SINR values in eight cycles,
+builds the two beats and waits for the request register. The group counts as issued in the cycle
+its request enters the register, and the register then holds until the DMA takes it. A record is
+never built twice. The record request is WR_RECORD at ``rec + 128 * g`` with ``len`` 1 and
+``group_last`` set. A record that crosses a 4 KB page is still one request, and the DMA splits it
+into two bursts with a single acknowledgement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Bytes
+     - DONE record
+   * - 0x00-0x03
+     - Group index, status 1, flags
+   * - 0x04-0x0f
+     - lambda, job tag, floor mask
+   * - 0x10-0x17
+     - ``r_k`` for ``k < L``, otherwise 0
+   * - 0x40-0x5f
+     - ``sinr_k`` for ``k < L``, otherwise 0
+
+Every other byte is 0. A termination record holds the group index, ``i_term_status`` and the tag.
+
+When ``i_term`` rises, a DONE record that has not reached the request register is dropped, the
+output path empties, and sample bursts not yet requested are discarded. Bursts already requested
+still send every beat, after which the beat queue is cleared. After ``i_flush_done`` the sequencer
+writes a termination record for every group from the next group to the last, one per group and in
+order. Record acknowledgements are counted for the whole job, whatever their response, and the
+response of the last one ends the job.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``records_in_order_formal``
+     - One expression over a count of issued records: every record request taken is for the
+       group equal to that count and below the group count, so each group gets one record, in
+       order, and none is repeated.
+   * - ``records_in_order``, ``record_acks_bounded``
+     - The same as a concurrent property, and no more record responses than records.
+   * - ``req_stable``, ``beat_stable``, ``fac_stable``, ``fpu_stable``
+     - A valid output that is not taken keeps its value.
+   * - ``output_in_region``
+     - Every sample burst starts inside the job's output region.
+   * - ``burst_contiguous``, ``open_beat_same_line``, ``beat_queue_space``
+     - Bursts are contiguous, a piece merges only into its own line, and the output buffer never
+       overruns.
+   * - ``table_entry_free``, ``det_group_known``, ``ack_for_busy_group``
+     - A table entry is never reused before its record, and drain beats and acknowledgements
+       refer to groups present in the table.
+   * - ``response_once``, ``response_expected``
+     - Every operator response answers one outstanding request.
+
+Verification
+------------
+
+The unit testbench ``dv/post/tb_post.sv`` runs ``sq_post`` with the real ``sq_fpu`` and a write
+port model with random backpressure and random acknowledgement delays. For every group a channel
+is drawn in C (``dv/post/tb_post_model.c``) and passed to the reference model, which gives the
+record image, the output shifts and the SINR values. The testbench also inverts the loaded Gram
+with the model's Gauss-Jordan routine, feeds that inverse as the read-out, and checks every
+factor, every output byte (padding layers included, no byte written twice or outside the layout)
+and every record word. Jobs cover layer counts 1, 2, 3, 4, 5 and 8, MMSE and ZF, group sizes 1, 2
+and 4 with partial last groups, 1 to 14 symbols, all-zero, duplicated-column and weak channels,
+empty drain beats, and three terminations at random points with both termination statuses. Run
+it with ``dv/post/run.sh``.
+
+Known limitations
+-----------------
+
+The inversion engine sends the first and the second read-out of a group on one port, one after
+the other, so the factor latency adds to the time that port is busy. In the unit testbench, with
+the next group held back in the same way, the last factor of an 8 x 8 group leaves 167 cycles
+after its first read-out element, and a group passes every 226 cycles (360 are budgeted). Four
+row contexts are the limit: the read-out stalls while all four rows wait for their programs.
+With read-outs back to back the engine finishes one 8 x 8 group every 143 cycles. The table keeps
+eight layers per group, which is the uplink maximum. The downlink column scale ``c_j`` and the
+precoded output are not built.

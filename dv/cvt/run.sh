@@ -1,0 +1,18 @@
+#!/usr/bin/env bash
+# builds and runs the conversion unit testbench
+set -euo pipefail
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+build="${BUILD:-$root/build}/dv_cvt"
+mkdir -p "$build"
+make -s -C "$root/dv/model" lib BUILD="$build/model"
+rtl="${RTL_DIR:-$root/rtl}"
+verilator --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-UNUSEDSIGNAL \
+  --top-module tb_cvt --Mdir "$build/obj" -o tb_cvt -j "$(nproc)" \
+  -LDFLAGS "$build/model/libsq_model.a -lm" \
+  "$rtl/sq_pkg.sv" "$rtl/sq_ram_1r1w.sv" "$rtl/sq_fp_add.sv" "$rtl/sq_fp_mul.sv" \
+  "$rtl/sq_fp_recip_seed.sv" "$rtl/sq_fp_recip.sv" "$rtl/sq_fp_rsqrt_seed.sv" "$rtl/sq_fp_rsqrt.sv" \
+  "$rtl/sq_fpu.sv" "$rtl/sq_cvt_fifo.sv" "$rtl/sq_cvt_fix2f.sv" "$rtl/sq_cvt_f2fix.sv" \
+  "$rtl/sq_cvt_load.sv" "$rtl/sq_cvt_coef.sv" "$rtl/sq_cvt.sv" \
+  "$root/dv/cvt/tb_cvt.sv" >"$build/build.log" 2>&1 || { tail -40 "$build/build.log"; exit 1; }
+"$build/obj/tb_cvt" +verilator+rand+reset+2 "$@"

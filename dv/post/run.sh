@@ -1,0 +1,20 @@
+#!/usr/bin/env bash
+# builds and runs the factor and output unit testbench
+set -euo pipefail
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+build="${BUILD:-$root/build}/dv_post"
+rtl="${RTL_DIR:-$root/rtl}"
+mkdir -p "$build"
+make -s -C "$root/dv/model" lib BUILD="$build/model"
+gcc -std=c99 -O2 -Wall -Wextra -Werror -ffp-contract=off -I"$root/dv/model" \
+  -c "$root/dv/post/tb_post_model.c" -o "$build/tb_post_model.o"
+verilator --binary --timing --assert -O2 --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-UNUSEDSIGNAL \
+  --top-module tb_post --Mdir "$build/obj" -o tb_post -j "$(nproc)" \
+  -LDFLAGS "$build/tb_post_model.o $build/model/libsq_model.a -lm" \
+  "$rtl/sq_pkg.sv" "$rtl/sq_ram_1r1w.sv" "$rtl/sq_fp_add.sv" "$rtl/sq_fp_mul.sv" \
+  "$rtl/sq_fp_recip_seed.sv" "$rtl/sq_fp_recip.sv" "$rtl/sq_fp_rsqrt_seed.sv" "$rtl/sq_fp_rsqrt.sv" \
+  "$rtl/sq_fpu.sv" "$rtl/sq_cvt_fifo.sv" "$rtl/sq_post_factor.sv" "$rtl/sq_post_round.sv" \
+  "$rtl/sq_post_pack.sv" "$rtl/sq_post_record.sv" "$rtl/sq_post.sv" \
+  "$root/dv/post/tb_post.sv" >"$build/build.log" 2>&1 || { tail -40 "$build/build.log"; exit 1; }
+"$build/obj/tb_post" +verilator+rand+reset+2 "$@"

@@ -1,0 +1,789 @@
+module tb_post;
+  import sq_pkg::*;
+
+  import "DPI-C" function void tbp_seed(input int seed);
+  import "DPI-C" function int tbp_make_group(
+    input int g,
+    input int kind,
+    input int mode,
+    input int antennas,
+    input int layers,
+    input int unsigned sigma2,
+    input int unsigned pivot_thresh,
+    input int unsigned retry_load,
+    input int unsigned mmse_floor,
+    input int unsigned ref_floor
+  );
+  import "DPI-C" function int unsigned tbp_b(
+    input int g,
+    input int k,
+    input int j,
+    input int part
+  );
+  import "DPI-C" function int tbp_singular(input int g);
+  import "DPI-C" function int tbp_retried(input int g);
+  import "DPI-C" function int tbp_ref_floor(input int g);
+  import "DPI-C" function int unsigned tbp_lambda(input int g);
+  import "DPI-C" function int unsigned tbp_flags(input int g);
+  import "DPI-C" function int unsigned tbp_scale(
+    input int g,
+    input int k
+  );
+  import "DPI-C" function int tbp_filter_exp(
+    input int g,
+    input int k
+  );
+  import "DPI-C" function int tbp_out_shift(
+    input int g,
+    input int k
+  );
+  import "DPI-C" function int unsigned tbp_record_word(
+    input int g,
+    input int unsigned tag,
+    input int word
+  );
+  import "DPI-C" function int tbp_round(
+    input longint value,
+    input int shift
+  );
+
+  import "DPI-C" function int unsigned tbp_debug(
+    input int g,
+    input int k,
+    input int which,
+    input int unsigned lambda,
+    input int unsigned sigma2
+  );
+
+  always @(posedge clk) begin
+    if ($test$plusargs("debug") && dut.u_factor.fin_take) begin
+      automatic int g = int'(dut.u_factor.ctx_group_r[dut.u_factor.fin_ctx]);
+      automatic int k = int'(dut.u_factor.ctx_row_r[dut.u_factor.fin_ctx]);
+      automatic int c = int'(dut.u_factor.fin_ctx);
+      $display("fin g%0d k%0d ctx%0d s %h/%h t1 %h/%h den %h/%h rd %h/%h p0 %h/%h p3 %h/%h", g, k,
+               c, dut.u_factor.ctx_reg_r[c][10], tbp_debug(g, k, 0, tbp_lambda(g), job.noise),
+               dut.u_factor.ctx_reg_r[c][16], tbp_debug(g, k, 2, tbp_lambda(g), job.noise),
+               dut.u_factor.ctx_reg_r[c][20], tbp_debug(g, k, 3, tbp_lambda(g), job.noise),
+               dut.u_factor.ctx_reg_r[c][23], tbp_debug(g, k, 4, tbp_lambda(g), job.noise),
+               dut.u_factor.ctx_reg_r[c][0], tbp_debug(g, k, 5, tbp_lambda(g), job.noise),
+               dut.u_factor.ctx_reg_r[c][3], tbp_debug(g, k, 8, tbp_lambda(g), job.noise));
+    end
+  end
+
+  always @(posedge clk) begin
+    if ($test$plusargs("trace_add") && cycle > 17070 && cycle < 17120)
+      $display("cycle %0d rst %0d term %0d add_issue %0d valid_pipe %b o_valid %0d busy %b sums %b",
+               cycle, rst_n, term, dut.u_factor.add_issue, dut.u_factor.add_busy_r,
+               dut.u_factor.add_done, dut.u_factor.ctx_busy_r, dut.u_factor.ctx_sums_r);
+  end
+
+  localparam int TIMEOUT = 3000000;
+  localparam int PASS_BEATS = 16;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int   cycle = 0;
+  int   passed = 0;
+  int   failed = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  job_t job;
+  logic job_start;
+  cfg_t cfg;
+  logic term;
+  status_e term_status;
+  logic flush_done;
+  logic rd_valid;
+  gj_rd_t rd;
+  logic rd_ready;
+  logic fac_valid;
+  factor_t fac;
+  logic fac_ready;
+  logic [FPU_CLIENTS-1:0] fpu_req_valid;
+  fpu_req_t [FPU_CLIENTS-1:0] fpu_req;
+  logic [FPU_CLIENTS-1:0] fpu_req_ready;
+  fpu_rsp_t [FPU_CLIENTS-1:0] fpu_rsp;
+  logic det_valid;
+  det_drain_t det;
+  logic out_free;
+  logic wr_req_valid;
+  wr_req_t wr_req;
+  logic wr_req_ready;
+  logic wr_beat_valid;
+  wr_beat_t wr_beat;
+  logic wr_beat_ready;
+  wr_ack_t wr_ack;
+  logic out_backpressure;
+  logic job_end;
+  logic [RF_W-1:0] job_end_flags;
+  logic idle;
+
+  assign fpu_req_valid[0] = 1'b0;
+  assign fpu_req[0] = '0;
+
+  sq_post dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_job(job),
+      .i_job_start(job_start),
+      .i_cfg(cfg),
+      .i_term(term),
+      .i_term_status(term_status),
+      .i_flush_done(flush_done),
+      .i_rd_valid(rd_valid),
+      .i_rd(rd),
+      .o_rd_ready(rd_ready),
+      .o_fac_valid(fac_valid),
+      .o_fac(fac),
+      .i_fac_ready(fac_ready),
+      .o_fpu_req_valid(fpu_req_valid[1]),
+      .o_fpu_req(fpu_req[1]),
+      .i_fpu_req_ready(fpu_req_ready[1]),
+      .i_fpu_rsp(fpu_rsp[1]),
+      .i_det_valid(det_valid),
+      .i_det(det),
+      .o_out_free(out_free),
+      .o_wr_req_valid(wr_req_valid),
+      .o_wr_req(wr_req),
+      .i_wr_req_ready(wr_req_ready),
+      .o_wr_beat_valid(wr_beat_valid),
+      .o_wr_beat(wr_beat),
+      .i_wr_beat_ready(wr_beat_ready),
+      .i_wr_ack(wr_ack),
+      .o_out_backpressure(out_backpressure),
+      .o_job_end(job_end),
+      .o_job_end_flags(job_end_flags),
+      .o_idle(idle)
+  );
+
+  sq_fpu u_fpu (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_req_valid(fpu_req_valid),
+      .i_req(fpu_req),
+      .o_req_ready(fpu_req_ready),
+      .o_rsp(fpu_rsp)
+  );
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // job under test
+  int n_layers;
+  int lp;
+  int groups;
+  int symbols;
+  int group_prb;
+  int prb_first;
+  int prb_last;
+  int antennas;
+  int stall;
+  int factors_done;
+  int fac_first_cycle[512];
+  int fac_last_cycle[512];
+  int fac_groups_done;
+  int credits;
+  int passes_sent;
+  int frees;
+  bit abort_run;
+  int abort_after;
+  bit det_stopped;
+
+  // memory seen through the write port
+  byte unsigned mem[longint];
+  longint acc_store[longint];
+  int records_seen;
+  int record_order[$];
+  int record_resp_pending;
+  int sample_groups_acked;
+  bit job_end_seen;
+  logic [RF_W-1:0] flags_expected;
+
+  function automatic int group_blocks(input int g);
+    int first;
+    first = prb_first + g * group_prb;
+    return prb_last - first + 1 < group_prb ? prb_last - first + 1 : group_prb;
+  endfunction
+
+  function automatic longint elem_addr(input int g, input int e, input int l);
+    int run;
+    int s;
+    int c;
+    run = 12 * group_blocks(g);
+    s   = e / run;
+    c   = e % run;
+    return longint'(job.out_addr) + longint'(s) * longint'(job.lay_sym_stride)
+        + 4 * (lp * (12 * (prb_first + g * group_prb) + c) + l);
+  endfunction
+
+  function automatic longint random_value(input int shift);
+    longint value;
+    int bits;
+    bits = shift + 14 + int'($urandom_range(0, 3));
+    if (bits < 2) bits = 2;
+    if (bits > 47) bits = 47;
+    value = longint'({$urandom, $urandom}) >>> (64 - bits);
+    if ($urandom_range(0, 40) == 0) value = longint'({$urandom, $urandom}) >>> 16;
+    return value;
+  endfunction
+
+  // first read-out of every group, with random gaps
+  // with gj_bus set, the next first read-out waits as the engine's single read-out port makes it
+  // wait: for the factors of the group and for its 64-beat second read-out
+  bit gj_bus;
+
+  task automatic drive_readout();
+    for (int g = 0; g < groups; g++) begin
+      if (gj_bus && g > 0) begin
+        @(negedge clk);
+        rd_valid = 1'b0;
+        while (fac_groups_done < g) @(posedge clk);
+        repeat (n_layers * n_layers) @(posedge clk);
+      end
+      for (int k = 0; k < n_layers; k++) begin
+        for (int j = 0; j < n_layers; j++) begin
+          @(negedge clk);
+          while ($urandom_range(
+              0, 99
+          ) < stall) begin
+            rd_valid = 1'b0;
+            @(negedge clk);
+          end
+          if (abort_run && term) begin
+            rd_valid = 1'b0;
+            return;
+          end
+          rd_valid = 1'b1;
+          if (k == 0 && j == 0) fac_first_cycle[g] = cycle;
+          rd = '0;
+          rd.epoch = job.epoch;
+          rd.tag = GTAG_W'(g);
+          rd.group = GROUP_W'(g);
+          rd.dim = MAT_DIM_W'(n_layers);
+          rd.row = MAT_IDX_W'(k);
+          rd.col = MAT_IDX_W'(j);
+          rd.value = {tbp_b(g, k, j, 1), tbp_b(g, k, j, 0)};
+          rd.row_last = j == n_layers - 1;
+          rd.last = k == n_layers - 1 && j == n_layers - 1;
+          rd.retried = tbp_retried(g) != 0;
+          rd.singular = tbp_singular(g) != 0;
+          rd.ref_floor = tbp_ref_floor(g) != 0;
+          rd.lambda = tbp_lambda(g);
+          @(posedge clk);
+          while (!rd_ready && !term) @(posedge clk);
+        end
+      end
+    end
+    @(negedge clk);
+    rd_valid = 1'b0;
+  endtask
+
+  task automatic sink_factors();
+    int g;
+    int k;
+    factor_t want;
+    g = 0;
+    k = 0;
+    while (g < groups && !(abort_run && term)) begin
+      @(negedge clk);
+      fac_ready = $urandom_range(0, 99) >= stall;
+      @(posedge clk);
+      if (fac_valid && fac_ready) begin
+        want = '{
+            group: GROUP_W'(g),
+            row: MAT_IDX_W'(k),
+            last: k == n_layers - 1,
+            scale: tbp_scale(g, k),
+            filter_exp: SHIFT_W'(tbp_filter_exp(g, k))
+        };
+        check(fac === want, $sformatf("factor %0d,%0d got %h want %h", g, k, fac, want));
+        k++;
+        if (k == n_layers) begin
+          fac_last_cycle[g] = cycle;
+          k = 0;
+          g++;
+          fac_groups_done = g;
+        end
+      end
+    end
+  endtask
+
+  // detection drain: passes of up to sixteen beats, one output credit each
+  task automatic drive_detection();
+    int g;
+    int e;
+    int elems;
+    int beats_in_pass;
+    g = 0;
+    e = 0;
+    beats_in_pass = 0;
+    while (g < groups) begin
+      if (beats_in_pass == 0) begin
+        while (credits == 0 || fac_groups_done <= g) begin
+          @(negedge clk);
+          det_valid = 1'b0;
+          if (abort_run && term) break;
+        end
+        if (abort_run && term) break;
+        repeat ($urandom_range(
+            0, 6
+        )) begin
+          @(negedge clk);
+          det_valid = 1'b0;
+        end
+        credits--;
+        passes_sent++;
+      end
+      while (fac_groups_done <= g) begin
+        @(negedge clk);
+        det_valid = 1'b0;
+      end
+      if (abort_run && term) break;
+      elems = 12 * group_blocks(g) * symbols;
+      @(negedge clk);
+      det_valid = 1'b1;
+      det = '0;
+      det.epoch = job.epoch;
+      det.group = GROUP_W'(g);
+      det.elem = ELEM_W'(e);
+      det.elem_valid = e + 1 < elems ? 2'b11 : 2'b01;
+      for (int half = 0; half < 2; half++) begin
+        for (int l = 0; l < MAX_UL_LAYERS; l++) begin
+          longint value_re;
+          longint value_im;
+          value_re = random_value(tbp_out_shift(g, l < n_layers ? l : 0));
+          value_im = random_value(tbp_out_shift(g, l < n_layers ? l : 0));
+          det.values[half*8+l] = {value_im[ACC_W-1:0], value_re[ACC_W-1:0]};
+          if (det.elem_valid[half] && l < n_layers) begin
+            acc_store[elem_addr(g, e+half, l)]   = value_re;
+            acc_store[elem_addr(g, e+half, l)+2] = value_im;
+          end
+        end
+      end
+      e += 2;
+      beats_in_pass++;
+      if (e >= elems) begin
+        e = 0;
+        g++;
+      end
+      det.pass_last = beats_in_pass == PASS_BEATS || g == groups;
+      if (det.pass_last) beats_in_pass = 0;
+      // empty beats, some of them ending a pass
+      if (det.pass_last && $urandom_range(0, 3) == 0 || $urandom_range(0, 30) == 0) begin
+        bit ends;
+        ends = det.pass_last;
+        det.pass_last = 1'b0;
+        @(negedge clk);
+        det.elem_valid = 2'b00;
+        det.group = GROUP_W'($urandom);
+        det.elem = ELEM_W'($urandom);
+        det.pass_last = ends;
+      end
+      if (abort_run && cycle >= abort_after && !term) begin
+        term = 1'b1;
+      end
+    end
+    @(negedge clk);
+    det_valid = 1'b0;
+    // a beat of another job is dropped
+    det_valid = 1'b1;
+    det.epoch = job.epoch + 1'b1;
+    @(negedge clk);
+    det_valid   = 1'b0;
+    det_stopped = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (out_free) begin
+      credits <= credits + 1;
+      frees   <= frees + 1;
+    end
+  end
+
+  // write port: bursts, beats, responses
+  typedef struct {
+    wr_req_t req;
+    int beats_left;
+    int beat_index;
+  } burst_t;
+
+  burst_t burst_q[$];
+  int ack_delay_q[$];
+  wr_ack_t ack_q[$];
+  int group_open;
+
+  task automatic serve_writes();
+    burst_t b;
+    int beat;
+    longint addr;
+    logic [511:0] rec_data[2];
+    forever begin
+      @(negedge clk);
+      wr_req_ready  = $urandom_range(0, 99) >= stall;
+      wr_beat_ready = $urandom_range(0, 99) >= stall;
+      @(posedge clk);
+      if (wr_req_valid && wr_req_ready) begin
+        b.req = wr_req;
+        b.beats_left = int'(wr_req.len) + 1;
+        b.beat_index = 0;
+        check(wr_req.addr[5:0] == 0, "write address aligned");
+        check(int'(wr_req.len) < MAX_BURST_BEATS, "burst length");
+        // a record may straddle a page, the write path splits it into two bursts
+        check(
+            wr_req.kind == WR_RECORD
+              || (wr_req.addr >> 12) == ((wr_req.addr + 64 * (wr_req.len + 1) - 1) >> 12),
+            "sample burst inside one 4 KB page");
+        if (wr_req.kind == WR_RECORD) begin
+          check(wr_req.addr == job.rec_addr + 128 * wr_req.group && wr_req.len == 1,
+                "record address and length");
+          check(32'(wr_req.group) == records_seen, $sformatf(
+                "record order got %0d want %0d", wr_req.group, records_seen));
+          records_seen++;
+        end else begin
+          check(!job_end_seen, "sample write after the job end");
+        end
+        if ($test$plusargs("trace"))
+          $display(
+              "req kind %0d group %0d last %0d addr %h len %0d",
+              wr_req.kind,
+              wr_req.group,
+              wr_req.group_last,
+              wr_req.addr,
+              wr_req.len
+          );
+        burst_q.push_back(b);
+      end
+      if (wr_beat_valid && wr_beat_ready) begin
+        if (burst_q.size() == 0) begin
+          check(0, "beat without a request");
+        end else begin
+          b = burst_q[0];
+          check(wr_beat.last == (b.beats_left == 1), "beat last flag");
+          addr = longint'(b.req.addr) + 64 * b.beat_index;
+          if (b.req.kind == WR_SAMPLES) begin
+            if ($test$plusargs("trace"))
+              $display("beat addr %h strb %h data %h", addr, wr_beat.strb, wr_beat.data[127:0]);
+            for (int byte_index = 0; byte_index < 64; byte_index++) begin
+              if (wr_beat.strb[byte_index]) begin
+                check(!mem.exists(addr + byte_index), $sformatf(
+                      "byte %h written twice", addr + byte_index));
+                mem[addr+byte_index] = wr_beat.data[8*byte_index+:8];
+              end
+            end
+          end else begin
+            check(wr_beat.strb == '1, "record strobes");
+            rec_data[b.beat_index] = wr_beat.data;
+          end
+          b.beat_index++;
+          b.beats_left--;
+          burst_q[0] = b;
+          if (b.beats_left == 0) begin
+            void'(burst_q.pop_front());
+            if (b.req.kind == WR_RECORD) begin
+              check_record(int'(b.req.group), rec_data);
+              ack_q.push_back('{valid: 1'b1, kind: WR_RECORD, group: b.req.group, resp: 2'b00});
+              ack_delay_q.push_back(cycle + $urandom_range(2, 40));
+            end else if (b.req.group_last) begin
+              ack_q.push_back('{valid: 1'b1, kind: WR_SAMPLES, group: b.req.group, resp: 2'b00
+                              });
+              ack_delay_q.push_back(cycle + $urandom_range(2, 60));
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic send_acks();
+    forever begin
+      @(negedge clk);
+      wr_ack = '0;
+      for (int index = 0; index < ack_q.size(); index++) begin
+        if (ack_delay_q[index] <= cycle) begin
+          wr_ack = ack_q[index];
+          if (ack_q[index].kind == WR_SAMPLES) sample_groups_acked++;
+          ack_q.delete(index);
+          ack_delay_q.delete(index);
+          break;
+        end
+      end
+    end
+  endtask
+
+  int term_from;
+
+  task automatic check_record(input int g, input logic [511:0] data[2]);
+    int unsigned want;
+    int unsigned got;
+    bit aborted;
+    aborted = abort_run && data[0][23:16] != 8'(ST_DONE);
+    if (aborted) begin
+      if (term_from < 0) term_from = g;
+      check(g >= term_from, "done record after a termination record");
+    end
+    for (int word = 0; word < 32; word++) begin
+      got = data[word/16][32*(word%16)+:32];
+      if (aborted) begin
+        want = word == 0 ? {8'h00, 8'(term_status), 16'(g)} : word == 2 ? job.tag : 0;
+      end else begin
+        want = tbp_record_word(g, job.tag, word);
+      end
+      check(got == want, $sformatf("record %0d word %0d got %h want %h", g, word, got, want));
+    end
+    if (!aborted) flags_expected |= RF_W'(tbp_flags(g));
+  endtask
+
+  always @(posedge clk) begin
+    if (job_end) begin
+      check(!job_end_seen, "one job end");
+      job_end_seen <= 1'b1;
+    end
+  end
+
+  // written outputs against the model
+  task automatic check_outputs(input int groups_done);
+    int errors;
+    int checked;
+    longint addr;
+    int want;
+    errors  = 0;
+    checked = 0;
+    for (int g = 0; g < groups_done; g++) begin
+      for (int e = 0; e < 12 * group_blocks(g) * symbols; e++) begin
+        for (int l = 0; l < lp; l++) begin
+          for (int half = 0; half < 2; half++) begin
+            addr = elem_addr(g, e, l) + 2 * half;
+            want = l < n_layers ? tbp_round(acc_store[addr], tbp_out_shift(g, l)) : 0;
+            if (!mem.exists(
+                    addr
+                ) || !mem.exists(
+                    addr + 1
+                ) || {mem[addr+1], mem[addr]} != 16'(want)) begin
+              errors++;
+              if (errors < 6)
+                $display(
+                    "x group %0d elem %0d layer %0d part %0d addr %h exists %0d got %h want %h",
+                    g,
+                    e,
+                    l,
+                    half,
+                    addr,
+                    mem.exists(
+                        addr
+                    ),
+                    {
+                      mem[addr+1], mem[addr]
+                    },
+                    16'(want)
+                );
+            end
+            checked++;
+          end
+        end
+      end
+    end
+    check(errors == 0, $sformatf("%0d of %0d output values wrong", errors, checked));
+    check(mem.size() == 2 * checked || groups_done != groups, $sformatf(
+          "bytes written %0d want %0d", mem.size(), 2 * checked));
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    job_start = 1'b0;
+    term = 1'b0;
+    flush_done = 1'b0;
+    rd_valid = 1'b0;
+    fac_ready = 1'b0;
+    det_valid = 1'b0;
+    wr_req_ready = 1'b0;
+    wr_beat_ready = 1'b0;
+    wr_ack = '0;
+    rd = '0;
+    det = '0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic run_job(input int layers, input mode_e mode, input int unsigned noise,
+                         input int first, input int last, input int gsize, input int syms,
+                         input int ants, input int stall_pct, input int special, input bit abort);
+    n_layers = layers;
+    lp = layers <= 1 ? 1 : layers <= 2 ? 2 : layers <= 4 ? 4 : 8;
+    prb_first = first;
+    prb_last = last;
+    group_prb = gsize;
+    symbols = syms;
+    antennas = ants;
+    stall = stall_pct;
+    groups = (last - first + gsize) / gsize;
+    job = '0;
+    job.epoch = EPOCH_W'($urandom_range(0, 15));
+    job.mode = mode;
+    job.layers = LAYER_W'(layers);
+    job.layers_pad = (LAYER_W + 1)'(lp);
+    job.prb_first = PRB_W'(first);
+    job.prb_last = PRB_W'(last);
+    job.group_prb = GSIZE_W'(gsize);
+    job.groups = GROUP_W'(groups);
+    job.symbols = SYM_W'(syms);
+    job.noise = noise;
+    job.tag = $urandom;
+    job.out_addr = 64'h0000_0012_3400_0000 + 64'(64 * $urandom_range(0, 200));
+    job.rec_addr = 64'h0000_0040_0000_0000 + 64'(64 * $urandom_range(0, 200));
+    job.lay_sym_stride = 32'(64 * ((lp * 4 * 12 * (last + 1) + 63) / 64 + $urandom_range(0, 3)));
+    for (int g = 0; g < groups; g++) begin
+      int kind;
+      kind = special > 0 && g % 5 == 2 ? special : 0;
+      if (tbp_make_group(
+              g,
+              kind,
+              int'(mode),
+              ants,
+              layers,
+              noise,
+              cfg.pivot_thresh,
+              cfg.retry_load,
+              cfg.mmse_floor,
+              cfg.ref_floor
+          ) != 0) begin
+        check(0, "model refused the group");
+      end
+    end
+    reset_dut();
+    mem.delete();
+    acc_store.delete();
+    records_seen = 0;
+    sample_groups_acked = 0;
+    job_end_seen = 0;
+    flags_expected = '0;
+    factors_done = 0;
+    fac_groups_done = 0;
+    credits = OUT_CREDITS;
+    passes_sent = 0;
+    frees = 0;
+    burst_q.delete();
+    ack_q.delete();
+    ack_delay_q.delete();
+    abort_run   = abort;
+    abort_after = cycle + $urandom_range(200, 2000);
+    if (special < 0) abort_after = -1;
+    term_status = $urandom_range(0, 1) ? ST_ABORTED : ST_BUS_ERROR;
+    term_from   = -1;
+    det_stopped = 0;
+    @(negedge clk);
+    job_start = 1'b1;
+    @(negedge clk);
+    job_start = 1'b0;
+    fork
+      begin
+        fork
+          serve_writes();
+          send_acks();
+        join_none
+        fork
+          drive_readout();
+          sink_factors();
+          drive_detection();
+          if (abort && abort_after < 0) begin
+            repeat (30) @(posedge clk);
+            term = 1'b1;
+          end
+        join
+        if (abort) begin
+          if (!term) begin
+            @(negedge clk);
+            term = 1'b1;
+          end
+          rd_valid  = 1'b0;
+          det_valid = 1'b0;
+          fac_ready = 1'b1;
+          while (!(idle && burst_q.size() == 0)) @(posedge clk);
+          repeat ($urandom_range(1, 20)) @(posedge clk);
+          @(negedge clk);
+          flush_done = 1'b1;
+          @(negedge clk);
+          flush_done = 1'b0;
+        end
+        while (!job_end_seen && cycle < TIMEOUT) @(posedge clk);
+        repeat (10) @(posedge clk);
+        disable fork;
+      end
+    join
+    check(job_end_seen, "job end seen");
+    check(records_seen == groups, $sformatf("records %0d of %0d", records_seen, groups));
+    check(job_end_flags == flags_expected, $sformatf(
+          "job end flags got %h want %h", job_end_flags, flags_expected));
+    if (!abort) begin
+      check(frees == passes_sent, $sformatf("credits returned %0d of %0d", frees, passes_sent));
+      check_outputs(groups);
+    end
+    check(idle, "idle at the end");
+    if (stall_pct == 0 && !abort) begin
+      int worst;
+      worst = 0;
+      for (int g = 0; g < groups; g++) begin
+        if (fac_last_cycle[g] - fac_first_cycle[g] > worst)
+          worst = fac_last_cycle[g] - fac_first_cycle[g];
+      end
+      $display("factors: %0d groups in %0d cycles, %0d cycles per group, worst latency %0d",
+               groups, fac_last_cycle[groups-1] - fac_first_cycle[0],
+               (fac_last_cycle[groups-1] - fac_first_cycle[0]) / groups, worst);
+    end
+    if (abort) begin
+      check(term_from >= 0, "termination records written");
+      $display("terminated: done records 0 to %0d, then status %0d", term_from - 1, term_status);
+    end
+    @(negedge clk);
+    term = 1'b0;
+    $display(
+        "job L=%0d mode=%0d prb %0d-%0d G=%0d S=%0d stall=%0d special=%0d abort=%0d: %0d groups, cycle %0d",
+        layers, mode, first, last, gsize, syms, stall_pct, special, abort, groups, cycle);
+  endtask
+
+  initial begin
+    cfg = '0;
+    cfg.pivot_thresh = PIVOT_THRESH_RESET;
+    cfg.retry_load = RETRY_LOAD_RESET;
+    cfg.mmse_floor = MMSE_FLOOR_RESET;
+    cfg.ref_floor = REF_FLOOR_RESET;
+    void'($urandom(32'd7301));
+    tbp_seed(7301);
+    gj_bus = 1'b1;
+    run_job(8, MODE_MMSE, 32'h3c23_d70a, 0, 9, 1, 2, 64, 0, 0, 0);
+    gj_bus = 1'b0;
+    run_job(8, MODE_MMSE, 32'h3c23_d70a, 0, 9, 1, 2, 64, 0, 0, 0);
+    run_job(8, MODE_MMSE, 32'h3a83_126f, 3, 40, 2, 3, 64, 20, 0, 0);
+    run_job(4, MODE_ZF, 32'h3a83_126f, 1, 30, 4, 2, 16, 30, 2, 0);
+    run_job(2, MODE_MMSE, 32'h3a83_126f, 5, 36, 1, 3, 8, 10, 1, 0);
+    run_job(1, MODE_MMSE, 32'h0, 7, 25, 2, 1, 8, 40, 0, 0);
+    run_job(3, MODE_ZF, 32'h0, 0, 20, 4, 5, 32, 15, 3, 0);
+    run_job(8, MODE_ZF, 32'h0, 10, 25, 1, 14, 8, 10, 2, 0);
+    run_job(5, MODE_MMSE, 32'h3f80_0000, 0, 17, 2, 2, 16, 50, 1, 0);
+    run_job(8, MODE_MMSE, 32'h3a83_126f, 0, 40, 1, 2, 64, 20, 0, 1);
+    run_job(2, MODE_ZF, 32'h0, 0, 60, 2, 3, 16, 30, 2, 1);
+    run_job(8, MODE_MMSE, 32'h3a83_126f, 0, 30, 4, 4, 64, 5, 0, 1);
+    run_job(4, MODE_MMSE, 32'h3a83_126f, 0, 20, 1, 2, 16, 5, -1, 1);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0 || passed == 0) $fatal(1, "tb_post failed");
+    $finish;
+  end
+
+  initial begin
+    #(2 * TIMEOUT);
+    $display("idle parts: factor %0d pack %0d record %0d det %0d round %0d term %0d bursts %0d",
+             dut.factor_idle, dut.pack_idle, dut.record_idle, dut.det_valid_r, dut.round_valid,
+             term, burst_q.size());
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_post timed out");
+  end
+
+endmodule

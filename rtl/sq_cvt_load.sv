@@ -1,0 +1,660 @@
+module sq_cvt_load
+  import sq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    // job and configuration carry fields of every unit
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_t i_job,
+    input cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_term,
+
+    input logic i_gram_valid,
+    input gram_row_t i_gram,
+
+    output logic o_mat_valid,
+    output gj_mat_t o_mat,
+    input logic i_mat_ready,
+    output logic o_elem_valid,
+    output gj_elem_t o_elem,
+    input logic i_elem_ready,
+
+    output logic o_fpu_req_valid,
+    output fpu_req_t o_fpu_req,
+    input logic i_fpu_req_ready,
+    input fpu_rsp_t i_fpu_rsp,
+
+    output logic o_idle
+);
+
+  localparam int unsigned MAT_WORDS = MAT_SLOTS * MAX_LAYERS;
+  localparam int unsigned MAT_ADDR_W = MAT_SLOT_W + MAT_IDX_W;
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 2);
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic retry;
+    logic [GROUP_W-1:0] group;
+    logic [MAT_SLOT_W-1:0] mat_slot;
+    logic [MAT_IDX_W-1:0] row;
+    logic last;
+  } diag_meta_t;
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic retry;
+    logic [GROUP_W-1:0] group;
+    logic [MAT_SLOT_W-1:0] mat_slot;
+    logic [FP_W-1:0] dmax;
+  } mat_entry_t;
+
+  typedef struct packed {
+    logic [MAT_IDX_W-1:0] row;
+    logic [MAT_IDX_W-1:0] col;
+    logic last;
+    logic conj;
+    logic diag;
+    logic [FP_W-1:0] loaded;
+  } elem_meta_t;
+
+  typedef enum logic [3:0] {
+    HDR_IDLE,
+    HDR_RETRY_MUL,
+    HDR_RETRY_MUL_WAIT,
+    HDR_RETRY_ADD,
+    HDR_RETRY_ADD_WAIT,
+    HDR_DIAG_READ,
+    HDR_DIAG,
+    HDR_DIAG_WAIT,
+    HDR_REF2,
+    HDR_REF2_WAIT,
+    HDR_THRESH,
+    HDR_THRESH_WAIT,
+    HDR_DONE
+  } hdr_state_e;
+
+  typedef enum logic [1:0] {
+    STREAM_IDLE,
+    STREAM_HEADER,
+    STREAM_ELEMS,
+    STREAM_DRAIN
+  } stream_state_e;
+
+  function automatic logic [FP_W-1:0] fp_flush(input logic [FP_W-1:0] x);
+    return x[FP_W-2-:FP_EXP_W] == '0 ? {x[FP_W-1], {(FP_W - 1) {1'b0}}} : x;
+  endfunction
+
+  function automatic logic fp_is_nan(input logic [FP_W-2:0] magnitude);
+    return magnitude[FP_W-2-:FP_EXP_W] == FP_EXP_MAX && magnitude[FP_FRAC_W-1:0] != '0;
+  endfunction
+
+  // a <= b with subnormals as zeros and nan unordered
+  function automatic logic fp_le(input logic [FP_W-1:0] a, input logic [FP_W-1:0] b);
+    logic [FP_W-1:0] fa;
+    logic [FP_W-1:0] fb;
+    logic a_zero;
+    logic b_zero;
+    fa = fp_flush(a);
+    fb = fp_flush(b);
+    a_zero = fa[FP_W-2:0] == '0;
+    b_zero = fb[FP_W-2:0] == '0;
+    if (fp_is_nan(fa[FP_W-2:0]) || fp_is_nan(fb[FP_W-2:0])) begin
+      return 1'b0;
+    end else if (a_zero && b_zero) begin
+      return 1'b1;
+    end else if (fa[FP_W-1] != fb[FP_W-1]) begin
+      return fa[FP_W-1];
+    end else if (fa[FP_W-1]) begin
+      return fa[FP_W-2:0] >= fb[FP_W-2:0];
+    end else begin
+      return fa[FP_W-2:0] <= fb[FP_W-2:0];
+    end
+  endfunction
+
+  // gram rows of the running job
+  logic gram_take;
+
+  assign gram_take = i_gram_valid && !i_term && i_gram.epoch == i_job.epoch;
+
+  // raw accumulator banks, one per column, upper triangle only
+  logic [MAX_LAYERS-1:0] bank_re;
+  logic [MAT_ADDR_W-1:0] bank_raddr;
+  logic [MAX_LAYERS-1:0][CPLX_ACC_W-1:0] bank_rdata;
+  logic [MAT_ADDR_W-1:0] gram_addr;
+
+  assign gram_addr = {i_gram.mat_slot, i_gram.row};
+
+  for (genvar col = 0; col < MAX_LAYERS; col++) begin : g_bank
+    logic bank_we;
+
+    if (col == MAX_LAYERS - 1) begin : g_last
+      assign bank_we = gram_take;
+    end else begin : g_upper
+      assign bank_we = gram_take && i_gram.row <= MAT_IDX_W'(col);
+    end
+
+    sq_ram_1r1w #(
+        .WORDS(MAT_WORDS),
+        .WIDTH(CPLX_ACC_W)
+    ) u_bank (
+        .i_clk(i_clk),
+        .i_re(bank_re[col]),
+        .i_raddr(bank_raddr),
+        .o_rdata(bank_rdata[col]),
+        .i_we(bank_we),
+        .i_waddr(gram_addr),
+        .i_wdata(i_gram.values[col])
+    );
+  end
+
+  // diagonal conversion
+  diag_meta_t diag_meta_in;
+  diag_meta_t diag_meta_out;
+  logic diag_valid;
+  logic [FP_W-1:0] diag_value;
+
+  assign diag_meta_in = '{
+          epoch: i_gram.epoch,
+          retry: i_gram.retry,
+          group: i_gram.group,
+          mat_slot: i_gram.mat_slot,
+          row: i_gram.row,
+          last: i_gram.last
+      };
+
+  sq_cvt_fix2f #(
+      .IN_W  (ACC_W),
+      .FRAC  (30),
+      .META_W($bits(diag_meta_t))
+  ) u_diag_fix2f (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(gram_take),
+      .i_value(i_gram.values[i_gram.row][ACC_W-1:0]),
+      .i_meta(diag_meta_in),
+      .o_valid(diag_valid),
+      .o_y(diag_value),
+      .o_meta(diag_meta_out)
+  );
+
+  // largest diagonal of the matrix being drained
+  logic [FP_W-1:0] dmax_r;
+  logic [FP_W-1:0] dmax_nxt;
+
+  assign dmax_nxt = diag_meta_out.row == '0 || diag_value > dmax_r ? diag_value : dmax_r;
+
+  always_ff @(posedge i_clk) begin
+    if (diag_valid) begin
+      dmax_r <= dmax_nxt;
+    end
+  end
+
+  // converted diagonal, read by the header engine
+  logic diag_ram_re;
+  logic [MAT_ADDR_W-1:0] diag_ram_raddr;
+  logic [FP_W-1:0] diag_ram_rdata;
+
+  sq_ram_1r1w #(
+      .WORDS(MAT_WORDS),
+      .WIDTH(FP_W)
+  ) u_diag_ram (
+      .i_clk(i_clk),
+      .i_re(diag_ram_re),
+      .i_raddr(diag_ram_raddr),
+      .o_rdata(diag_ram_rdata),
+      .i_we(diag_valid && !i_term),
+      .i_waddr({diag_meta_out.mat_slot, diag_meta_out.row}),
+      .i_wdata(diag_value)
+  );
+
+  // matrices waiting for their header
+  logic mat_push;
+  mat_entry_t mat_push_entry;
+  logic mat_pop;
+  logic mat_head_valid;
+  mat_entry_t mat_head;
+  logic [$clog2(MAT_SLOTS+2)-1:0] mat_count;
+
+  assign mat_push = diag_valid && diag_meta_out.last && !i_term;
+  assign mat_push_entry = '{
+          epoch: diag_meta_out.epoch,
+          retry: diag_meta_out.retry,
+          group: diag_meta_out.group,
+          mat_slot: diag_meta_out.mat_slot,
+          dmax: dmax_nxt
+      };
+
+  sq_cvt_fifo #(
+      .DEPTH(MAT_SLOTS),
+      .WIDTH($bits(mat_entry_t))
+  ) u_mat_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_term),
+      .i_push (mat_push),
+      .i_data (mat_push_entry),
+      .i_pop  (mat_pop),
+      .o_valid(mat_head_valid),
+      .o_data (mat_head),
+      .o_count(mat_count)
+  );
+
+  // header engine
+  hdr_state_e hdr_state_r;
+  hdr_state_e hdr_state_nxt;
+  mat_entry_t hdr_mat_r;
+  logic [MAT_DIM_W-1:0] hdr_dim_r;
+  logic [FP_W-1:0] lambda0;
+  logic [FP_W-1:0] lambda_r;
+  logic [FP_W-1:0] product_r;
+  logic [FP_W-1:0] ref_r;
+  logic [FP_W-1:0] ref2_r;
+  logic [FP_W-1:0] thresh_r;
+  logic [MAT_IDX_W-1:0] diag_issue_r;
+  logic [MAT_DIM_W-1:0] diag_done_r;
+  logic [3:0] outstanding_r;
+  logic fpu_fire;
+  logic rsp_take;
+  logic hdr_take;
+  logic load_we;
+
+  assign lambda0  = i_job.mode == MODE_MMSE ? fp_flush(i_job.noise) : FP_ZERO;
+  assign fpu_fire = o_fpu_req_valid && i_fpu_req_ready;
+  assign rsp_take = i_fpu_rsp.valid && !i_term && hdr_state_r != HDR_IDLE;
+  assign mat_pop  = hdr_state_r == HDR_IDLE && mat_head_valid && !i_term;
+  assign load_we  = rsp_take && hdr_state_r == HDR_DIAG_WAIT || rsp_take && hdr_state_r == HDR_DIAG;
+
+  always_comb begin
+    o_fpu_req_valid = 1'b0;
+    o_fpu_req = '{op: FOP_ADD, tag: '0, a: FP_ZERO, b: FP_ZERO};
+    case (hdr_state_r)
+      HDR_RETRY_MUL: begin
+        o_fpu_req_valid = 1'b1;
+        o_fpu_req = '{op: FOP_MUL, tag: '0, a: i_cfg.retry_load, b: hdr_mat_r.dmax};
+      end
+      HDR_RETRY_ADD: begin
+        o_fpu_req_valid = 1'b1;
+        o_fpu_req = '{op: FOP_ADD, tag: '0, a: lambda0, b: product_r};
+      end
+      HDR_DIAG: begin
+        o_fpu_req_valid = 32'(diag_issue_r) < 32'(hdr_dim_r);
+        o_fpu_req = '{
+            op: FOP_ADD,
+            tag: FPU_TAG_W'(diag_issue_r),
+            a: diag_ram_rdata,
+            b: lambda_r
+        };
+      end
+      HDR_REF2: begin
+        o_fpu_req_valid = 1'b1;
+        o_fpu_req = '{op: FOP_MUL, tag: '0, a: ref_r, b: ref_r};
+      end
+      HDR_THRESH: begin
+        o_fpu_req_valid = 1'b1;
+        o_fpu_req = '{op: FOP_MUL, tag: '0, a: i_cfg.pivot_thresh, b: ref2_r};
+      end
+      default: ;
+    endcase
+  end
+
+  assign diag_ram_re = hdr_state_r == HDR_DIAG_READ || hdr_state_r == HDR_DIAG && fpu_fire;
+  assign diag_ram_raddr = {
+    hdr_mat_r.mat_slot, hdr_state_r == HDR_DIAG_READ ? MAT_IDX_W'(0) : diag_issue_r + 1'b1
+  };
+
+  always_comb begin
+    hdr_state_nxt = hdr_state_r;
+    case (hdr_state_r)
+      HDR_IDLE: begin
+        if (mat_pop) begin
+          hdr_state_nxt = mat_head.retry ? HDR_RETRY_MUL : HDR_DIAG_READ;
+        end
+      end
+      HDR_RETRY_MUL: if (fpu_fire) hdr_state_nxt = HDR_RETRY_MUL_WAIT;
+      HDR_RETRY_MUL_WAIT: if (rsp_take) hdr_state_nxt = HDR_RETRY_ADD;
+      HDR_RETRY_ADD: if (fpu_fire) hdr_state_nxt = HDR_RETRY_ADD_WAIT;
+      HDR_RETRY_ADD_WAIT: if (rsp_take) hdr_state_nxt = HDR_DIAG_READ;
+      HDR_DIAG_READ: hdr_state_nxt = HDR_DIAG;
+      HDR_DIAG: begin
+        if (fpu_fire && 32'(diag_issue_r) + 1 == 32'(hdr_dim_r)) begin
+          hdr_state_nxt = HDR_DIAG_WAIT;
+        end
+      end
+      HDR_DIAG_WAIT: begin
+        if (rsp_take && 32'(diag_done_r) + 1 == 32'(hdr_dim_r)) begin
+          hdr_state_nxt = HDR_REF2;
+        end
+      end
+      HDR_REF2: if (fpu_fire) hdr_state_nxt = HDR_REF2_WAIT;
+      HDR_REF2_WAIT: if (rsp_take) hdr_state_nxt = HDR_THRESH;
+      HDR_THRESH: if (fpu_fire) hdr_state_nxt = HDR_THRESH_WAIT;
+      HDR_THRESH_WAIT: if (rsp_take) hdr_state_nxt = HDR_DONE;
+      HDR_DONE: if (hdr_take) hdr_state_nxt = HDR_IDLE;
+      default: hdr_state_nxt = HDR_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      hdr_state_r <= HDR_IDLE;
+    end else begin
+      hdr_state_r <= hdr_state_nxt;
+    end
+  end
+
+  // responses may still arrive after a termination, so they are counted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      outstanding_r <= outstanding_r + 4'(fpu_fire) - 4'(i_fpu_rsp.valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mat_pop) begin
+      hdr_mat_r <= mat_head;
+      hdr_dim_r <= i_job.layers;
+      lambda_r  <= lambda0;
+    end
+    if (hdr_state_r == HDR_RETRY_MUL_WAIT && rsp_take) begin
+      product_r <= i_fpu_rsp.y;
+    end
+    if (hdr_state_r == HDR_RETRY_ADD_WAIT && rsp_take) begin
+      lambda_r <= i_fpu_rsp.y;
+    end
+    if (hdr_state_r == HDR_DIAG_READ) begin
+      diag_issue_r <= '0;
+      diag_done_r  <= '0;
+    end else begin
+      if (hdr_state_r == HDR_DIAG && fpu_fire) begin
+        diag_issue_r <= diag_issue_r + 1'b1;
+      end
+      if (load_we) begin
+        diag_done_r <= diag_done_r + 1'b1;
+        if (diag_done_r == '0 || i_fpu_rsp.y > ref_r) begin
+          ref_r <= i_fpu_rsp.y;
+        end
+      end
+    end
+    if (hdr_state_r == HDR_REF2_WAIT && rsp_take) begin
+      ref2_r <= i_fpu_rsp.y;
+    end
+    if (hdr_state_r == HDR_THRESH_WAIT && rsp_take) begin
+      thresh_r <= i_fpu_rsp.y;
+    end
+  end
+
+  // loaded diagonal
+  logic load_re;
+  logic [MAT_ADDR_W-1:0] load_raddr;
+  logic [FP_W-1:0] load_rdata;
+
+  sq_ram_1r1w #(
+      .WORDS(MAT_WORDS),
+      .WIDTH(FP_W)
+  ) u_load_ram (
+      .i_clk(i_clk),
+      .i_re(load_re),
+      .i_raddr(load_raddr),
+      .o_rdata(load_rdata),
+      .i_we(load_we),
+      .i_waddr({hdr_mat_r.mat_slot, i_fpu_rsp.tag[MAT_IDX_W-1:0]}),
+      .i_wdata(i_fpu_rsp.y)
+  );
+
+  // header hand-off
+  gj_mat_t header;
+  logic ref_floor;
+
+  assign ref_floor = fp_le(ref_r, i_cfg.ref_floor);
+  assign header = '{
+          epoch: hdr_mat_r.epoch,
+          tag: hdr_mat_r.group[GTAG_W-1:0],
+          group: hdr_mat_r.group,
+          mat_slot: hdr_mat_r.mat_slot,
+          dim: hdr_dim_r,
+          retry: hdr_mat_r.retry,
+          singular: ref_floor,
+          ref_floor: ref_floor,
+          thresh: thresh_r,
+          lambda: lambda_r
+      };
+
+  // element streamer
+  stream_state_e stream_state_r;
+  gj_mat_t stream_mat_r;
+  logic [MAT_IDX_W-1:0] stream_row_r;
+  logic [MAT_IDX_W-1:0] stream_col_r;
+  logic stream_issue;
+  logic stream_last;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic [OUT_COUNT_W-1:0] inflight_r;
+  logic out_push;
+  logic out_pop;
+
+  assign hdr_take = stream_state_r == STREAM_IDLE && hdr_state_r == HDR_DONE && !i_term;
+  assign stream_last = 32'(stream_row_r) + 1 == 32'(stream_mat_r.dim)
+      && 32'(stream_col_r) + 1 == 32'(stream_mat_r.dim);
+  assign stream_issue = stream_state_r == STREAM_ELEMS && !i_term
+      && 32'(out_count) + 32'(inflight_r) < OUT_DEPTH;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      stream_state_r <= STREAM_IDLE;
+    end else begin
+      case (stream_state_r)
+        STREAM_IDLE: if (hdr_take) stream_state_r <= STREAM_HEADER;
+        STREAM_HEADER: if (i_mat_ready) stream_state_r <= STREAM_ELEMS;
+        STREAM_ELEMS: if (stream_issue && stream_last) stream_state_r <= STREAM_DRAIN;
+        STREAM_DRAIN: if (out_pop && o_elem.last) stream_state_r <= STREAM_IDLE;
+        default: stream_state_r <= STREAM_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hdr_take) begin
+      stream_mat_r <= header;
+      stream_row_r <= '0;
+      stream_col_r <= '0;
+    end else if (stream_issue) begin
+      if (32'(stream_col_r) + 1 == 32'(stream_mat_r.dim)) begin
+        stream_col_r <= '0;
+        stream_row_r <= stream_row_r + 1'b1;
+      end else begin
+        stream_col_r <= stream_col_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_mat_valid = stream_state_r == STREAM_HEADER;
+  assign o_mat = stream_mat_r;
+
+  // lower triangle reads the mirrored upper element
+  logic stream_lower;
+  logic [MAT_IDX_W-1:0] read_bank;
+
+  assign stream_lower = stream_col_r < stream_row_r;
+  assign read_bank = stream_lower ? stream_row_r : stream_col_r;
+  assign bank_raddr = {stream_mat_r.mat_slot, stream_lower ? stream_col_r : stream_row_r};
+  assign load_re = stream_issue;
+  assign load_raddr = {stream_mat_r.mat_slot, stream_row_r};
+
+  always_comb begin
+    bank_re = '0;
+    bank_re[read_bank] = stream_issue;
+  end
+
+  // read stage
+  logic read_valid_r;
+  logic [MAT_IDX_W-1:0] read_bank_r;
+  logic [MAT_IDX_W-1:0] read_row_r;
+  logic [MAT_IDX_W-1:0] read_col_r;
+  logic read_last_r;
+  logic read_lower_r;
+  logic [CPLX_ACC_W-1:0] read_value;
+  elem_meta_t read_meta;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= stream_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_bank_r  <= read_bank;
+    read_row_r   <= stream_row_r;
+    read_col_r   <= stream_col_r;
+    read_last_r  <= stream_last;
+    read_lower_r <= stream_lower;
+  end
+
+  assign read_value = bank_rdata[read_bank_r];
+  assign read_meta = '{
+          row: read_row_r,
+          col: read_col_r,
+          last: read_last_r,
+          conj: read_lower_r,
+          diag: read_row_r == read_col_r,
+          loaded: load_rdata
+      };
+
+  // element conversion
+  logic conv_valid;
+  logic conv_imag_valid;
+  logic [FP_W-1:0] conv_real;
+  logic [FP_W-1:0] conv_imag;
+  elem_meta_t conv_meta;
+  // the imaginary converter carries no metadata
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic conv_imag_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gj_elem_t conv_elem;
+
+  sq_cvt_fix2f #(
+      .IN_W  (ACC_W),
+      .FRAC  (30),
+      .META_W($bits(elem_meta_t))
+  ) u_real_fix2f (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(read_valid_r && !i_term),
+      .i_value(read_value[ACC_W-1:0]),
+      .i_meta(read_meta),
+      .o_valid(conv_valid),
+      .o_y(conv_real),
+      .o_meta(conv_meta)
+  );
+
+  sq_cvt_fix2f #(
+      .IN_W  (ACC_W),
+      .FRAC  (30),
+      .META_W(1)
+  ) u_imag_fix2f (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(read_valid_r && !i_term),
+      .i_value(read_value[CPLX_ACC_W-1:ACC_W]),
+      .i_meta(1'b0),
+      .o_valid(conv_imag_valid),
+      .o_y(conv_imag),
+      .o_meta(conv_imag_meta)
+  );
+
+  always_comb begin
+    conv_elem = '{
+        mat_slot: stream_mat_r.mat_slot,
+        row: conv_meta.row,
+        col: conv_meta.col,
+        value: {conv_meta.conj ? {~conv_imag[FP_W-1], conv_imag[FP_W-2:0]} : conv_imag, conv_real},
+        last: conv_meta.last
+    };
+    if (conv_meta.diag) begin
+      conv_elem.value = {FP_ZERO, conv_meta.loaded};
+    end
+  end
+
+  assign out_push = conv_valid && !i_term;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      inflight_r <= '0;
+    end else begin
+      inflight_r <= inflight_r + OUT_COUNT_W'(stream_issue) - OUT_COUNT_W'(out_push);
+    end
+  end
+
+  sq_cvt_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH($bits(gj_elem_t))
+  ) u_out_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_term),
+      .i_push (out_push),
+      .i_data (conv_elem),
+      .i_pop  (out_pop),
+      .o_valid(o_elem_valid),
+      .o_data (o_elem),
+      .o_count(out_count)
+  );
+
+  assign out_pop = o_elem_valid && i_elem_ready;
+
+  // idle
+  logic diag_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      diag_busy_r <= 1'b0;
+    end else begin
+      diag_busy_r <= gram_take;
+    end
+  end
+
+  assign o_idle = !gram_take && !diag_busy_r && !diag_valid && mat_count == '0
+      && hdr_state_r == HDR_IDLE && stream_state_r == STREAM_IDLE && !read_valid_r
+      && inflight_r == '0 && out_count == '0 && outstanding_r == '0;
+
+`ifndef SYNTHESIS
+  mat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      o_mat_valid && !i_mat_ready |=> o_mat_valid && $stable(
+      o_mat
+  ))
+  else $error("sq_cvt_load: header changed while waiting");
+  elem_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      o_elem_valid && !i_elem_ready |=> o_elem_valid && $stable(
+      o_elem
+  ))
+  else $error("sq_cvt_load: element changed while waiting");
+  fpu_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      o_fpu_req_valid && !i_fpu_req_ready |=> o_fpu_req_valid && $stable(
+      o_fpu_req
+  ))
+  else $error("sq_cvt_load: operator request changed while waiting");
+  converters_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) conv_imag_valid == conv_valid)
+  else $error("sq_cvt_load: element converters out of step");
+  mat_queue_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      mat_push |-> 32'(mat_count) < MAT_SLOTS)
+  else $error("sq_cvt_load: more matrices than slots");
+  gram_dim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      gram_take |-> 32'(i_gram.row) < 32'(i_job.layers)
+      && (i_gram.last == (32'(i_gram.row) + 1 == 32'(i_job.layers))))
+  else $error("sq_cvt_load: gram row outside the matrix");
+  no_outstanding_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r != 4'hf)
+  else $error("sq_cvt_load: operator responses lost");
+`endif
+
+endmodule

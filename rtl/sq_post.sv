@@ -1,0 +1,364 @@
+module sq_post
+  import sq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input job_t i_job,
+    input logic i_job_start,
+    input cfg_t i_cfg,
+    input logic i_term,
+    input status_e i_term_status,
+    input logic i_flush_done,
+
+    // first read-out of the inverse
+    input  logic   i_rd_valid,
+    input  gj_rd_t i_rd,
+    output logic   o_rd_ready,
+
+    // factors to conversion
+    output logic o_fac_valid,
+    output factor_t o_fac,
+    input logic i_fac_ready,
+
+    // binary32 operators
+    output logic o_fpu_req_valid,
+    output fpu_req_t o_fpu_req,
+    input logic i_fpu_req_ready,
+    input fpu_rsp_t i_fpu_rsp,
+
+    // detection drain
+    input logic i_det_valid,
+    input det_drain_t i_det,
+    output logic o_out_free,
+
+    // sample and record writes
+    output logic o_wr_req_valid,
+    output wr_req_t o_wr_req,
+    input logic i_wr_req_ready,
+    output logic o_wr_beat_valid,
+    output wr_beat_t o_wr_beat,
+    input logic i_wr_beat_ready,
+    // response codes are judged by the job queue
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wr_ack_t i_wr_ack,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic o_out_backpressure,
+    output logic o_job_end,
+    output logic [RF_W-1:0] o_job_end_flags,
+    output logic o_idle
+);
+
+  localparam int unsigned TABLE_ENTRIES = 16;
+  localparam int unsigned TABLE_W = $clog2(TABLE_ENTRIES);
+  localparam int unsigned LAYERS = MAX_UL_LAYERS;
+  localparam int unsigned LAYER_SEL_W = $clog2(LAYERS);
+  localparam int unsigned ELEMS = 2;
+  localparam int unsigned SINR_WORDS = TABLE_ENTRIES * LAYERS;
+
+  // factor engine
+  logic [TABLE_ENTRIES-1:0] table_busy_r;
+  logic group_start;
+  logic [TABLE_W-1:0] group_start_index;
+  logic signed [SHIFT_W-1:0] fac_out_shift;
+  logic [FP_W-1:0] fac_sinr;
+  logic fac_floored;
+  logic fac_sinr_sat;
+  logic [FP_W-1:0] fac_lambda;
+  logic [RF_W-1:0] fac_group_flags;
+  logic factor_idle;
+
+  sq_post_factor #(
+      .TABLE_ENTRIES(TABLE_ENTRIES)
+  ) u_factor (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_job(i_job),
+      .i_cfg(i_cfg),
+      .i_term(i_term),
+      .i_rd_valid(i_rd_valid),
+      .i_rd(i_rd),
+      .o_rd_ready(o_rd_ready),
+      .i_table_busy(table_busy_r),
+      .o_group_start(group_start),
+      .o_group_start_index(group_start_index),
+      .o_fac_valid(o_fac_valid),
+      .o_fac(o_fac),
+      .i_fac_ready(i_fac_ready),
+      .o_out_shift(fac_out_shift),
+      .o_sinr(fac_sinr),
+      .o_floored(fac_floored),
+      .o_sinr_sat(fac_sinr_sat),
+      .o_lambda(fac_lambda),
+      .o_group_flags(fac_group_flags),
+      .o_fpu_req_valid(o_fpu_req_valid),
+      .o_fpu_req(o_fpu_req),
+      .i_fpu_req_ready(i_fpu_req_ready),
+      .i_fpu_rsp(i_fpu_rsp),
+      .o_idle(factor_idle)
+  );
+
+  // group table, one entry per group between its factors and its record
+  logic fac_fire;
+  logic [TABLE_W-1:0] fac_index;
+  logic [TABLE_ENTRIES-1:0] table_done_r;
+  logic [TABLE_ENTRIES-1:0] table_acked_r;
+  logic [FP_W-1:0] table_lambda_r[TABLE_ENTRIES];
+  logic [RF_W-1:0] table_flags_r[TABLE_ENTRIES];
+  logic [MAX_LAYERS-1:0] table_mask_r[TABLE_ENTRIES];
+  logic [LAYERS-1:0][SHIFT_W-1:0] table_shift_r[TABLE_ENTRIES];
+  logic [RF_W-1:0] layer_flags;
+  logic record_issued;
+  logic [TABLE_W-1:0] record_index;
+  logic samples_acked;
+
+  assign fac_fire = o_fac_valid && i_fac_ready;
+  assign fac_index = o_fac.group[TABLE_W-1:0];
+  assign samples_acked = i_wr_ack.valid && i_wr_ack.kind == WR_SAMPLES;
+
+  always_comb begin
+    layer_flags = fac_group_flags;
+    layer_flags[RF_LAYER_FLOOR] = fac_floored;
+    layer_flags[RF_SINR_SAT] = fac_sinr_sat;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_job_start || i_term) begin
+      table_busy_r  <= '0;
+      table_done_r  <= '0;
+      table_acked_r <= '0;
+    end else begin
+      if (group_start) begin
+        table_busy_r[group_start_index]  <= 1'b1;
+        table_done_r[group_start_index]  <= 1'b0;
+        table_acked_r[group_start_index] <= 1'b0;
+      end
+      if (fac_fire && o_fac.last) begin
+        table_done_r[fac_index] <= 1'b1;
+      end
+      if (samples_acked) begin
+        table_acked_r[i_wr_ack.group[TABLE_W-1:0]] <= 1'b1;
+      end
+      if (record_issued) begin
+        table_busy_r[record_index] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fac_fire) begin
+      table_shift_r[fac_index][o_fac.row[LAYER_SEL_W-1:0]] <= fac_out_shift;
+      if (o_fac.row == '0) begin
+        table_lambda_r[fac_index] <= fac_lambda;
+        table_flags_r[fac_index]  <= layer_flags;
+        table_mask_r[fac_index]   <= MAX_LAYERS'(fac_floored);
+      end else begin
+        table_flags_r[fac_index] <= table_flags_r[fac_index] | layer_flags;
+        table_mask_r[fac_index][o_fac.row] <= fac_floored;
+      end
+    end
+  end
+
+  logic sinr_re;
+  logic [LAYER_SEL_W-1:0] sinr_layer;
+  logic [FP_W-1:0] sinr_rdata;
+
+  sq_ram_1r1w #(
+      .WORDS(SINR_WORDS),
+      .WIDTH(FP_W)
+  ) u_sinr_ram (
+      .i_clk(i_clk),
+      .i_re(sinr_re),
+      .i_raddr({record_index, sinr_layer}),
+      .o_rdata(sinr_rdata),
+      .i_we(fac_fire),
+      .i_waddr({fac_index, o_fac.row[LAYER_SEL_W-1:0]}),
+      .i_wdata(fac_sinr)
+  );
+
+  // detection drain of the running job, with the output shifts of its group
+  logic det_take;
+  logic det_valid_r;
+  logic [GROUP_W-1:0] det_group_r;
+  logic [ELEM_W-1:0] det_elem_r;
+  logic [ELEMS-1:0] det_elem_valid_r;
+  logic det_pass_last_r;
+  logic [ELEMS*LAYERS-1:0][CPLX_ACC_W-1:0] det_values_r;
+  logic [LAYERS-1:0][SHIFT_W-1:0] det_shift_r;
+  logic [LAYERS-1:0] layer_used;
+
+  assign det_take = i_det_valid && !i_term && i_det.epoch == i_job.epoch;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      det_valid_r <= 1'b0;
+    end else begin
+      det_valid_r <= det_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (det_take) begin
+      det_group_r <= i_det.group;
+      det_elem_r <= i_det.elem;
+      det_elem_valid_r <= i_det.elem_valid;
+      det_pass_last_r <= i_det.pass_last;
+      det_values_r <= i_det.values[ELEMS*LAYERS-1:0];
+      det_shift_r <= table_shift_r[i_det.group[TABLE_W-1:0]];
+    end
+  end
+
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      layer_used[layer] = 32'(layer) < 32'(i_job.layers);
+    end
+  end
+
+  logic round_valid;
+  logic [GROUP_W-1:0] round_group;
+  logic [ELEM_W-1:0] round_elem;
+  logic [ELEMS-1:0] round_elem_valid;
+  logic round_pass_last;
+  logic [ELEMS*LAYERS-1:0][CPLX16_W-1:0] round_words;
+
+  sq_post_round #(
+      .ELEMS (ELEMS),
+      .LAYERS(LAYERS)
+  ) u_round (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_term),
+      .i_valid(det_valid_r),
+      .i_group(det_group_r),
+      .i_elem(det_elem_r),
+      .i_elem_valid(det_elem_valid_r),
+      .i_pass_last(det_pass_last_r),
+      .i_values(det_values_r),
+      .i_shift(det_shift_r),
+      .i_layer_used(layer_used),
+      .o_valid(round_valid),
+      .o_group(round_group),
+      .o_elem(round_elem),
+      .o_elem_valid(round_elem_valid),
+      .o_pass_last(round_pass_last),
+      .o_words(round_words)
+  );
+
+  // packing into beats and bursts
+  logic pack_term;
+  logic beat_flush;
+  logic req_valid;
+  wr_req_t req;
+  logic req_pop;
+  logic beat_valid;
+  logic [SMP_DATA_W-1:0] beat_data;
+  logic [SMP_STRB_W-1:0] beat_strb;
+  logic beat_pass_end;
+  logic beat_phantom;
+  logic beat_pop;
+  logic pack_idle;
+
+  sq_post_pack #(
+      .ELEMS (ELEMS),
+      .LAYERS(LAYERS)
+  ) u_pack (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_job(i_job),
+      .i_job_start(i_job_start),
+      .i_term(pack_term),
+      .i_beat_flush(beat_flush),
+      .i_valid(round_valid),
+      .i_group(round_group),
+      .i_elem(round_elem),
+      .i_elem_valid(round_elem_valid),
+      .i_pass_last(round_pass_last),
+      .i_words(round_words),
+      .o_req_valid(req_valid),
+      .o_req(req),
+      .i_req_pop(req_pop),
+      .o_beat_valid(beat_valid),
+      .o_beat_data(beat_data),
+      .o_beat_strb(beat_strb),
+      .o_beat_pass_end(beat_pass_end),
+      .o_beat_phantom(beat_phantom),
+      .i_beat_pop(beat_pop),
+      .o_idle(pack_idle)
+  );
+
+  assign pack_term = i_term;
+
+  // records and the write port
+  logic [TABLE_ENTRIES-1:0] entry_ready;
+  logic record_idle;
+
+  assign entry_ready = table_busy_r & table_done_r & table_acked_r;
+
+  sq_post_record #(
+      .TABLE_ENTRIES(TABLE_ENTRIES),
+      .LAYERS(LAYERS)
+  ) u_record (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_job(i_job),
+      .i_job_start(i_job_start),
+      .i_term(i_term),
+      .i_term_status(i_term_status),
+      .i_flush_done(i_flush_done),
+      .i_req_valid(req_valid),
+      .i_req(req),
+      .o_req_pop(req_pop),
+      .i_beat_valid(beat_valid),
+      .i_beat_data(beat_data),
+      .i_beat_strb(beat_strb),
+      .i_beat_pass_end(beat_pass_end),
+      .i_beat_phantom(beat_phantom),
+      .o_beat_pop(beat_pop),
+      .o_beat_flush(beat_flush),
+      .i_entry_ready(entry_ready),
+      .o_entry_index(record_index),
+      .i_entry_lambda(table_lambda_r[record_index]),
+      .i_entry_flags(table_flags_r[record_index]),
+      .i_entry_floor_mask(table_mask_r[record_index]),
+      .i_entry_shift(table_shift_r[record_index]),
+      .o_sinr_re(sinr_re),
+      .o_sinr_layer(sinr_layer),
+      .i_sinr_rdata(sinr_rdata),
+      .o_record_issued(record_issued),
+      .o_wr_req_valid(o_wr_req_valid),
+      .o_wr_req(o_wr_req),
+      .i_wr_req_ready(i_wr_req_ready),
+      .o_wr_beat_valid(o_wr_beat_valid),
+      .o_wr_beat(o_wr_beat),
+      .i_wr_beat_ready(i_wr_beat_ready),
+      .i_record_ack(i_wr_ack.valid && i_wr_ack.kind == WR_RECORD),
+      .o_out_free(o_out_free),
+      .o_out_backpressure(o_out_backpressure),
+      .o_job_end(o_job_end),
+      .o_job_end_flags(o_job_end_flags),
+      .o_idle(record_idle)
+  );
+
+  assign o_idle = factor_idle && !det_take && !det_valid_r && !round_valid && pack_idle
+      && record_idle;
+
+`ifndef SYNTHESIS
+  table_entry_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      group_start |-> !table_busy_r[group_start_index])
+  else $error("sq_post: group table entry reused before its record");
+  ul_layers_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      fac_fire |-> 32'(o_fac.row) < LAYERS)
+  else $error("sq_post: layer beyond the uplink table");
+  det_group_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      det_take && i_det.elem_valid != '0 |-> table_busy_r[i_det.group[TABLE_W-1:0]] && table_done_r[i_det.group[TABLE_W-1:0]])
+  else $error("sq_post: detection drain of a group without factors");
+  ack_for_busy_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      samples_acked |-> table_busy_r[i_wr_ack.group[TABLE_W-1:0]])
+  else $error("sq_post: sample acknowledgement of an unknown group");
+`endif
+
+endmodule

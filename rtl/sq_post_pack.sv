@@ -1,0 +1,435 @@
+module sq_post_pack
+  import sq_pkg::*;
+#(
+    parameter int unsigned ELEMS = 2,
+    parameter int unsigned LAYERS = MAX_UL_LAYERS,
+    parameter int unsigned BEAT_DEPTH = 64,
+    parameter int unsigned REQ_DEPTH = 64
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    // the job carries fields of every unit, only the output layout is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_t i_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_job_start,
+    input logic i_term,
+    input logic i_beat_flush,
+
+    // rounded elements
+    input logic i_valid,
+    input logic [GROUP_W-1:0] i_group,
+    input logic [ELEM_W-1:0] i_elem,
+    input logic [ELEMS-1:0] i_elem_valid,
+    input logic i_pass_last,
+    input logic [ELEMS*LAYERS-1:0][CPLX16_W-1:0] i_words,
+
+    // closed bursts and their beats
+    output logic o_req_valid,
+    output wr_req_t o_req,
+    input logic i_req_pop,
+    output logic o_beat_valid,
+    output logic [SMP_DATA_W-1:0] o_beat_data,
+    output logic [SMP_STRB_W-1:0] o_beat_strb,
+    output logic o_beat_pass_end,
+    output logic o_beat_phantom,
+    input logic i_beat_pop,
+
+    output logic o_idle
+);
+
+  localparam int unsigned LINE_W = ADDR_W - $clog2(BEAT_BYTES);
+  localparam int unsigned OFFSET_W = $clog2(BEAT_BYTES);
+  localparam int unsigned BYTES_W = OFFSET_W + 1;
+  localparam int unsigned PAGE_LINES_W = $clog2(PAGE_BYTES / BEAT_BYTES);
+  localparam int unsigned BURST_W = $clog2(MAX_BURST_BEATS + 1);
+  localparam int unsigned RUN_W = 6;
+  localparam int unsigned RB_W = PRB_W + 3;
+  localparam int unsigned BASE_OFF_W = RB_W + 9;
+  localparam int unsigned PARAM_LAT = 4;
+  localparam int unsigned WORD_BYTES = CPLX16_W / 8;
+  localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_DEPTH + 2);
+  localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 2);
+
+  typedef struct packed {
+    logic [SMP_DATA_W-1:0] data;
+    logic [SMP_STRB_W-1:0] strb;
+    logic pass_end;
+    logic phantom;
+  } beat_entry_t;
+
+  // layout of the job
+  logic [1:0] group_shift;
+  logic [1:0] layer_shift;
+  logic [SYM_W-1:0] last_symbol;
+
+  assign group_shift = i_job.group_prb == 3'd4 ? 2'd2 : i_job.group_prb == 3'd2 ? 2'd1 : 2'd0;
+  assign last_symbol = i_job.symbols - 1'b1;
+
+  always_comb begin
+    case (i_job.layers_pad)
+      6'd8: layer_shift = 2'd3;
+      6'd4: layer_shift = 2'd2;
+      6'd2: layer_shift = 2'd1;
+      default: layer_shift = 2'd0;
+    endcase
+  end
+
+  // placement of the next group, worked out ahead of its first element
+  logic [GROUP_W-1:0] expect_group_r;
+  logic [2:0] param_age_r;
+  logic [RB_W-1:0] p1_rb_first_r;
+  logic [RB_W-1:0] p2_rb_avail_r;
+  logic [RB_W+6-1:0] p2_rb48_r;
+  logic [RUN_W-1:0] p3_run_r;
+  logic [BASE_OFF_W-1:0] p3_base_off_r;
+  logic [RUN_W-1:0] p4_run_r;
+  logic [ADDR_W-1:0] p4_base_r;
+  logic [2:0] group_blocks;
+
+  assign group_blocks = p2_rb_avail_r < RB_W'(i_job.group_prb) ? 3'(p2_rb_avail_r)
+      : i_job.group_prb;
+
+  always_ff @(posedge i_clk) begin
+    p1_rb_first_r <= RB_W'(i_job.prb_first) + (RB_W'(expect_group_r) << group_shift);
+    p2_rb_avail_r <= RB_W'(i_job.prb_last) + 1'b1 - p1_rb_first_r;
+    p2_rb48_r <= (RB_W + 6)'(p1_rb_first_r) * (RB_W + 6)'(SC_PER_PRB * WORD_BYTES);
+    p3_run_r <= RUN_W'(group_blocks) * RUN_W'(SC_PER_PRB);
+    p3_base_off_r <= BASE_OFF_W'(p2_rb48_r) << layer_shift;
+    p4_run_r <= p3_run_r;
+    p4_base_r <= i_job.out_addr + ADDR_W'(p3_base_off_r);
+  end
+
+  // element position within the group
+  logic group_start;
+  logic take;
+  logic beat_in;
+  logic [1:0] elem_count;
+  logic [RUN_W-1:0] run_elems_r;
+  logic [RUN_W-1:0] col_r;
+  logic [SYM_W-1:0] symbol_r;
+  logic [ADDR_W-1:0] run_base_r;
+  logic [RUN_W-1:0] beat_col;
+  logic [SYM_W-1:0] beat_symbol;
+  logic [ADDR_W-1:0] beat_run_base;
+  logic [RUN_W-1:0] beat_run_elems;
+  logic [ADDR_W-1:0] beat_addr;
+  logic run_end;
+  logic group_end;
+
+  // a beat without elements still ends its pass
+  assign beat_in = i_valid && !i_term;
+  assign take = beat_in && i_elem_valid != '0;
+  assign group_start = i_elem == '0;
+  assign elem_count = i_elem_valid == 2'b11 ? 2'd2 : 2'd1;
+  assign beat_col = group_start ? '0 : col_r;
+  assign beat_symbol = group_start ? '0 : symbol_r;
+  assign beat_run_base = group_start ? p4_base_r : run_base_r;
+  assign beat_run_elems = group_start ? p4_run_r : run_elems_r;
+  assign beat_addr = beat_run_base + (ADDR_W'(beat_col) << (3'(layer_shift) + 3'd2));
+  assign run_end = beat_col + RUN_W'(elem_count) == beat_run_elems;
+  assign group_end = run_end && beat_symbol == last_symbol;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_job_start) begin
+      expect_group_r <= '0;
+      param_age_r <= '0;
+    end else begin
+      if (take && group_start) begin
+        expect_group_r <= expect_group_r + 1'b1;
+        param_age_r <= '0;
+      end else if (param_age_r != 3'(PARAM_LAT)) begin
+        param_age_r <= param_age_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      if (run_end) begin
+        col_r <= '0;
+        symbol_r <= beat_symbol + 1'b1;
+        run_base_r <= beat_run_base + ADDR_W'(i_job.lay_sym_stride);
+      end else begin
+        col_r <= beat_col + RUN_W'(elem_count);
+        symbol_r <= beat_symbol;
+        run_base_r <= beat_run_base;
+      end
+      run_elems_r <= beat_run_elems;
+    end
+  end
+
+  // stage a: address and extent of the piece
+  logic a_valid_r;
+  logic a_empty_r;
+  logic [LINE_W-1:0] a_line_r;
+  logic [OFFSET_W-1:0] a_offset_r;
+  logic [BYTES_W-1:0] a_bytes_r;
+  logic [1:0] a_layer_shift_r;
+  logic [ELEMS*LAYERS-1:0][CPLX16_W-1:0] a_words_r;
+  logic [GROUP_W-1:0] a_group_r;
+  logic a_run_end_r;
+  logic a_group_end_r;
+  logic a_pass_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      a_valid_r <= 1'b0;
+    end else begin
+      a_valid_r <= beat_in;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    a_empty_r <= !take;
+    a_line_r <= beat_addr[ADDR_W-1:OFFSET_W];
+    a_offset_r <= beat_addr[OFFSET_W-1:0];
+    a_bytes_r <= BYTES_W'(elem_count) << (3'(layer_shift) + 3'd2);
+    a_layer_shift_r <= layer_shift;
+    a_words_r <= i_words;
+    a_group_r <= i_group;
+    a_run_end_r <= take && run_end;
+    a_group_end_r <= take && group_end;
+    a_pass_last_r <= i_pass_last;
+  end
+
+  // stage b: compact the layers and move the piece to its place in the line
+  logic [SMP_DATA_W-1:0] piece;
+  logic [SMP_STRB_W-1:0] piece_strb;
+  logic b_valid_r;
+  logic b_empty_r;
+  logic [LINE_W-1:0] b_line_r;
+  logic [SMP_DATA_W-1:0] b_data_r;
+  logic [SMP_STRB_W-1:0] b_strb_r;
+  logic b_full_r;
+  logic [GROUP_W-1:0] b_group_r;
+  logic b_run_end_r;
+  logic b_group_end_r;
+  logic b_pass_last_r;
+
+  always_comb begin
+    piece = '0;
+    for (int elem = 0; elem < ELEMS; elem++) begin
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (layer < (1 << a_layer_shift_r)) begin
+          piece[((elem<<a_layer_shift_r)+layer)*CPLX16_W+:CPLX16_W] = a_words_r[elem*LAYERS+layer];
+        end
+      end
+    end
+    piece_strb = SMP_STRB_W'((65'(1) << a_bytes_r) - 1'b1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= a_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_empty_r <= a_empty_r;
+    b_line_r <= a_line_r;
+    b_data_r <= piece << {a_offset_r, 3'b000};
+    b_strb_r <= piece_strb << a_offset_r;
+    b_full_r <= BYTES_W'(a_offset_r) + a_bytes_r == BYTES_W'(BEAT_BYTES);
+    b_group_r <= a_group_r;
+    b_run_end_r <= a_run_end_r;
+    b_group_end_r <= a_group_end_r;
+    b_pass_last_r <= a_pass_last_r;
+  end
+
+  // stage c: merge into the open beat and close it at a line, run or pass end
+  logic open_valid_r;
+  logic [LINE_W-1:0] open_line_r;
+  logic [GROUP_W-1:0] open_group_r;
+  logic [SMP_DATA_W-1:0] open_data_r;
+  logic [SMP_STRB_W-1:0] open_strb_r;
+  logic [SMP_DATA_W-1:0] merged_data;
+  logic [SMP_STRB_W-1:0] merged_strb;
+  logic piece_in;
+  logic close_beat;
+  logic flush_open;
+  logic beat_push;
+  logic phantom_push;
+  logic [LINE_W-1:0] push_line;
+  logic [GROUP_W-1:0] push_group;
+  beat_entry_t beat_entry;
+
+  assign piece_in = b_valid_r && !b_empty_r && !i_term;
+  assign merged_data = open_valid_r ? open_data_r | b_data_r : b_data_r;
+  assign merged_strb = open_valid_r ? open_strb_r | b_strb_r : b_strb_r;
+  assign close_beat = b_full_r || b_run_end_r || b_pass_last_r;
+  assign flush_open = b_valid_r && b_empty_r && b_pass_last_r && open_valid_r && !i_term;
+  assign phantom_push = b_valid_r && b_empty_r && b_pass_last_r && !open_valid_r && !i_term;
+  assign beat_push = piece_in && close_beat || flush_open;
+  assign push_line = piece_in ? b_line_r : open_line_r;
+  assign push_group = piece_in ? b_group_r : open_group_r;
+
+  always_comb begin
+    if (phantom_push) begin
+      beat_entry = '{data: '0, strb: '0, pass_end: 1'b1, phantom: 1'b1};
+    end else if (piece_in) begin
+      beat_entry = '{
+          data: merged_data,
+          strb: merged_strb,
+          pass_end: b_pass_last_r,
+          phantom: 1'b0
+      };
+    end else begin
+      beat_entry = '{data: open_data_r, strb: open_strb_r, pass_end: 1'b1, phantom: 1'b0};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      open_valid_r <= 1'b0;
+    end else if (piece_in) begin
+      open_valid_r <= !close_beat;
+    end else if (flush_open) begin
+      open_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (piece_in) begin
+      open_line_r  <= b_line_r;
+      open_group_r <= b_group_r;
+      open_data_r  <= merged_data;
+      open_strb_r  <= merged_strb;
+    end
+  end
+
+  // bursts of contiguous beats, at most 16 and inside one 4 KB page, closed at every pass end
+  logic burst_open_r;
+  logic [LINE_W-1:0] burst_line_r;
+  logic [BURST_W-1:0] burst_beats_r;
+  logic [GROUP_W-1:0] burst_group_r;
+  logic [LINE_W-1:0] burst_start;
+  logic [BURST_W-1:0] burst_beats;
+  logic close_burst;
+  logic close_empty;
+  logic req_push;
+  wr_req_t req_entry;
+
+  assign burst_start = burst_open_r ? burst_line_r : push_line;
+  assign burst_beats = burst_open_r ? burst_beats_r + 1'b1 : BURST_W'(1);
+  assign close_burst = burst_beats == BURST_W'(MAX_BURST_BEATS)
+      || push_line[PAGE_LINES_W-1:0] == '1 || piece_in && b_run_end_r || b_pass_last_r;
+  assign close_empty = phantom_push && burst_open_r;
+  assign req_push = beat_push && close_burst || close_empty;
+
+  always_comb begin
+    if (close_empty) begin
+      req_entry = '{
+          kind: WR_SAMPLES,
+          group: burst_group_r,
+          group_last: 1'b0,
+          addr: {burst_line_r, OFFSET_W'(0)},
+          len: AXI_LEN_W'(burst_beats_r - 1'b1)
+      };
+    end else begin
+      req_entry = '{
+          kind: WR_SAMPLES,
+          group: push_group,
+          group_last: piece_in && b_group_end_r,
+          addr: {burst_start, OFFSET_W'(0)},
+          len: AXI_LEN_W'(burst_beats - 1'b1)
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      burst_open_r <= 1'b0;
+    end else if (beat_push) begin
+      burst_open_r <= !close_burst;
+    end else if (close_empty) begin
+      burst_open_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_push) begin
+      burst_line_r  <= burst_start;
+      burst_beats_r <= burst_beats;
+      burst_group_r <= push_group;
+    end
+  end
+
+  // beat and request queues
+  logic [BEAT_COUNT_W-1:0] beat_count;
+  logic [REQ_COUNT_W-1:0] req_count;
+  beat_entry_t beat_head;
+
+  sq_cvt_fifo #(
+      .DEPTH(BEAT_DEPTH),
+      .WIDTH($bits(beat_entry_t))
+  ) u_beat_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_beat_flush),
+      .i_push (beat_push || phantom_push),
+      .i_data (beat_entry),
+      .i_pop  (i_beat_pop),
+      .o_valid(o_beat_valid),
+      .o_data (beat_head),
+      .o_count(beat_count)
+  );
+
+  sq_cvt_fifo #(
+      .DEPTH(REQ_DEPTH),
+      .WIDTH($bits(wr_req_t))
+  ) u_req_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_term),
+      .i_push (req_push),
+      .i_data (req_entry),
+      .i_pop  (i_req_pop),
+      .o_valid(o_req_valid),
+      .o_data (o_req),
+      .o_count(req_count)
+  );
+
+  assign o_beat_data = beat_head.data;
+  assign o_beat_strb = beat_head.strb;
+  assign o_beat_pass_end = beat_head.pass_end;
+  assign o_beat_phantom = beat_head.phantom;
+  assign o_idle = !a_valid_r && !b_valid_r && !open_valid_r && !burst_open_r && beat_count == '0
+      && req_count == '0;
+
+`ifndef SYNTHESIS
+  logic [ADDR_W-1:0] region_end;
+
+  assign region_end = i_job.out_addr + ADDR_W'(i_job.symbols - 1'b1) * ADDR_W'(i_job.lay_sym_stride)
+      + (ADDR_W'(i_job.prb_last) + 1) * ADDR_W'(SC_PER_PRB * WORD_BYTES) * ADDR_W'(i_job.layers_pad);
+
+  group_params_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      take && group_start |-> param_age_r == 3'(PARAM_LAT) && i_group == expect_group_r)
+  else $error("sq_post_pack: group out of order or its placement not ready");
+  elements_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      take |-> i_elem_valid[0] && (i_elem_valid != 2'b01 || run_end))
+  else $error("sq_post_pack: unexpected element pattern");
+  open_beat_same_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      piece_in && open_valid_r |-> b_line_r == open_line_r && (open_strb_r & b_strb_r) == '0)
+  else $error("sq_post_pack: piece outside the open beat");
+  burst_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      beat_push && burst_open_r |-> push_line == burst_line_r + LINE_W'(burst_beats_r))
+  else $error("sq_post_pack: burst not contiguous");
+  beat_queue_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      beat_push || phantom_push |-> 32'(beat_count) < BEAT_DEPTH)
+  else $error("sq_post_pack: output buffer overrun");
+  output_in_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      req_push |-> req_entry.addr + ADDR_W'(BEAT_BYTES) > i_job.out_addr
+      && req_entry.addr < region_end)
+  else $error("sq_post_pack: write outside the output region");
+`endif
+
+endmodule
