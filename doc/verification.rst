@@ -301,3 +301,242 @@ relative to that filter stays below 0.1 dB. Results with ``--levels=-7,-8,-9`` (
      - -3.08 dB
      - -3.05 dB
      - 8,000 of 8,000
+
+Testbench
+---------
+
+The top-level testbench runs ``sq_top`` at its default parameters in Verilator with assertions
+on and a random initial state. The test sequences and the software driver are C code. A test runs
+as a coroutine of the simulator: every register access, wait or reset that it asks for is carried
+out by the SystemVerilog main loop in ``sq_tb_top``, which then resumes the test. This takes the
+place of exported tasks that consume time, which Verilator does not support. All system memory is
+one sparse byte memory in C that the three AXI memory models and the reference model share.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - File
+     - Content
+   * - ``sq_tb_top.sv``
+     - Clock, reset, the block, the main loop serving the test, reset pin checks.
+   * - ``sq_tb_apb.sv``
+     - APB bus-functional model.
+   * - ``sq_tb_axi_mem.sv``, ``sq_tb_axi.c``
+     - AXI memory model, one instance per manager, with its protocol checks.
+   * - ``sq_tb_watchdog.sv``
+     - Cycle watchdog.
+   * - ``sq_tb_mem.c``
+     - Sparse memory with a per-byte write count, error injection ranges.
+   * - ``sq_driver.c``
+     - Driver on the register header ``sw/sq_regs.h``: ring set-up, descriptor encoding and
+       posting, RING_HEAD, interrupt wait, status and error registers.
+   * - ``sq_tb_sb.c``
+     - Job layout in memory, admission cost, scoreboard.
+   * - ``sq_tb_tests.c``, ``sq_tb_cosim.c``
+     - Test sequences and the coroutine glue.
+
+APB
+~~~
+
+The bus-functional model changes its outputs on the falling clock edge and samples the transfer
+at the rising edge, so the block never sees an input in transition. Each access starts with a
+setup phase, and PPROT and the unused PWDATA of a read are random. The driver checks that
+``o_pready`` rises in the second cycle of the access phase and that ``o_pslverr`` is low, except
+where a test expects an error. A reset followed by an access in the first cycle after
+``i_rst_n`` rises is one operation of the main loop, so the setup phase coincides with the first
+cycle out of reset.
+
+AXI memory models
+~~~~~~~~~~~~~~~~~
+
+Each model samples the block's outputs at the rising edge and drives registered ready, valid and
+payload signals. Every transaction gets its own latency, drawn from 0 to a maximum of 200 cycles
+by default. Read beats are returned one at a time from a randomly chosen burst whose latency has
+expired, so the data of different IDs is interleaved and returned out of order, while bursts of
+the same ID keep their order. Write data may be accepted before its address. The models are reset
+with the block through ``i_rst_n`` and drop everything outstanding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Setting
+     - Default
+     - Heavy backpressure
+   * - Latency per transaction
+     - 0 to 200 cycles
+     - 0 to 200 cycles
+   * - AWREADY, WREADY, ARREADY high
+     - 70% of cycles
+     - 15% of cycles
+   * - RVALID, BVALID offered
+     - 70% of cycles
+     - 20% of cycles
+
+An error range names an address range, the managers it applies to and the direction. A read
+burst that overlaps the range returns SLVERR or DECERR on every beat and no data, and a write
+burst that overlaps it writes nothing and gets the error response. Its strobed bytes still count
+as written, so a failed record write is seen as issued.
+
+The models fail the test on any of these:
+
+* a burst longer than 16 beats, a burst that crosses a 4 KB boundary, an address not aligned to
+  the bus width, a size other than the bus width, a burst type other than INCR, a cache value
+  other than 4'b0011 or a protection value other than 3'b000;
+* a request or write beat that changes or is withdrawn before it is accepted;
+* WLAST on the wrong beat, or ``wvalid`` for a burst before its ``awvalid``;
+* a sample manager reusing an ID that is outstanding, more than 32 reads or 16 writes
+  outstanding, a descriptor manager burst with an ID other than 0, a descriptor read that is not
+  one 2-beat burst at a 64-byte boundary, or a status write that is not one beat with one aligned
+  4-byte strobe;
+* a valid or ready asserted by the block after the first reset edge while ``i_rst_n`` is low.
+
+Concurrent assertions in the model check the same hold rules independently.
+
+Scoreboard
+~~~~~~~~~~
+
+Before the ring head is written, the reference model runs every posted descriptor against an
+overlay of memory, so it sees the inputs and the earlier jobs' results but leaves memory
+untouched. The overlay keeps each byte the model wrote and how many jobs wrote it. After the
+ring has drained the scoreboard checks that:
+
+* every byte the model wrote was written by the block with the model's final value;
+* every record and status byte was written exactly as many times as the model wrote it;
+* the block wrote no other byte (each strobed byte of every write burst is counted);
+* LAST_STATUS, LAST_TAG and the interrupt status agree with the model's status words.
+
+A mismatch is reported with its address, the expected and observed byte, and the job, group,
+layer, element, symbol and subcarrier (or record offset) it belongs to.
+
+After an abort or a bus error the model cannot know which groups ran, so the scoreboard checks the
+invariants instead. The job status word carries the expected code and the group count. Every
+group has exactly one record write, records are written in group order on manager 1 only, and
+no DONE record follows a BUS_ERROR or ABORTED one. A record is issued only after the write
+responses of its group's outputs. A DONE record and its group's outputs match the model, a
+record of a group that did not run holds only its index, status and tag, and no byte outside the
+model's footprint is written.
+
+Reset, watchdog and random state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The simulator is built with ``--x-assign unique --x-initial unique`` and run with
+``+verilator+rand+reset+2``, so every register starts at a random value until reset. Each test
+sets a cycle limit. When it expires the watchdog prints the test's verdict as a failure and stops
+the simulation, so a hang is reported as a failure. An assertion in the block also stops the
+simulation, and the test is then reported as failed with the cycle at which it stopped.
+
+Running
+~~~~~~~
+
+.. code-block:: sh
+
+   make -C dv/tb            # build into build/tb
+   make -C dv/tb run        # every test, long ones included
+   make -C dv/tb ci         # the CI subset
+   bash dv/tb/run.sh smoke abort
+
+The RTL file list is ``rtl/sq_top.f``. Each test is one simulator run with ``+test=NAME`` and
+``+seed=N`` (default 1, or ``SEED`` in the environment of ``run.sh``), and its log is kept in
+``build/tb/logs``. A test prints ``PASS`` or ``FAIL`` with its error and cycle counts, and the run
+ends with ``N passed, N failed`` and fails when any test fails or prints no verdict. Tests run in
+parallel on all cores. Every committed case file in ``dv/tests/cases/top`` is also run as a test
+named ``case_<file name>``. The CI subset holds every test except ``ul_full``.
+
+To reproduce a failure on one uplink job, the test ``job`` runs the job given in the environment
+variable ``SQ_JOB`` as ``mode,N,L,first,last,G,S`` (for example ``SQ_JOB=0,8,4,0,1,1,1``). The
+layout of every job (base addresses and strides) is printed in the log.
+
+Test plan
+---------
+
+All tests use fixed seeds. Input data is drawn from the seed at run time, and addresses are
+placed above 4 GB with random 64-byte offsets within a page, so that bursts cross pages and the
+upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``smoke``
+     - N = 8, L = 2, resource blocks 0 to 1, G = 1, S = 1.
+     - Scoreboard, JOB_CYCLES.
+   * - ``regs``
+     - ID read in the first cycle after the initial reset, then every register and counter at
+       reset, unmapped addresses, field widths, byte strobes, abort while idle, a second reset
+       with CTRL written in its first cycle.
+     - Reset values, PSLVERR, read-back.
+   * - ``ul_full``
+     - N = 64, L = 8, resource blocks 0 to 272, G = 1, S = 12, latency up to 200 cycles.
+     - Scoreboard, JOB_CYCLES and the testbench's count against 110,592 cycles.
+   * - ``ul_antennas``
+     - N = 8, 16, 32 and 64 in one ring batch.
+     - Scoreboard.
+   * - ``ul_layers``
+     - L = 1 to 8 at N = 16, MMSE and ZF alternating.
+     - Scoreboard.
+   * - ``ul_groups``
+     - G = 1, 2 and 4, partial last groups, the top resource block.
+     - Scoreboard.
+   * - ``ul_symbols``
+     - S = 1 to 14.
+     - Scoreboard.
+   * - ``ul_ring``
+     - Ten jobs through a ring of four entries, posted while the ring runs.
+     - Scoreboard, RING_TAIL wrap.
+   * - ``ul_random``
+     - Twelve random jobs (N, L, range, G, S, mode, noise including both zeros, slot, input
+       levels, strides with gaps) and random bus settings.
+     - Scoreboard.
+   * - ``ul_zf``
+     - ZF at 8 x 8 (square), 16 x 4, 64 x 8 and 32 x 1.
+     - Scoreboard.
+   * - ``ul_zero_channel``
+     - One all-zero channel group, MMSE and ZF.
+     - Scoreboard, record flags printed.
+   * - ``ul_singular``
+     - Two identical user columns in one group under ZF, at two channel levels 30 dB apart.
+     - Scoreboard, RETRIED or SINGULAR set.
+   * - ``desc_invalid``
+     - One descriptor per field check, one failing three checks, then a negative zero noise and
+       reserved bit 19.
+     - Status code and cause bits, no other write, FAIL interrupt.
+   * - ``admission``
+     - A job one cycle over 90% of the slot, a job exactly at 90%, the same slot again, a new
+       slot, an INVALID job and a smaller job in a further slot.
+     - REFUSED and accepted as computed by the testbench's own cost formula, which is also
+       compared with the model's.
+   * - ``ul_backpressure``
+     - Three jobs under heavy backpressure.
+     - Scoreboard.
+   * - ``reset_mid_job``
+     - Reset after the fifth record with CTRL written in the first cycle out of reset, then a job
+       from a fresh ring. A second reset with RING_BASE_LO written in its first cycle, then a job.
+     - Writes only inside the job's footprint, registers at reset, later jobs by scoreboard.
+   * - ``abort``
+     - Abort once the job is busy, after records 2, 11 and 22 of 24, then abort while idle and a
+       job after it.
+     - Termination invariants, status ABORTED, ENABLE cleared, RING_TAIL advanced, IDLE.
+   * - ``err_sample_read``
+     - SLVERR on one sample read burst, DECERR on one channel read burst, then a clean job.
+     - Termination invariants, status BUS_ERROR, ERR_CODE, ERR_ADDR, ENABLE kept.
+   * - ``err_sample_write``
+     - DECERR on an output write of group 5, SLVERR on one of group 0, then a clean job.
+     - As above.
+   * - ``err_record_write``
+     - DECERR on every record from group 3 on, SLVERR on every record, then a clean job.
+     - One record write per group, every group's outputs match the model, channel 4 in ERR_CODE.
+   * - ``err_desc_read``
+     - SLVERR on a descriptor read, then ENABLE written from 0 to 1.
+     - HALT interrupt, HALTED, ENABLE cleared, RING_TAIL kept, ERR_CODE and ERR_ADDR, no write,
+       then the job runs after the new enable.
+   * - ``err_status_write``
+     - DECERR on the status write.
+     - HALT interrupt, HALTED, RING_TAIL kept, outputs match the model.
+   * - ``case_*``
+     - The committed case files, in batches of up to 15 jobs.
+     - Scoreboard, model status against the file.

@@ -1,0 +1,439 @@
+module sq_tb_top;
+  import sq_pkg::*;
+
+  localparam int PORT_DM = 0;
+  localparam int PORT_M0 = 1;
+  localparam int PORT_M1 = 2;
+
+  localparam int OP_END = 0;
+  localparam int OP_WRITE = 1;
+  localparam int OP_READ = 2;
+  localparam int OP_WAIT = 3;
+  localparam int OP_WAIT_IRQ = 4;
+  localparam int OP_RESET = 5;
+  localparam int OP_RESET_WRITE = 6;
+  localparam int OP_RESET_READ = 7;
+  localparam int OP_WATCHDOG = 8;
+
+  import "DPI-C" context function int sq_tb_start(
+    input string test,
+    input int seed
+  );
+  import "DPI-C" context function void sq_tb_step(
+    input  int rdata,
+    input  int err,
+    input  int waits,
+    output int op,
+    output int addr,
+    output int data,
+    output int arg
+  );
+  import "DPI-C" function void sq_tb_set_cycle(
+    input longint cycle,
+    input bit irq
+  );
+  import "DPI-C" function int sq_tb_finish(input string reason);
+
+  logic clk = 1'b0;
+  logic rst_n;
+  longint unsigned cycle = 0;
+  longint unsigned watchdog_at = 64'd2_000_000;
+
+  always #1 clk = ~clk;
+
+  // apb
+  logic psel, penable, pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata, prdata;
+  logic [APB_DATA_W/8-1:0] pstrb;
+  logic [2:0] pprot;
+  logic pready, pslverr;
+  logic irq;
+
+  // dm
+  logic [DESC_ID_W-1:0] dm_awid, dm_arid, dm_bid, dm_rid;
+  logic [ADDR_W-1:0] dm_awaddr, dm_araddr;
+  logic [7:0] dm_awlen, dm_arlen;
+  logic [2:0] dm_awsize, dm_arsize, dm_awprot, dm_arprot;
+  logic [1:0] dm_awburst, dm_arburst, dm_bresp, dm_rresp;
+  logic [3:0] dm_awcache, dm_arcache;
+  logic [DESC_DATA_W-1:0] dm_wdata, dm_rdata;
+  logic [DESC_DATA_W/8-1:0] dm_wstrb;
+  logic dm_awvalid, dm_awready, dm_wlast, dm_wvalid, dm_wready, dm_bvalid, dm_bready;
+  logic dm_arvalid, dm_arready, dm_rlast, dm_rvalid, dm_rready;
+
+  // m0
+  logic [SMP_ID_W-1:0] m0_awid, m0_arid, m0_bid, m0_rid;
+  logic [ADDR_W-1:0] m0_awaddr, m0_araddr;
+  logic [7:0] m0_awlen, m0_arlen;
+  logic [2:0] m0_awsize, m0_arsize, m0_awprot, m0_arprot;
+  logic [1:0] m0_awburst, m0_arburst, m0_bresp, m0_rresp;
+  logic [3:0] m0_awcache, m0_arcache;
+  logic [SMP_DATA_W-1:0] m0_wdata, m0_rdata;
+  logic [SMP_DATA_W/8-1:0] m0_wstrb;
+  logic m0_awvalid, m0_awready, m0_wlast, m0_wvalid, m0_wready, m0_bvalid, m0_bready;
+  logic m0_arvalid, m0_arready, m0_rlast, m0_rvalid, m0_rready;
+
+  // m1
+  logic [SMP_ID_W-1:0] m1_awid, m1_arid, m1_bid, m1_rid;
+  logic [ADDR_W-1:0] m1_awaddr, m1_araddr;
+  logic [7:0] m1_awlen, m1_arlen;
+  logic [2:0] m1_awsize, m1_arsize, m1_awprot, m1_arprot;
+  logic [1:0] m1_awburst, m1_arburst, m1_bresp, m1_rresp;
+  logic [3:0] m1_awcache, m1_arcache;
+  logic [SMP_DATA_W-1:0] m1_wdata, m1_rdata;
+  logic [SMP_DATA_W/8-1:0] m1_wstrb;
+  logic m1_awvalid, m1_awready, m1_wlast, m1_wvalid, m1_wready, m1_bvalid, m1_bready;
+  logic m1_arvalid, m1_arready, m1_rlast, m1_rvalid, m1_rready;
+
+
+  sq_top u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_psel(psel),
+      .i_penable(penable),
+      .i_pwrite(pwrite),
+      .i_paddr(paddr),
+      .i_pwdata(pwdata),
+      .i_pstrb(pstrb),
+      .i_pprot(pprot),
+      .o_prdata(prdata),
+      .o_pready(pready),
+      .o_pslverr(pslverr),
+      .o_dm_awid(dm_awid),
+      .o_dm_awaddr(dm_awaddr),
+      .o_dm_awlen(dm_awlen),
+      .o_dm_awsize(dm_awsize),
+      .o_dm_awburst(dm_awburst),
+      .o_dm_awcache(dm_awcache),
+      .o_dm_awprot(dm_awprot),
+      .o_dm_awvalid(dm_awvalid),
+      .i_dm_awready(dm_awready),
+      .o_dm_wdata(dm_wdata),
+      .o_dm_wstrb(dm_wstrb),
+      .o_dm_wlast(dm_wlast),
+      .o_dm_wvalid(dm_wvalid),
+      .i_dm_wready(dm_wready),
+      .o_dm_bready(dm_bready),
+      .i_dm_bid(dm_bid),
+      .i_dm_bresp(dm_bresp),
+      .i_dm_bvalid(dm_bvalid),
+      .o_dm_arid(dm_arid),
+      .o_dm_araddr(dm_araddr),
+      .o_dm_arlen(dm_arlen),
+      .o_dm_arsize(dm_arsize),
+      .o_dm_arburst(dm_arburst),
+      .o_dm_arcache(dm_arcache),
+      .o_dm_arprot(dm_arprot),
+      .o_dm_arvalid(dm_arvalid),
+      .i_dm_arready(dm_arready),
+      .o_dm_rready(dm_rready),
+      .i_dm_rid(dm_rid),
+      .i_dm_rdata(dm_rdata),
+      .i_dm_rresp(dm_rresp),
+      .i_dm_rlast(dm_rlast),
+      .i_dm_rvalid(dm_rvalid),
+      .o_m0_awid(m0_awid),
+      .o_m0_awaddr(m0_awaddr),
+      .o_m0_awlen(m0_awlen),
+      .o_m0_awsize(m0_awsize),
+      .o_m0_awburst(m0_awburst),
+      .o_m0_awcache(m0_awcache),
+      .o_m0_awprot(m0_awprot),
+      .o_m0_awvalid(m0_awvalid),
+      .i_m0_awready(m0_awready),
+      .o_m0_wdata(m0_wdata),
+      .o_m0_wstrb(m0_wstrb),
+      .o_m0_wlast(m0_wlast),
+      .o_m0_wvalid(m0_wvalid),
+      .i_m0_wready(m0_wready),
+      .o_m0_bready(m0_bready),
+      .i_m0_bid(m0_bid),
+      .i_m0_bresp(m0_bresp),
+      .i_m0_bvalid(m0_bvalid),
+      .o_m0_arid(m0_arid),
+      .o_m0_araddr(m0_araddr),
+      .o_m0_arlen(m0_arlen),
+      .o_m0_arsize(m0_arsize),
+      .o_m0_arburst(m0_arburst),
+      .o_m0_arcache(m0_arcache),
+      .o_m0_arprot(m0_arprot),
+      .o_m0_arvalid(m0_arvalid),
+      .i_m0_arready(m0_arready),
+      .o_m0_rready(m0_rready),
+      .i_m0_rid(m0_rid),
+      .i_m0_rdata(m0_rdata),
+      .i_m0_rresp(m0_rresp),
+      .i_m0_rlast(m0_rlast),
+      .i_m0_rvalid(m0_rvalid),
+      .o_m1_awid(m1_awid),
+      .o_m1_awaddr(m1_awaddr),
+      .o_m1_awlen(m1_awlen),
+      .o_m1_awsize(m1_awsize),
+      .o_m1_awburst(m1_awburst),
+      .o_m1_awcache(m1_awcache),
+      .o_m1_awprot(m1_awprot),
+      .o_m1_awvalid(m1_awvalid),
+      .i_m1_awready(m1_awready),
+      .o_m1_wdata(m1_wdata),
+      .o_m1_wstrb(m1_wstrb),
+      .o_m1_wlast(m1_wlast),
+      .o_m1_wvalid(m1_wvalid),
+      .i_m1_wready(m1_wready),
+      .o_m1_bready(m1_bready),
+      .i_m1_bid(m1_bid),
+      .i_m1_bresp(m1_bresp),
+      .i_m1_bvalid(m1_bvalid),
+      .o_m1_arid(m1_arid),
+      .o_m1_araddr(m1_araddr),
+      .o_m1_arlen(m1_arlen),
+      .o_m1_arsize(m1_arsize),
+      .o_m1_arburst(m1_arburst),
+      .o_m1_arcache(m1_arcache),
+      .o_m1_arprot(m1_arprot),
+      .o_m1_arvalid(m1_arvalid),
+      .i_m1_arready(m1_arready),
+      .o_m1_rready(m1_rready),
+      .i_m1_rid(m1_rid),
+      .i_m1_rdata(m1_rdata),
+      .i_m1_rresp(m1_rresp),
+      .i_m1_rlast(m1_rlast),
+      .i_m1_rvalid(m1_rvalid),
+      .o_irq(irq)
+  );
+
+  sq_tb_apb u_apb (
+      .i_clk(clk),
+      .o_psel(psel),
+      .o_penable(penable),
+      .o_pwrite(pwrite),
+      .o_paddr(paddr),
+      .o_pwdata(pwdata),
+      .o_pstrb(pstrb),
+      .o_pprot(pprot),
+      .i_prdata(prdata),
+      .i_pready(pready),
+      .i_pslverr(pslverr)
+  );
+
+  sq_tb_axi_mem #(
+      .PORT  (PORT_DM),
+      .DATA_W(DESC_DATA_W),
+      .ID_W  (DESC_ID_W)
+  ) u_mem_dm (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_awid(dm_awid),
+      .i_awaddr(dm_awaddr),
+      .i_awlen(dm_awlen),
+      .i_awsize(dm_awsize),
+      .i_awburst(dm_awburst),
+      .i_awcache(dm_awcache),
+      .i_awprot(dm_awprot),
+      .i_awvalid(dm_awvalid),
+      .o_awready(dm_awready),
+      .i_wdata(dm_wdata),
+      .i_wstrb(dm_wstrb),
+      .i_wlast(dm_wlast),
+      .i_wvalid(dm_wvalid),
+      .o_wready(dm_wready),
+      .i_bready(dm_bready),
+      .o_bid(dm_bid),
+      .o_bresp(dm_bresp),
+      .o_bvalid(dm_bvalid),
+      .i_arid(dm_arid),
+      .i_araddr(dm_araddr),
+      .i_arlen(dm_arlen),
+      .i_arsize(dm_arsize),
+      .i_arburst(dm_arburst),
+      .i_arcache(dm_arcache),
+      .i_arprot(dm_arprot),
+      .i_arvalid(dm_arvalid),
+      .o_arready(dm_arready),
+      .i_rready(dm_rready),
+      .o_rid(dm_rid),
+      .o_rdata(dm_rdata),
+      .o_rresp(dm_rresp),
+      .o_rlast(dm_rlast),
+      .o_rvalid(dm_rvalid)
+  );
+
+  sq_tb_axi_mem #(
+      .PORT  (PORT_M0),
+      .DATA_W(SMP_DATA_W),
+      .ID_W  (SMP_ID_W)
+  ) u_mem_m0 (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_awid(m0_awid),
+      .i_awaddr(m0_awaddr),
+      .i_awlen(m0_awlen),
+      .i_awsize(m0_awsize),
+      .i_awburst(m0_awburst),
+      .i_awcache(m0_awcache),
+      .i_awprot(m0_awprot),
+      .i_awvalid(m0_awvalid),
+      .o_awready(m0_awready),
+      .i_wdata(m0_wdata),
+      .i_wstrb(m0_wstrb),
+      .i_wlast(m0_wlast),
+      .i_wvalid(m0_wvalid),
+      .o_wready(m0_wready),
+      .i_bready(m0_bready),
+      .o_bid(m0_bid),
+      .o_bresp(m0_bresp),
+      .o_bvalid(m0_bvalid),
+      .i_arid(m0_arid),
+      .i_araddr(m0_araddr),
+      .i_arlen(m0_arlen),
+      .i_arsize(m0_arsize),
+      .i_arburst(m0_arburst),
+      .i_arcache(m0_arcache),
+      .i_arprot(m0_arprot),
+      .i_arvalid(m0_arvalid),
+      .o_arready(m0_arready),
+      .i_rready(m0_rready),
+      .o_rid(m0_rid),
+      .o_rdata(m0_rdata),
+      .o_rresp(m0_rresp),
+      .o_rlast(m0_rlast),
+      .o_rvalid(m0_rvalid)
+  );
+
+  sq_tb_axi_mem #(
+      .PORT  (PORT_M1),
+      .DATA_W(SMP_DATA_W),
+      .ID_W  (SMP_ID_W)
+  ) u_mem_m1 (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_awid(m1_awid),
+      .i_awaddr(m1_awaddr),
+      .i_awlen(m1_awlen),
+      .i_awsize(m1_awsize),
+      .i_awburst(m1_awburst),
+      .i_awcache(m1_awcache),
+      .i_awprot(m1_awprot),
+      .i_awvalid(m1_awvalid),
+      .o_awready(m1_awready),
+      .i_wdata(m1_wdata),
+      .i_wstrb(m1_wstrb),
+      .i_wlast(m1_wlast),
+      .i_wvalid(m1_wvalid),
+      .o_wready(m1_wready),
+      .i_bready(m1_bready),
+      .o_bid(m1_bid),
+      .o_bresp(m1_bresp),
+      .o_bvalid(m1_bvalid),
+      .i_arid(m1_arid),
+      .i_araddr(m1_araddr),
+      .i_arlen(m1_arlen),
+      .i_arsize(m1_arsize),
+      .i_arburst(m1_arburst),
+      .i_arcache(m1_arcache),
+      .i_arprot(m1_arprot),
+      .i_arvalid(m1_arvalid),
+      .o_arready(m1_arready),
+      .i_rready(m1_rready),
+      .o_rid(m1_rid),
+      .o_rdata(m1_rdata),
+      .o_rresp(m1_rresp),
+      .o_rlast(m1_rlast),
+      .o_rvalid(m1_rvalid)
+  );
+
+  sq_tb_watchdog u_watchdog (
+      .i_clk  (clk),
+      .i_cycle(cycle),
+      .i_limit(watchdog_at)
+  );
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    sq_tb_set_cycle(cycle, irq);
+  end
+
+  // reset pins checked from the second reset edge
+  logic rst_seen;
+  always @(posedge clk) begin
+    rst_seen <= !rst_n;
+    if (!rst_n && rst_seen && (pready || irq)) $error("pready or irq high during reset");
+  end
+
+  task automatic hold_reset(input int cycles);
+    rst_n = 1'b0;
+    u_apb.idle();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // main loop serving the test coroutine
+  initial begin
+    string test;
+    int seed;
+    int op, addr, data, arg;
+    int rdata, err, waits;
+    int count;
+
+    rst_n = 1'b0;
+    u_apb.idle();
+    if (!$value$plusargs("test=%s", test)) test = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (sq_tb_start(test, seed) != 0) begin
+      void'(sq_tb_finish("unknown test"));
+      $fatal(1, "unknown test %s", test);
+    end
+    @(negedge clk);
+    rdata = 0;
+    err   = 0;
+    waits = 0;
+    forever begin
+      sq_tb_step(rdata, err, waits, op, addr, data, arg);
+      if (op == OP_END) break;
+      rdata = 0;
+      err   = 0;
+      waits = 0;
+      case (op)
+        OP_WRITE: begin
+          u_apb.access(1'b1, APB_ADDR_W'(addr), data, 4'(arg));
+          err   = int'(u_apb.last_err);
+          waits = u_apb.last_waits;
+        end
+        OP_READ: begin
+          u_apb.access(1'b0, APB_ADDR_W'(addr), 0, 4'h0);
+          rdata = u_apb.last_rdata;
+          err   = int'(u_apb.last_err);
+          waits = u_apb.last_waits;
+        end
+        OP_WAIT: repeat (arg) @(negedge clk);
+        OP_WAIT_IRQ: begin
+          count = 0;
+          while (!irq && count < arg) begin
+            @(negedge clk);
+            count++;
+          end
+          rdata = irq ? count : -1;
+        end
+        OP_RESET: hold_reset(arg);
+        OP_RESET_WRITE: begin
+          hold_reset(arg);
+          u_apb.access(1'b1, APB_ADDR_W'(addr), data, 4'hf);
+          err   = int'(u_apb.last_err);
+          waits = u_apb.last_waits;
+        end
+        OP_RESET_READ: begin
+          hold_reset(arg);
+          u_apb.access(1'b0, APB_ADDR_W'(addr), 0, 4'h0);
+          rdata = u_apb.last_rdata;
+          err   = int'(u_apb.last_err);
+          waits = u_apb.last_waits;
+        end
+        OP_WATCHDOG: watchdog_at = cycle + longint'(unsigned'(arg));
+        default: $fatal(1, "bad test operation %0d", op);
+      endcase
+    end
+    if (sq_tb_finish("") != 0) $fatal(1, "test %s failed", test);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+-GD=4
+-f rtl/sq_top.f
