@@ -226,7 +226,7 @@ in the second cycle of the access phase).
      - RO
      - 0
      - bits 3:0 channel of the first bus error of the last failed job or halt, bits 5:4 its
-       response (2 SLVERR, 3 DECERR).
+       response (2 SLVERR, 3 DECERR). It reads 0 after a failed job without a bus error.
    * - 0x04c
      - ERR_ADDR_LO
      - RO
@@ -241,15 +241,65 @@ in the second cycle of the access phase).
      - JOB_CYCLES
      - RO
      - 0
-     - Cycles from the start of the last completed job to its completion.
+     - Cycles from the start of the last completed job to its completion. It reads 0 after an
+       INVALID or REFUSED job, which never starts.
    * - 0x080 to 0x0fc
      - counters
      - RO
      - 0
-     - Reserved for the running counters. Reads return 0 without error.
+     - Running counters (below). Offsets from 0x0b0 read 0 without error.
 
 Error channels in ERR_CODE: 1 channel read, 2 sample read, 3 sample write, 4 record write,
-5 descriptor read, 6 status write.
+5 descriptor read, 6 status write. After a descriptor read error ERR_ADDR holds the descriptor
+address, and after a status write error the address of the write burst (descriptor address +
+0x20).
+
+The running counters are 32 bits wide, count from reset and wrap. Writes have no effect, and each
+counter lags its event by two cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x080
+     - CNT_JOB
+     - Cycles in which STATUS.BUSY is set.
+   * - 0x084
+     - CNT_GRAM
+     - Cycles in which the array runs an uplink Gram pass.
+   * - 0x088
+     - CNT_FILTER
+     - Cycles of uplink filter formation.
+   * - 0x08c
+     - CNT_DETECT
+     - Cycles of uplink detection.
+   * - 0x090
+     - CNT_DL_GRAM
+     - Cycles of downlink Gram passes.
+   * - 0x094
+     - CNT_DL_FILTER
+     - Cycles of downlink filter formation.
+   * - 0x098
+     - CNT_PRECODE
+     - Cycles of downlink precoding.
+   * - 0x09c
+     - CNT_ARRAY_IDLE
+     - Cycles in which STATUS.BUSY is set and the array is idle.
+   * - 0x0a0
+     - CNT_GJ_BUSY
+     - Gauss-Jordan lane cycles (the number of busy lanes is added every cycle).
+   * - 0x0a4
+     - CNT_RETRY
+     - Inversions retried with added loading.
+   * - 0x0a8
+     - CNT_STARVED
+     - Cycles in which the array waits for sample or channel data.
+   * - 0x0ac
+     - CNT_BACKPRESSURE
+     - Cycles in which output writes are held back by the sample managers.
 
 Ring operation
 ~~~~~~~~~~~~~~
@@ -291,6 +341,26 @@ Concurrent events
        ABORTED, and every record already issued stays as written.
    * - ABORT while no job runs
      - ENABLE is cleared and any fetched descriptor is discarded. Nothing else changes.
+   * - ABORT after the cycle of the last record's write response, before the status write
+     - Either status ABORTED or the status the job has without the abort, depending on when the
+       end of the job is seen inside the block, which is at least seven cycles before the status
+       write is issued. ENABLE is cleared and any fetched descriptor is discarded in both cases.
+   * - ABORT while the status write of a job is outstanding
+     - The status already issued stands. ENABLE is cleared and any fetched descriptor is
+       discarded.
+   * - ABORT in the same cycle as a bus error that terminates the job
+     - Status BUS_ERROR.
+   * - ABORT after a bus error terminated the job, or a terminating bus error after an abort
+     - The first cause decides the status. ERR_CODE and ERR_ADDR hold the first bus error of the
+       job in either case.
+   * - Record write error, then ABORT or a terminating bus error
+     - The cause of the termination decides the status (ABORTED or BUS_ERROR). ERR_CODE holds
+       channel 4.
+   * - Error response to a descriptor read whose descriptor is being discarded
+     - Ignored. The entry is fetched again after ENABLE is set.
+   * - APB write of SLOT_LEN while a descriptor is fetched or waits
+     - SLOT_LEN is sampled when the cost of a descriptor is compared, a few cycles after its
+       fetch. A new value applies to descriptors compared later.
    * - Write of RING_HEAD in the cycle the block compares it with RING_TAIL
      - The comparison uses the old value; the new value is used from the next cycle.
    * - Two managers writing overlapping addresses
@@ -405,15 +475,15 @@ resource elements in group ``g``, ``P`` planes and ``L`` layers, the array cycle
    * - DL
      - ``N``
      - ``P * L``
-     - ``ceil(E_g / 16) * P * max(L, 16)``
+     - ``ceil(E_g / 8) * P * max(L, 16) / 2``
 
 The inversion cycles of a group are ``ceil(5 * L^3 / 16)`` for ``L <= 8`` and ``ceil(75 * L^3 /
 256)`` for ``L > 8`` (160 for 8 x 8 and 1,200 for 16 x 16). The job's array cycles and inversion
 cycles are the sums over its groups. Consecutive accepted jobs with the same slot number share a
 slot: their costs add up. A job with a different slot number than the previous accepted job starts
-a new sum. A job is refused (status REFUSED, no records) when either sum including the job would
-exceed ``9 * SLOT_LEN / 10``, that is when ``10 * sum > 9 * SLOT_LEN``. A refused job does not add
-to the sums. An INVALID job leaves the sums unchanged.
+a new sum, and so does the first job after reset. A job is refused (status REFUSED, no records)
+when either sum including the job would exceed ``9 * SLOT_LEN / 10``, that is when ``10 * sum >
+9 * SLOT_LEN``. A refused job does not add to the sums. An INVALID job leaves the sums unchanged.
 
 Status codes
 ~~~~~~~~~~~~
@@ -435,10 +505,11 @@ Status codes
      - The job would take its slot over budget. Bits 15:8 are 0.
    * - 4
      - BUS_ERROR
-     - A bus error terminated the job or a record write failed.
+     - A bus error terminated the job or a record write failed. Bits 15:8 hold the OR of the
+       flags of every record written (records of groups that did not run carry no flags).
    * - 5
      - ABORTED
-     - Software aborted the job.
+     - Software aborted the job. Bits 15:8 as for BUS_ERROR.
 
 Data in memory
 --------------
@@ -512,7 +583,8 @@ A read error (channel or samples) or a sample write error terminates the job: th
 issuing reads and array work, completes every outstanding AXI transaction (read data is
 discarded, write bursts send all their beats), and then writes a BUS_ERROR record for every group
 whose record was not yet issued. The job status is BUS_ERROR with the first error's channel and
-address in ERR_CODE and ERR_ADDR. An error response to a record write gives status BUS_ERROR with
+address in ERR_CODE and ERR_ADDR. ERR_ADDR holds the start address of the burst whose response
+carried the error. An error response to a record write gives status BUS_ERROR with
 channel 4; the record is not reissued and every later group still gets its record.
 
 An abort terminates the job the same way with ABORTED records and status ABORTED, and clears

@@ -121,9 +121,7 @@ command fails on any failure, on a crash and on a suite that prints no such line
 
 Two outcomes differ from what a first reading might suggest. Two identical user columns under ZF
 are retried and then invert successfully, because the retry loading of 2^-7 of the largest
-diagonal makes the matrix regular. SINGULAR follows only when RETRY_LOAD is 0. A downlink
-64 x 16 job over 273 resource blocks at G = 2 and S = 11 costs 166,080 array cycles, above the
-165,888 allowed at the reset slot length, so it is refused.
+diagonal makes the matrix regular. SINGULAR follows only when RETRY_LOAD is 0.
 
 Committed test cases
 ~~~~~~~~~~~~~~~~~~~~

@@ -180,7 +180,7 @@ module sq_jobq_cost
     s1_slot_r <= i_job.slot;
   end
 
-  // stage 2: E = 12 G S, so ceil(E / 8) = ceil(3 G S / 2) and ceil(E / 16) = ceil(3 G S / 4)
+  // stage 2: E = 12 G S, so ceil(E / 8) = ceil(3 G S / 2)
   assign tri_full = TRI_W'(s1_gs_full_r) + (TRI_W'(s1_gs_full_r) << 1);
   assign tri_last = TRI_W'(s1_gs_last_r) + (TRI_W'(s1_gs_last_r) << 1);
 
@@ -195,23 +195,23 @@ module sq_jobq_cost
       s2_chunks_last_r <= (tri_last + TRI_W'(1)) >> 1;
       s2_gram_filter_r <= (GF_W'(s1_plane_layers_r) << 1) + GF_W'(UL_FILTER_GAP);
     end else begin
-      s2_chunks_full_r <= (tri_full + TRI_W'(3)) >> 2;
-      s2_chunks_last_r <= (tri_last + TRI_W'(3)) >> 2;
+      s2_chunks_full_r <= (tri_full + TRI_W'(1)) >> 1;
+      s2_chunks_last_r <= (tri_last + TRI_W'(1)) >> 1;
       s2_gram_filter_r <= GF_W'(s1_antennas_r) + GF_W'(s1_plane_layers_r);
     end
     s2_inv_total_r <= COST_W'(s1_groups_r) * COST_W'(s1_inv_group_r);
   end
 
-  // stage 3: UL apply is chunks * max(N, 16) / 4, DL apply is chunks * P * max(L, 16)
+  // stage 3: UL apply is chunks * max(N, 16) / 4, DL apply is chunks * P * max(L, 16) / 2
   always_ff @(posedge i_clk) begin
     if (s2_dir_r == DIR_UL) begin
       s3_apply_full_r <= APPLY_W'(s2_chunks_full_r) << s2_ul_shift_r;
       s3_apply_last_r <= APPLY_W'(s2_chunks_last_r) << s2_ul_shift_r;
     end else begin
-      s3_apply_full_r <= (APPLY_W'(s2_chunks_full_r) * APPLY_W'(s2_dl_layers_r))
-                         << s2_plane_shift_r;
-      s3_apply_last_r <= (APPLY_W'(s2_chunks_last_r) * APPLY_W'(s2_dl_layers_r))
-                         << s2_plane_shift_r;
+      s3_apply_full_r <= ((APPLY_W'(s2_chunks_full_r) * APPLY_W'(s2_dl_layers_r))
+                          << s2_plane_shift_r) >> 1;
+      s3_apply_last_r <= ((APPLY_W'(s2_chunks_last_r) * APPLY_W'(s2_dl_layers_r))
+                          << s2_plane_shift_r) >> 1;
     end
     s3_gram_filter_r <= s2_gram_filter_r;
     s3_groups_r <= s2_groups_r;

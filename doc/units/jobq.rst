@@ -101,7 +101,7 @@ of a loop over groups. With ``G`` and ``P`` powers of two, the divisions reduce 
      - Shifts for ``G`` and ``P``, ``G * S`` for a full and for the last group, ``P * L``, the
        inversion cycles of one group from a 32-entry constant table indexed by ``L``.
    * - 2
-     - Element chunks ``ceil(3 G S / 2)`` (UL) or ``ceil(3 G S / 4)`` (DL), Gram plus filter
+     - Element chunks ``ceil(3 G S / 2)``, Gram plus filter
        cycles, inversion cycles times the group count.
    * - 3
      - Apply cycles of a full and of the last group.

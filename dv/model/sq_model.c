@@ -98,7 +98,7 @@ void sq_model_cost(int dir, int antennas, int layers, int first, int last, int g
     if (dir == 0)
       array += planes * lay + planes * lay + 8 + ceil_div(elements, 8) * (ant > 16 ? ant : 16) / 4;
     else
-      array += ant + planes * lay + ceil_div(elements, 16) * planes * (lay > 16 ? lay : 16);
+      array += ant + planes * lay + ceil_div(elements, 8) * planes * (lay > 16 ? lay : 16) / 2;
     inv += layers <= 8 ? ceil_div(5 * n3, 16) : ceil_div(75 * n3, 256);
   }
 

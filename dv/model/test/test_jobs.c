@@ -225,9 +225,9 @@ static void test_cost(void)
   sq_model_cost(1, 64, 16, 0, 272, 1, 9, &array, &inv);
   expect(inv == 327600, "cost downlink 64x16 G1 inversion");
   sq_model_cost(1, 64, 16, 0, 272, 2, 11, &array, &inv);
-  expect(array == 166080 && inv == 164400, "cost downlink 64x16 G2 S11");
+  expect(array == 161696 && inv == 164400, "cost downlink 64x16 G2 S11");
   sq_model_cost(1, 64, 16, 0, 272, 4, 11, &array, &inv);
-  expect(array == 153024 && inv == 82800, "cost downlink 64x16 G4 S11");
+  expect(array == 152992 && inv == 82800, "cost downlink 64x16 G4 S11");
   sq_model_cost(1, 64, 16, 0, 272, 4, 12, &array, &inv);
   expect(array == 166080, "cost downlink 64x16 G4 S12");
   sq_model_cost(0, 8, 8, 0, 0, 1, 1, &array, &inv);
@@ -272,13 +272,13 @@ static void test_admission(void)
   code = status_code(&job, &res, &rc);
   expect(code == SQ_STATUS_REFUSED, "admission downlink 64x16 G4 S12 refused");
   job.group_size = 2;
+  job.symbols = 12;
+  code = status_code(&job, &res, &rc);
+  expect(code == SQ_STATUS_REFUSED, "admission downlink 64x16 G2 S12 refused (174784 cycles)");
   job.symbols = 11;
   code = status_code(&job, &res, &rc);
-  expect(code == SQ_STATUS_REFUSED, "admission downlink 64x16 G2 S11 refused (166080 cycles)");
-  job.symbols = 10;
-  code = status_code(&job, &res, &rc);
   expect(rc == -1 && code == 0 && written_outside_status() == 0 && get32(DESC_ADDR + 0x3c) == 0,
-         "admission downlink 64x16 G2 S10 accepted, not modelled");
+         "admission downlink 64x16 G2 S11 accepted, not modelled");
 
   /* exact boundary: a job at exactly 90% of the slot */
   sq_model_reset();
