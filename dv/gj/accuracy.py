@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Accuracy of the inverses read out of sq_gj against a double-precision inverse."""
-
 import argparse
 import sys
 from pathlib import Path

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Writes the matrix sets of the sq_gj unit testbench (fixed seeds)."""
-
 import argparse
 from pathlib import Path
 
