@@ -3,12 +3,11 @@ SHELL := bash
 .DELETE_ON_ERROR:
 
 BUILD ?= build
-JOBS ?= $(shell nproc)
 RTL_F := rtl/sq_top.f
 RTL_D4_F := rtl/sq_top_d4.f
 VLT_WAIVERS := rtl/sq_lint.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-fpu test-gj test-dma test-model test-tb clean
+.PHONY: all lint lint-verilator lint-slang elab test clean
 
 all: lint test elab
 
@@ -26,7 +25,8 @@ elab:
 	scripts/elab.sh $(RTL_F) $(BUILD)/elab/d16.log
 	scripts/elab.sh $(RTL_D4_F) $(BUILD)/elab/d4.log
 
-test: test-fpu test-gj test-dma test-model test-tb
+test:
+	python3 scripts/run_tests.py --build $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

@@ -14,5 +14,5 @@ yosys -q -l "$log" -p "
   check -assert;
   tee -o $log.stat stat -top sq_top
 "
-grep -q "Number of cells" "$log.stat" || { echo "elab: no statistics in $log.stat" >&2; exit 1; }
+grep -Eq "^ +[0-9]+ +cells$" "$log.stat" || { echo "elab: no statistics in $log.stat" >&2; exit 1; }
 echo "elab: $flist clean"
