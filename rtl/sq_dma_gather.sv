@@ -324,11 +324,12 @@ module sq_dma_gather
       i_fetch_valid && i_fetch.kind == FETCH_SMP |-> 32'(i_fetch.smp_base) < SMP_WORDS)
   else $error("sample base out of range");
 
+  // the scheduler may withdraw a request once termination starts
   fetch_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fetch_valid && !o_fetch_ready |=> i_fetch_valid && $stable(
+      i_fetch_valid && !o_fetch_ready && !i_stop |=> i_stop || (i_fetch_valid && $stable(
       i_fetch
-  ))
+  )))
   else $error("fetch request changed while stalled");
 `endif
 

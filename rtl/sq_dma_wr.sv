@@ -92,8 +92,11 @@ module sq_dma_wr
   logic [ENTRY_W-1:0] cur_entry_r;
   logic req_take;
   logic new_group;
+  logic piece_end;
+  logic piece_take;
 
-  assign o_wr_req_ready = !cur_valid_r
+  // the next request is taken in the cycle the last piece of the current one issues
+  assign o_wr_req_ready = (!cur_valid_r || (piece_take && piece_end))
       && ((i_wr_req.kind == WR_SAMPLES && grp_open_r) || !grp_full);
   assign req_take = i_wr_req_valid && o_wr_req_ready;
   assign new_group = req_take && (i_wr_req.kind == WR_RECORD || !grp_open_r);
@@ -101,8 +104,6 @@ module sq_dma_wr
   // piece split at 16 beats and 4 KB
   logic [LEFT_W-1:0] to_page;
   logic [LEFT_W-1:0] piece_beats;
-  logic piece_end;
-  logic piece_take;
   logic route_full;
   piece_info_t piece_info;
 
@@ -315,11 +316,12 @@ module sq_dma_wr
 
   // assertions
 `ifndef SYNTHESIS
+  // the packer may withdraw a request once termination starts, never a beat
   req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_req_valid && !o_wr_req_ready |=> i_wr_req_valid && $stable(
+      i_wr_req_valid && !o_wr_req_ready && !i_term |=> i_term || (i_wr_req_valid && $stable(
       i_wr_req
-  ))
+  )))
   else $error("write request changed while stalled");
 
   beat_stable :

@@ -3,9 +3,9 @@ Sample DMA
 
 ``sq_dma`` drives the two 512-bit AXI4 managers m0 and m1. It turns fetch requests of the
 scheduler into read bursts whose beats land straight in ``sq_hbuf``, and it turns write requests
-of the packer into write bursts with one acknowledgement per sample group or record. Reads are
-reordered by ID only in the sense that every returning beat carries its own destination through
-its tag, so there is no reorder buffer.
+of the packer into write bursts with one acknowledgement per sample group or record. Read data
+is never reordered. Every returning beat finds its destination through its ID, so no reorder
+buffer is needed.
 
 Structure
 ---------
@@ -186,8 +186,10 @@ exactly one acknowledgement, also when it was split at a 4 KB boundary.
    * - ``WR_RECORD``
      - Group of the record. ``resp`` as for samples, over the record's bursts.
 
-``o_wr_req_ready`` is low while a request is being split, and while the ring is full unless the
-request continues an open sample group. A new sample group must not start before the previous
+A request is accepted while no request is being split, or in the cycle the last burst of the
+current one is issued, so back-to-back single-burst requests issue one burst per cycle.
+``o_wr_req_ready`` is also low while the ring is full, unless the request continues an open
+sample group. A new sample group must not start before the previous
 group's ``group_last`` request, which an assertion checks.
 
 Errors and termination
@@ -218,11 +220,14 @@ once, with the start address of the failing burst. It is valid two cycles after 
 beat or sample write response, and three cycles after a failing record write response. When both
 kinds are due in one cycle the terminating error goes first and the record error follows.
 
-From the cycle a terminating error beat is accepted, and while ``i_term`` is high, no new read
+From the cycle a failing read beat is accepted, from the cycle after a failing sample write
+response, and while ``i_term`` is high, no new read
 burst is issued, every returning beat is accepted and discarded, and fetch requests are still
 accepted and completed without reading. An AR already held in a manager's AR register is still
 issued. Write requests, sample writes of terminated groups included, are written normally, and
-issued write bursts always send all their beats. ``i_job_start`` clears the error state.
+issued write bursts always send all their beats. A fetch or write request not yet accepted may
+be withdrawn once termination has started, but every beat of an accepted write request must be
+delivered. ``i_job_start`` clears the error state.
 
 The packer may stop a terminated group before its ``group_last`` request. While ``i_term`` is
 high the open sample entry is therefore closed as soon as none of its requests is being split,
@@ -324,8 +329,8 @@ ready or valid in reset.
      - Reset in mid-traffic with the models reset alongside, then the job from the first cycle
        after reset.
 
-``bash dv/dma/run.sh`` builds into ``build/mem/dma`` and runs the seeds listed in ``SEEDS``
-(default 1 to 5), printing the cases passed and failed. Each seed runs 22 cases, and a seed that
+``bash dv/dma/run.sh`` builds into ``$BUILD/dma`` (``build/mem/dma`` when ``BUILD`` is not set)
+and runs the seeds listed in ``SEEDS`` (default 1 to 5), printing the cases passed and failed. Each seed runs 22 cases, and a seed that
 ends without its closing line counts as a failure.
 
 In the read bandwidth case the two managers together return 1.53 to 1.70 read beats per cycle

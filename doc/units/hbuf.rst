@@ -163,3 +163,12 @@ Assertions
      - Sample words below 768.
    * - ``dma_wr_stable``
      - Landing writes are held while not accepted.
+
+Verification
+------------
+
+``sq_hbuf`` is verified inside the DMA unit testbench (see the DMA chapter). Every landed word is
+read back through the array ports after its fetch completes, newest words first so that some
+reads find their word still in a landing queue, while other reads aimed at the bank being landed
+hold the queues back for a few hundred cycles at a time. The filter store is written at random
+while both read ports read either slot, a read of the word being written included.

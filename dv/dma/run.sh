@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
-# builds the sq_dma unit testbench into build/mem/dma and runs it on several seeds
+# builds the sq_dma unit testbench into $BUILD/dma (build/mem/dma by default) and runs it on several seeds
 # warnings do not stop the build here because lint runs as its own check
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
-out=$root/build/mem/dma
+out=${BUILD:-$root/build/mem}/dma
 seeds=${SEEDS:-"1 2 3 4 5"}
 mkdir -p "$out"
 

@@ -864,6 +864,7 @@ module sq_dma_tb;
       // on termination the packer drops the rest of its samples at some point and sends every
       // remaining record without waiting for sample acknowledgements
       if (term) begin
+        if (!term_seen && $urandom_range(1) == 0) plan_pos = plan.size();
         term_seen = 1;
         if ($urandom_range(99) < 5) plan_pos = plan.size();
         while (rec_next < groups) begin
