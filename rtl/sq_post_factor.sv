@@ -350,31 +350,61 @@ module sq_post_factor
     end
   end
 
-  // own multiplier and adder
+  // own multiplier and adder, operands registered after the selection to keep it off the
+  // operators' first stage
   logic mul_issue;
   logic add_issue;
   logic mul_done;
   logic add_done;
   logic [FP_W-1:0] mul_result;
   logic [FP_W-1:0] add_result;
+  op_ref_t mul_ref;
+  op_ref_t add_ref;
+  logic mul_valid_r;
+  logic add_valid_r;
+  op_ref_t mul_start_r;
+  op_ref_t add_start_r;
+  logic [FP_W-1:0] mul_a_r;
+  logic [FP_W-1:0] mul_b_r;
+  logic [FP_W-1:0] add_a_r;
+  logic [FP_W-1:0] add_b_r;
+  logic add_sub_r;
   op_ref_t mul_ref_r[FP_MUL_LAT];
   op_ref_t add_ref_r[FP_ADD_LAT];
   logic [FP_MUL_LAT-1:0] mul_busy_r;
   logic [FP_ADD_LAT-1:0] add_busy_r;
-  op_ref_t mul_ref;
-  op_ref_t add_ref;
 
   assign mul_issue = issue_found[UNIT_MUL] && !i_term;
   assign add_issue = issue_found[UNIT_ADD] && !i_term;
   assign mul_ref   = issue_ref[UNIT_MUL];
   assign add_ref   = issue_ref[UNIT_ADD];
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      mul_valid_r <= 1'b0;
+      add_valid_r <= 1'b0;
+    end else begin
+      mul_valid_r <= mul_issue;
+      add_valid_r <= add_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mul_start_r <= mul_ref;
+    mul_a_r <= ctx_reg_r[mul_ref.ctx][PROGRAM[mul_ref.op].src_a];
+    mul_b_r <= ctx_reg_r[mul_ref.ctx][PROGRAM[mul_ref.op].src_b];
+    add_start_r <= add_ref;
+    add_a_r <= ctx_reg_r[add_ref.ctx][PROGRAM[add_ref.op].src_a];
+    add_b_r <= ctx_reg_r[add_ref.ctx][PROGRAM[add_ref.op].src_b];
+    add_sub_r <= PROGRAM[add_ref.op].op == FOP_SUB;
+  end
+
   sq_fp_mul u_prog_mul (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(mul_issue),
-      .i_a(ctx_reg_r[mul_ref.ctx][PROGRAM[mul_ref.op].src_a]),
-      .i_b(ctx_reg_r[mul_ref.ctx][PROGRAM[mul_ref.op].src_b]),
+      .i_valid(mul_valid_r),
+      .i_a(mul_a_r),
+      .i_b(mul_b_r),
       .o_valid(mul_done),
       .o_y(mul_result)
   );
@@ -382,17 +412,17 @@ module sq_post_factor
   sq_fp_add u_prog_add (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(add_issue),
-      .i_a(ctx_reg_r[add_ref.ctx][PROGRAM[add_ref.op].src_a]),
-      .i_b(ctx_reg_r[add_ref.ctx][PROGRAM[add_ref.op].src_b]),
-      .i_sub(PROGRAM[add_ref.op].op == FOP_SUB),
+      .i_valid(add_valid_r),
+      .i_a(add_a_r),
+      .i_b(add_b_r),
+      .i_sub(add_sub_r),
       .o_valid(add_done),
       .o_y(add_result)
   );
 
   always_ff @(posedge i_clk) begin
-    mul_ref_r[0] <= mul_ref;
-    add_ref_r[0] <= add_ref;
+    mul_ref_r[0] <= mul_start_r;
+    add_ref_r[0] <= add_start_r;
     for (int stage = 1; stage < FP_MUL_LAT; stage++) begin
       mul_ref_r[stage] <= mul_ref_r[stage-1];
     end
@@ -406,8 +436,8 @@ module sq_post_factor
       mul_busy_r <= '0;
       add_busy_r <= '0;
     end else begin
-      mul_busy_r <= {mul_busy_r[FP_MUL_LAT-2:0], mul_issue};
-      add_busy_r <= {add_busy_r[FP_ADD_LAT-2:0], add_issue};
+      mul_busy_r <= {mul_busy_r[FP_MUL_LAT-2:0], mul_valid_r};
+      add_busy_r <= {add_busy_r[FP_ADD_LAT-2:0], add_valid_r};
     end
   end
 
@@ -647,7 +677,8 @@ module sq_post_factor
 
   assign mag2_busy = pipe_valid_r != '0;
   assign o_idle = ctx_busy_r == '0 && !out_valid_r && !req_valid_r && !mag2_busy
-      && outstanding_r == '0 && mul_busy_r == '0 && add_busy_r == '0;
+      && outstanding_r == '0 && !mul_valid_r && !add_valid_r && mul_busy_r == '0
+      && add_busy_r == '0;
 
   if (FP_ADD_LAT > PARTIALS) begin : g_latency_check
     $error("sq_post_factor: the adder latency exceeds the interleave of the partial sums");

@@ -391,9 +391,8 @@ module sq_post_record
   end
 
   records_in_order_formal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(req_fire && req_is_record_r) || 32'(req_r.group) == 32'(issued_r)
-      && 32'(issued_r) < 32'(i_job.groups))
+  assert property (@(posedge i_clk) !i_rst_n || !(req_fire && req_is_record_r)
+      || 32'(req_r.group) == 32'(issued_r) && 32'(issued_r) < 32'(i_job.groups))
   else $error("sq_post_record: record out of order, repeated or beyond the job");
   records_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -129,9 +129,9 @@ second 128-word memory and compared into ``ref`` as the results return. The head
    * - ``thresh``, ``lambda``
      - ``fmul(PIVOT_THRESH, ref2)`` and the loading applied.
 
-With the operator port free, the header of an 8 x 8 matrix is ready 45 cycles after its last
-Gram row (measured by the unit testbench). It is worked out while the previous matrix is being
-streamed, which takes 64 cycles.
+In the unit testbench the header of an 8 x 8 matrix is ready 37 to 47 cycles after its last Gram
+row when nothing else holds it up, with the other client of the operator port active. It is worked
+out while the previous matrix is being streamed, which takes 64 cycles.
 
 Element streamer
 ~~~~~~~~~~~~~~~~
@@ -229,9 +229,11 @@ come from the reference model's binary32 operators over DPI (``sq_fix2f``, ``sq_
 ``sq_fmul``, ``sq_f2fix``). Gram matrices come from random channels of 8 to 64 antennas at random
 levels, all-zero channels, channels with two identical columns and raw 48-bit accumulators, with
 retries, random gaps or back-to-back drains of up to eight matrices, rows of another epoch and
-random backpressure. The coefficient side uses random inverses with zeros and subnormals, zero
+random backpressure, while the other client of the operator port issues random requests. The
+coefficient side uses random inverses with zeros and subnormals, zero
 and infinite factors, singular groups and filter exponents from -64 to 63. Layer counts 1, 2, 3,
-4, 5, 8 and 16 and two terminations in mid-run are covered. Run it with ``dv/cvt/run.sh``.
+4, 5, 8 and 16, two terminations in mid-run and two resets in mid-traffic, each followed by a run
+that starts in the first cycle after the reset, are covered. Run it with ``dv/cvt/run.sh``.
 
 Known limitations
 -----------------

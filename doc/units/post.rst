@@ -98,7 +98,8 @@ The real part of element ``(k, k)`` is kept as ``Bkk``.
 
 When the last element of a row has left the adder, the context runs a fixed program of 19
 operations. Multiplications go to an own ``sq_fp_mul``, additions and subtractions to an own
-``sq_fp_add``, and the two reciprocals to the shared operator port:
+``sq_fp_add`` (each with its operands registered after the selection), and the two reciprocals
+to the shared operator port:
 
 .. list-table::
    :header-rows: 1
@@ -277,15 +278,18 @@ Assertions
 Verification
 ------------
 
-The unit testbench ``dv/post/tb_post.sv`` runs ``sq_post`` with the real ``sq_fpu`` and a write
-port model with random backpressure and random acknowledgement delays. For every group a channel
+The unit testbench ``dv/post/tb_post.sv`` runs ``sq_post`` with the real ``sq_fpu``, whose other
+client issues random requests, and a write port model with random backpressure and random
+acknowledgement delays. For every group a channel
 is drawn in C (``dv/post/tb_post_model.c``) and passed to the reference model, which gives the
 record image, the output shifts and the SINR values. The testbench also inverts the loaded Gram
 with the model's Gauss-Jordan routine, feeds that inverse as the read-out, and checks every
 factor, every output byte (padding layers included, no byte written twice or outside the layout)
 and every record word. Jobs cover layer counts 1, 2, 3, 4, 5 and 8, MMSE and ZF, group sizes 1, 2
 and 4 with partial last groups, 1 to 14 symbols, all-zero, duplicated-column and weak channels,
-empty drain beats, and three terminations at random points with both termination statuses. Run
+empty drain beats (some of them ending a pass), error responses to records, four terminations
+(one before any record, three at random points) with both termination statuses, and two resets in
+the middle of a job, each followed by a clean job. Run
 it with ``dv/post/run.sh``.
 
 Known limitations
@@ -293,9 +297,10 @@ Known limitations
 
 The inversion engine sends the first and the second read-out of a group on one port, one after
 the other, so the factor latency adds to the time that port is busy. In the unit testbench, with
-the next group held back in the same way, the last factor of an 8 x 8 group leaves 167 cycles
-after its first read-out element, and a group passes every 226 cycles (360 are budgeted). Four
-row contexts are the limit: the read-out stalls while all four rows wait for their programs.
-With read-outs back to back the engine finishes one 8 x 8 group every 143 cycles. The table keeps
+the next group held back in the same way and the other client of the operator port active, the
+last factor of an 8 x 8 group leaves 185 cycles after its first read-out element, and a group
+passes every 244 cycles (360 are budgeted). Four row contexts are the limit: the read-out stalls
+while all four rows wait for their programs. With read-outs back to back the engine finishes one
+8 x 8 group every 158 cycles. The table keeps
 eight layers per group, which is the uplink maximum. The downlink column scale ``c_j`` and the
 precoded output are not built.

@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# builds and runs the conversion unit testbench
 set -euo pipefail
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="${BUILD:-$root/build}/dv_cvt"

@@ -67,8 +67,25 @@ module tb_cvt;
   fpu_rsp_t [FPU_CLIENTS-1:0] fpu_rsp;
   logic idle;
 
-  assign fpu_req_valid[1] = 1'b0;
-  assign fpu_req[1] = '0;
+  // the other client of the operator unit keeps it busy at random
+  logic other_valid;
+  fpu_req_t other_req;
+
+  assign fpu_req_valid[1] = other_valid;
+  assign fpu_req[1] = other_req;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      other_valid = 1'b0;
+    end else if (!other_valid || fpu_req_ready[1]) begin
+      other_valid = $urandom_range(0, 99) < 40;
+      other_req.op = $urandom_range(0, 2) == 0 ? FOP_RECIP :
+          $urandom_range(0, 1) ? FOP_MUL : FOP_ADD;
+      other_req.tag = FPU_TAG_W'($urandom);
+      other_req.a = $urandom;
+      other_req.b = $urandom;
+    end
+  end
 
   sq_cvt dut (
       .i_clk(clk),
@@ -598,6 +615,24 @@ module tb_cvt;
     $display("termination n=%0d done at cycle %0d", n, cycle);
   endtask
 
+  // reset in mid-traffic; the next configuration must run cleanly right after it
+  task automatic run_reset_in_traffic(input int n, input int reset_after);
+    fork
+      run_config(n, MODE_MMSE, 32'h3a83_126f, 20, 10, 1);
+      begin
+        repeat (reset_after) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    @(negedge clk);
+    gram_valid = 1'b0;
+    rd_valid   = 1'b0;
+    fac_valid  = 1'b0;
+    $display("reset in traffic after %0d cycles, cycle %0d", reset_after, cycle);
+  endtask
+
   initial begin
     cfg = '0;
     cfg.pivot_thresh = PIVOT_THRESH_RESET;
@@ -618,6 +653,10 @@ module tb_cvt;
     run_config(4, MODE_ZF, 32'h0, 30, 20, 1);
     run_term(8);
     run_term(3);
+    run_reset_in_traffic(8, 300);
+    run_config(8, MODE_MMSE, 32'h3a83_126f, 16, 10, 1);
+    run_reset_in_traffic(16, 500);
+    run_config(4, MODE_ZF, 32'h0, 16, 10, 0);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "tb_cvt failed");
     $finish;

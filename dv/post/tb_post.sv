@@ -47,36 +47,6 @@ module tb_post;
     input int shift
   );
 
-  import "DPI-C" function int unsigned tbp_debug(
-    input int g,
-    input int k,
-    input int which,
-    input int unsigned lambda,
-    input int unsigned sigma2
-  );
-
-  always @(posedge clk) begin
-    if ($test$plusargs("debug") && dut.u_factor.fin_take) begin
-      automatic int g = int'(dut.u_factor.ctx_group_r[dut.u_factor.fin_ctx]);
-      automatic int k = int'(dut.u_factor.ctx_row_r[dut.u_factor.fin_ctx]);
-      automatic int c = int'(dut.u_factor.fin_ctx);
-      $display("fin g%0d k%0d ctx%0d s %h/%h t1 %h/%h den %h/%h rd %h/%h p0 %h/%h p3 %h/%h", g, k,
-               c, dut.u_factor.ctx_reg_r[c][10], tbp_debug(g, k, 0, tbp_lambda(g), job.noise),
-               dut.u_factor.ctx_reg_r[c][16], tbp_debug(g, k, 2, tbp_lambda(g), job.noise),
-               dut.u_factor.ctx_reg_r[c][20], tbp_debug(g, k, 3, tbp_lambda(g), job.noise),
-               dut.u_factor.ctx_reg_r[c][23], tbp_debug(g, k, 4, tbp_lambda(g), job.noise),
-               dut.u_factor.ctx_reg_r[c][0], tbp_debug(g, k, 5, tbp_lambda(g), job.noise),
-               dut.u_factor.ctx_reg_r[c][3], tbp_debug(g, k, 8, tbp_lambda(g), job.noise));
-    end
-  end
-
-  always @(posedge clk) begin
-    if ($test$plusargs("trace_add") && cycle > 17070 && cycle < 17120)
-      $display("cycle %0d rst %0d term %0d add_issue %0d valid_pipe %b o_valid %0d busy %b sums %b",
-               cycle, rst_n, term, dut.u_factor.add_issue, dut.u_factor.add_busy_r,
-               dut.u_factor.add_done, dut.u_factor.ctx_busy_r, dut.u_factor.ctx_sums_r);
-  end
-
   localparam int TIMEOUT = 3000000;
   localparam int PASS_BEATS = 16;
 
@@ -120,8 +90,24 @@ module tb_post;
   logic [RF_W-1:0] job_end_flags;
   logic idle;
 
-  assign fpu_req_valid[0] = 1'b0;
-  assign fpu_req[0] = '0;
+  // the other client of the operator unit keeps it busy at random
+  logic other_valid;
+  fpu_req_t other_req;
+
+  assign fpu_req_valid[0] = other_valid;
+  assign fpu_req[0] = other_req;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      other_valid = 1'b0;
+    end else if (!other_valid || fpu_req_ready[0]) begin
+      other_valid   = $urandom_range(0, 99) < 15;
+      other_req.op  = $urandom_range(0, 1) ? FOP_MUL : FOP_ADD;
+      other_req.tag = FPU_TAG_W'($urandom);
+      other_req.a   = $urandom;
+      other_req.b   = $urandom;
+    end
+  end
 
   sq_post dut (
       .i_clk(clk),
@@ -489,7 +475,9 @@ module tb_post;
             void'(burst_q.pop_front());
             if (b.req.kind == WR_RECORD) begin
               check_record(int'(b.req.group), rec_data);
-              ack_q.push_back('{valid: 1'b1, kind: WR_RECORD, group: b.req.group, resp: 2'b00});
+              // an error response to a record changes nothing here, the record is never reissued
+              ack_q.push_back('{valid: 1'b1, kind: WR_RECORD, group: b.req.group,
+                              resp: $urandom_range(0, 7) == 0 ? AXI_RESP_DECERR : AXI_RESP_OKAY});
               ack_delay_q.push_back(cycle + $urandom_range(2, 40));
             end else if (b.req.group_last) begin
               ack_q.push_back('{valid: 1'b1, kind: WR_SAMPLES, group: b.req.group, resp: 2'b00
@@ -695,6 +683,7 @@ module tb_post;
           drive_detection();
           if (abort && abort_after < 0) begin
             repeat (30) @(posedge clk);
+            @(negedge clk);
             term = 1'b1;
           end
         join
@@ -749,6 +738,27 @@ module tb_post;
         layers, mode, first, last, gsize, syms, stall_pct, special, abort, groups, cycle);
   endtask
 
+  // reset in the middle of a job; the next job must run cleanly from the first cycle after it
+  task automatic run_reset_in_job(input int reset_after);
+    fork
+      run_job(8, MODE_MMSE, 32'h3a83_126f, 0, 20, 1, 2, 64, 10, 0, 0);
+      begin
+        repeat (reset_after) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    @(negedge clk);
+    rst_n = 1'b0;
+    term = 1'b0;
+    rd_valid = 1'b0;
+    det_valid = 1'b0;
+    wr_ack = '0;
+    repeat (2) @(posedge clk);
+    $display("reset after %0d cycles of a job, cycle %0d", reset_after, cycle);
+  endtask
+
   initial begin
     cfg = '0;
     cfg.pivot_thresh = PIVOT_THRESH_RESET;
@@ -772,6 +782,10 @@ module tb_post;
     run_job(2, MODE_ZF, 32'h0, 0, 60, 2, 3, 16, 30, 2, 1);
     run_job(8, MODE_MMSE, 32'h3a83_126f, 0, 30, 4, 4, 64, 5, 0, 1);
     run_job(4, MODE_MMSE, 32'h3a83_126f, 0, 20, 1, 2, 16, 5, -1, 1);
+    run_reset_in_job(700);
+    run_job(8, MODE_MMSE, 32'h3a83_126f, 2, 12, 1, 2, 64, 10, 0, 0);
+    run_reset_in_job(1500);
+    run_job(3, MODE_ZF, 32'h0, 0, 15, 2, 3, 16, 20, 0, 1);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "tb_post failed");
     $finish;

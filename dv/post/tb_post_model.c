@@ -1,4 +1,3 @@
-/* Group data for the factor and output unit testbench, built on the reference model. */
 #include <stdint.h>
 #include <string.h>
 
@@ -174,26 +173,3 @@ uint32_t tbp_record_word(int g, uint32_t tag, int word)
 }
 
 int tbp_round(int64_t value, int shift) { return sq_round_sat16(value, shift); }
-
-/* intermediate values of one layer, for diagnosis */
-uint32_t tbp_debug(int g, int k, int which, uint32_t lambda, uint32_t sigma2)
-{
-  tbp_group_t *t = &groups[g % TBP_GROUPS];
-  uint32_t p[4] = {0, 0, 0, 0}, s, bkk, mu, t1, den;
-  int j, n = t->layers;
-  for (j = 0; j < n; j++)
-    p[j & 3] = sq_fadd(p[j & 3], sq_mag2((sq_cf_t){t->b[k][j][0], t->b[k][j][1]}));
-  s = sq_fadd(sq_fadd(p[0], p[1]), sq_fadd(p[2], p[3]));
-  bkk = t->b[k][k][0];
-  mu = sq_fsub(0x3f800000u, sq_fmul(lambda, bkk));
-  t1 = sq_fsub(bkk, sq_fmul(lambda, s));
-  den = sq_fadd(sq_fmul(sigma2, t1), sq_fmul(sq_fmul(lambda, lambda), sq_fsub(s, sq_fmul(bkk, bkk))));
-  switch (which) {
-  case 0: return s;
-  case 1: return mu;
-  case 2: return t1;
-  case 3: return den;
-  case 4: return sq_recip(den);
-  default: return p[which - 5];
-  }
-}
