@@ -1,0 +1,270 @@
+#!/usr/bin/env python3
+"""Draws and runs the one-line RTL mutants.
+
+draw: picks lines once with shuf (fixed random source) and writes dv/mutants/table.tsv.
+run:  applies each selected mutant to a copy of the tree and runs the unit's test against it. A
+      mutant that does not build or whose line is gone is reported, never counted as killed.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+UNITS = ["sq_csr", "sq_jobq", "sq_dma", "sq_hbuf", "sq_array", "sq_sched", "sq_cvt", "sq_gj",
+         "sq_fpu", "sq_post"]
+
+# the fault operators, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r" >= ", " > "),
+    (r"\+ 1\b(?!')", "+ 2"),
+    (r"- 1\b(?!')", "- 2"),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"'1\b", "'0"),
+    (r"!\s*(?=[a-z(])", ""),
+    (r"~(?=[a-z(])", ""),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r" \^ ", " & "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|credit|count|busy|idle|pending|start|done|last|term|abort|grant|"
+    r"enable|full|empty|head|tail|ptr|issue|retire|tag|epoch")
+
+# tests that catch a unit's mutants: the unit's own testbench, or the top-level suite for the
+# array and the scheduler, whose own testbench takes several minutes
+UNIT_TEST = {
+    "sq_fpu": "fpu",
+    "sq_gj": "gj",
+    "sq_dma": "dma",
+    "sq_hbuf": "dma",
+    "sq_csr": "jobq",
+    "sq_jobq": "jobq",
+    "sq_array": "tb",
+    "sq_sched": "tb",
+    "sq_cvt": "cvt",
+    "sq_post": "post",
+}
+
+TEST_CMD = {
+    "fpu": "FPU_BUILD_DIR=build/fpu bash dv/fpu/run.sh",
+    "gj": "bash dv/gj/run.sh --build build/gj",
+    "dma": "BUILD=build SEEDS=\"1 2\" bash dv/dma/run.sh",
+    "jobq": "BUILD=build bash dv/jobq/run.sh",
+    "cvt": "BUILD=build bash dv/cvt/run.sh",
+    "post": "BUILD=build bash dv/post/run.sh",
+    "tb": "make -s -C dv/tb BUILD=$PWD/build/tb && BUILD=$PWD/build/tb bash dv/tb/run.sh ci",
+}
+
+
+def unit_of(path):
+    base = os.path.basename(path)[:-3]
+    for unit in sorted(UNITS, key=len, reverse=True):
+        if base == unit or base.startswith(unit + "_"):
+            return unit
+    if base.startswith("sq_fp_"):
+        return "sq_fpu"
+    return None
+
+
+def candidate_lines():
+    found = []
+    for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
+        if not name.endswith(".sv") or name.endswith("_pkg.sv") or "seed" in name:
+            continue
+        unit = unit_of(name)
+        if unit is None:
+            continue
+        with open(os.path.join(ROOT, "rtl", name)) as handle:
+            lines = handle.read().split("\n")
+        in_assert = False
+        for number, text in enumerate(lines, 1):
+            stripped = text.strip()
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                in_assert = True
+            if stripped.startswith("`endif"):
+                in_assert = False
+            if in_assert or not stripped or stripped.startswith("//"):
+                continue
+            if re.match(r"(input|output|logic|localparam|parameter|typedef|module|import)\b",
+                        stripped):
+                continue
+            if mutate(text) is None:
+                continue
+            kind = "control" if CONTROL_WORDS.search(stripped) else "datapath"
+            found.append((unit, "rtl/" + name, number, kind, text))
+    return found
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return text[:match.start()] + replacement + text[match.end():]
+    return None
+
+
+def shuf(items, seed):
+    source = os.path.join(ROOT, "build", "mutants", "random_source")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write((seed * 4096).encode())
+    result = subprocess.run(["shuf", "--random-source=" + source],
+                            input="\n".join(str(index) for index in range(len(items))) + "\n",
+                            capture_output=True, text=True, check=True)
+    return [items[int(index)] for index in result.stdout.split()]
+
+
+def draw(args):
+    rows = read_table()
+    if rows and not args.add:
+        sys.exit("mutants: the table exists; later draws only add rows (use --add)")
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [item for item in candidate_lines() if (item[1], str(item[2])) not in taken]
+    picked = []
+    for kind in ("control", "datapath"):
+        for unit, path, number, _, text in shuf([p for p in pool if p[3] == kind], args.seed + kind):
+            if len([p for p in picked if p[3] == kind]) >= args.count // 2:
+                break
+            # at most four per unit and kind, so the draw spreads across the units
+            if len([p for p in picked if p[0] == unit and p[3] == kind]) >= 4:
+                continue
+            picked.append((unit, path, number, kind, text))
+    start = len(rows) + 1
+    for offset, (unit, path, number, kind, text) in enumerate(picked):
+        rows.append({
+            "id": "M%02d" % (start + offset),
+            "unit": unit,
+            "file": path,
+            "line": str(number),
+            "kind": kind,
+            "old": text.strip(),
+            "new": mutate(text).strip(),
+            "test": UNIT_TEST[unit],
+        })
+    write_table(rows)
+    print("mutants: %d rows in %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as handle:
+        handle.write("# deliberate test bugs: each row is applied to a copy of rtl/, never to the product\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def apply(row, rtl_copy):
+    path = os.path.join(rtl_copy, os.path.basename(row["file"]))
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def copy_tree(work):
+    shutil.rmtree(work, ignore_errors=True)
+    ignore = shutil.ignore_patterns("build", ".git", "__pycache__")
+    shutil.copytree(ROOT, work, ignore=ignore)
+
+
+def builds(work):
+    result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                             "--top-module", "sq_top", "-f", "rtl/sq_top.f"],
+                            cwd=work, capture_output=True, text=True)
+    return result.returncode == 0
+
+
+def run_one(row, timeout):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    copy_tree(work)
+    if not apply(row, os.path.join(work, "rtl")):
+        return "line gone"
+    if not builds(work):
+        return "does not build"
+    log = os.path.join(work, "test.log")
+    try:
+        with open(log, "w") as handle:
+            code = subprocess.run(TEST_CMD[row["test"]], shell=True, cwd=work, stdout=handle,
+                                  stderr=subprocess.STDOUT, timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    return "killed" if code != 0 else "SURVIVED"
+
+
+def run(args):
+    rows = [row for row in read_table() if row["test"] in args.tests]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        sys.exit("mutants: no rows selected")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        verdicts = list(pool.map(lambda row: run_one(row, args.timeout), rows))
+    failed = 0
+    for row, verdict in zip(rows, verdicts):
+        waived = row["id"] in args.waived
+        print("%s %-8s %-28s %s%s" % (row["id"], row["unit"], "%s:%s" % (row["file"], row["line"]),
+                                      verdict, " (waived)" if waived and verdict != "killed" else ""))
+        if verdict != "killed" and not waived:
+            failed += 1
+    print("%d passed, %d failed" % (len(rows) - failed, failed))
+    sys.exit(1 if failed else 0)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--seed", default="suqian-mimo")
+    p_draw.add_argument("--add", action="store_true")
+    p_draw.set_defaults(func=draw)
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--tests", nargs="+", default=list(TEST_CMD))
+    p_run.add_argument("--ids", nargs="*")
+    p_run.add_argument("--timeout", type=int, default=900)
+    p_run.add_argument("--parallel", type=int, default=4)
+    p_run.add_argument("--waived", nargs="*", default=[])
+    p_run.set_defaults(func=run)
+    args = parser.parse_args()
+    args.func(args)
+
+
+if __name__ == "__main__":
+    main()
