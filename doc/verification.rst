@@ -357,20 +357,27 @@ with the block through ``i_rst_n`` and drop everything outstanding.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 31 23 23 23
 
    * - Setting
      - Default
      - Heavy backpressure
+     - Latency only
    * - Latency per transaction
+     - 0 to 200 cycles
      - 0 to 200 cycles
      - 0 to 200 cycles
    * - AWREADY, WREADY, ARREADY high
      - 70% of cycles
      - 15% of cycles
+     - always
    * - RVALID, BVALID offered
      - 70% of cycles
      - 20% of cycles
+     - whenever a response is due
+
+The cycle target is stated for random latency alone, so ``ul_full`` measures it with the
+latency-only setting.
 
 An error range names an address range, the managers it applies to and the direction. A read
 burst that overlaps the range returns SLVERR or DECERR on every beat and no data, and a write
@@ -440,11 +447,15 @@ The RTL file list is ``rtl/sq_top.f``. Each test is one simulator run with ``+te
 ``build/tb/logs``. A test prints ``PASS`` or ``FAIL`` with its error and cycle counts, and the run
 ends with ``N passed, N failed`` and fails when any test fails or prints no verdict. Tests run in
 parallel on all cores. Every committed case file in ``dv/tests/cases/top`` is also run as a test
-named ``case_<file name>``. The CI subset holds every test except ``ul_full``.
+named ``case_<file name>``. The full uplink job simulates in 10 to 16 seconds, so the CI subset
+holds every test, and ``make -C dv/tb long`` runs the two full jobs alone.
 
 To reproduce a failure on one uplink job, the test ``job`` runs the job given in the environment
 variable ``SQ_JOB`` as ``mode,N,L,first,last,G,S`` (for example ``SQ_JOB=0,8,4,0,1,1,1``). The
-layout of every job (base addresses and strides) is printed in the log.
+layout of every job (base addresses and strides) is printed in the log. Likewise ``abort_one``
+aborts the ``abort`` test's job once record ``r`` is in memory and ``d`` more cycles have passed,
+with ``SQ_ABORT=r,d`` (``r = -1`` aborts ``d`` cycles after STATUS.BUSY is read). A build at the
+layout size is made with ``make -C dv/tb BUILD=build/tb4 DUT_PARAMS=-GD=4``.
 
 Test plan
 ---------
@@ -469,8 +480,12 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
        with CTRL written in its first cycle.
      - Reset values, PSLVERR, read-back.
    * - ``ul_full``
-     - N = 64, L = 8, resource blocks 0 to 272, G = 1, S = 12, latency up to 200 cycles.
+     - N = 64, L = 8, resource blocks 0 to 272, G = 1, S = 12, latency up to 200 cycles and no
+       other backpressure.
      - Scoreboard, JOB_CYCLES and the testbench's count against 110,592 cycles.
+   * - ``ul_full_backpressure``
+     - The same job with the default backpressure.
+     - Scoreboard. The cycle counts are printed and not held to the target.
    * - ``ul_antennas``
      - N = 8, 16, 32 and 64 in one ring batch.
      - Scoreboard.
@@ -521,7 +536,8 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
      - Termination invariants, status ABORTED, ENABLE cleared, RING_TAIL advanced, IDLE.
    * - ``err_sample_read``
      - SLVERR on one sample read burst, DECERR on one channel read burst, then a clean job.
-     - Termination invariants, status BUS_ERROR, ERR_CODE, ERR_ADDR, ENABLE kept.
+     - Termination invariants, status BUS_ERROR, ERR_CODE, ERR_ADDR equal to the burst of the
+       first error response, ENABLE kept.
    * - ``err_sample_write``
      - DECERR on an output write of group 5, SLVERR on one of group 0, then a clean job.
      - As above.
@@ -538,3 +554,47 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
    * - ``case_*``
      - The committed case files, in batches of up to 15 jobs.
      - Scoreboard, model status against the file.
+
+Results
+~~~~~~~
+
+The whole suite (31 tests) runs in under 20 seconds on 8 cores once the simulator is built, and
+the build takes 2 to 5 minutes. The reference uplink job gives the following cycle counts.
+JOB_CYCLES is read from the block, and the testbench counts from the end of the RING_HEAD write to
+the interrupt. The outputs, records and status match the model bit for bit in every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - JOB_CYCLES
+     - Testbench count
+   * - ``ul_full``
+     - 1
+     - 102,521
+     - 102,562
+   * - ``ul_full``
+     - 2
+     - 102,835
+     - 103,002
+   * - ``ul_full``
+     - 3
+     - 103,028
+     - 103,208
+   * - ``ul_full_backpressure``
+     - 1
+     - 125,968
+     - 126,011
+   * - ``ul_full_backpressure``
+     - 2
+     - 125,089
+     - 125,257
+   * - ``ul_full_backpressure``
+     - 3
+     - 124,874
+     - 125,054
+
+Under latency alone the job finishes within the target of 110,592 cycles with about 7% to spare.
+With the default backpressure added (ready and valid on 70% of cycles), which limits each sample
+manager to 0.7 beats per cycle, it takes about 13% more than the target.

@@ -3,6 +3,8 @@ BUILD ?= $(ROOT)/build/tb
 OBJ := $(BUILD)/obj
 SIM := $(OBJ)/sq_tb_top
 JOBS ?= $(shell nproc)
+# for example DUT_PARAMS=-GD=4 for the layout size, with its own BUILD
+DUT_PARAMS ?=
 
 TB_DIR := $(ROOT)/dv/tb
 MODEL_DIR := $(ROOT)/dv/model
@@ -30,7 +32,7 @@ VFLAGS := --main --exe --timing --assert -O2 --x-assign unique --x-initial uniqu
 	-Wno-fatal -Wno-lint -Wno-style -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
 	--top-module sq_tb_top -j $(JOBS) --Mdir $(OBJ) -o sq_tb_top \
 	-CFLAGS -O2 \
-	$(EXTRA_VFLAGS)
+	$(DUT_PARAMS) $(EXTRA_VFLAGS)
 
 .PHONY: all run ci long list clean
 

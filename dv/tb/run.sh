@@ -9,10 +9,10 @@ logs=$build/logs
 jobs=${JOBS:-$(nproc)}
 seed=${SEED:-1}
 
-ci_tests="ul_full smoke regs ul_antennas ul_layers ul_groups ul_symbols ul_ring ul_random ul_zf ul_zero_channel
+ci_tests="ul_full ul_full_backpressure smoke regs ul_antennas ul_layers ul_groups ul_symbols ul_ring ul_random ul_zf ul_zero_channel
   ul_singular desc_invalid admission ul_backpressure reset_mid_job abort err_sample_read err_sample_write
   err_record_write err_desc_read err_status_write"
-long_tests="ul_full"
+long_tests="ul_full ul_full_backpressure"
 case_dir=$root/dv/tests/cases/top
 for file in "$case_dir"/*.txt; do
   [ -e "$file" ] && ci_tests="$ci_tests case_$(basename "$file" .txt)"

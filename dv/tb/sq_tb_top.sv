@@ -1,4 +1,7 @@
-module sq_tb_top;
+module sq_tb_top #(
+    parameter int D = 16,
+    parameter int GJ_LANES = 4
+);
   import sq_pkg::*;
 
   localparam int PORT_DM = 0;
@@ -87,7 +90,10 @@ module sq_tb_top;
   logic m1_arvalid, m1_arready, m1_rlast, m1_rvalid, m1_rready;
 
 
-  sq_top u_dut (
+  sq_top #(
+      .D(D),
+      .GJ_LANES(GJ_LANES)
+  ) u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_psel(psel),
