@@ -31,6 +31,9 @@ module sq_array_drain
 
   localparam int unsigned Q = D / 2;
   localparam int unsigned Q_SHIFT = $clog2(Q);
+  localparam int unsigned D_SHIFT = $clog2(D);
+  localparam int unsigned D_MASK = D - 1;
+  localparam int unsigned Q_MASK = Q - 1;
   localparam int unsigned PRE_W = ACC_W + 17;
   localparam int unsigned BEAT_W = 5;
 
@@ -179,8 +182,8 @@ module sq_array_drain
       int   c;
       acc_t re;
       acc_t im;
-      q  = (a / int'(D)) * 2 + (a % int'(D)) / int'(Q);
-      c  = a % int'(Q);
+      q  = ((a >> D_SHIFT) << 1) + ((a & int'(D_MASK)) >> Q_SHIFT);
+      c  = a & int'(Q_MASK);
       re = '0;
       im = '0;
       if (a < 2 * int'(D) && (!job_r.n8 || a < PLANE_ANT / 2) && row < int'(Q)) begin

@@ -106,7 +106,7 @@ module sq_array_seq
     logic [MAX_PASS_ELEMS-1:0] mask;
     mask = '0;
     for (int e = 0; e < int'(ELEMS); e++) begin
-      if (e / int'(Q) < int'(qnext)) begin
+      if ((e >> Q_SHIFT) < int'(qnext)) begin
         mask[e] = e < int'(count);
       end else begin
         mask[e] = e - int'(qnext) * int'(Q) < int'(count_next);

@@ -138,7 +138,7 @@ module sq_array_stage
             if (k < layers) begin
               o_row[q][k] = i_coef_col[k];
             end
-            flt_ant  = (q / 2) * int'(D) + (q % 2) * int'(Q) + k;
+            flt_ant  = (q >> 1) * int'(D) + (q & 1) * int'(Q) + k;
             flt_lane = (i_op.n8 && i_op.index[0]) ? flt_ant + HALF_LANES : flt_ant;
             if (flt_ant < ants) begin
               o_col[q][k] = flt_delay_r[FLT_DELAY-1][flt_lane*CPLX16_W+:CPLX16_W];

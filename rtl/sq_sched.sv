@@ -164,6 +164,7 @@ module sq_sched
   logic [ELEM_W-1:0] next_elems;
   logic [ELEM_W-1:0] next_count;
   logic next_ok;
+  logic next_late;
   logic det_landed;
   logic [SMP_ADDR_W-1:0] det_ptr_mid;
   logic [SMP_ADDR_W-1:0] det_ptr_end;
@@ -198,6 +199,7 @@ module sq_sched
 
     // stage 3: sample readiness and ring pointers
     next_ok <= s2_next_count_r != '0 && samples_landed(next_g, s2_next_count_r);
+    next_late <= s2_next_count_r != '0 && !samples_landed(next_g, s2_next_count_r);
     next_count <= (s2_next_count_r != '0 && samples_landed(
         next_g, s2_next_count_r
     )) ? s2_next_count_r : '0;
@@ -216,6 +218,7 @@ module sq_sched
   logic can_gram;
   logic can_flt;
   logic can_det;
+  logic hold_short;
   logic [MAT_SLOT_W-1:0] mat_pick;
   logic mat_any;
   logic flt_slot_free;
@@ -243,8 +246,11 @@ module sq_sched
   assign can_retry = running && i_retry_valid;
   assign can_gram = running && gram_g_r < ch_landed_g_r && mat_any;
   assign can_flt = running && flt_g_r < coef_g_r && flt_slot_free;
+  // hold a pass that would end its group short of the next group's samples while the array has
+  // queued work, because the samples usually land before the queue drains
+  assign hold_short = next_late && (cmd_v_r || !i_cmd_ready);
   assign can_det = running && det_g_r < groups_r && flt_g_r > det_g_r && shape_wait_r == '0 &&
-      det_landed && out_cred_r != '0 && pass_count < (PASS_PTR_W + 1)'(PASS_FIFO);
+      det_landed && !hold_short && out_cred_r != '0 && pass_count < (PASS_PTR_W + 1)'(PASS_FIFO);
   assign cmd_load = !cmd_v_r || i_cmd_ready;
   assign pick_retry = cmd_load && can_retry;
   assign pick_gram = cmd_load && !can_retry && can_gram;
@@ -336,9 +342,6 @@ module sq_sched
           fetch_r.symbol <= smp_fetch_s_r;
           fetch_r.smp_base <= smp_fetch_ptr_r;
         end
-      end
-      if (i_term) begin
-        fetch_v_r <= 1'b0;
       end
     end
   end
@@ -506,8 +509,8 @@ module sq_sched
         if (i_term && (run_r == RUN_JOB || run_r == RUN_ENDED)) begin
           run_r <= RUN_FLUSH;
         end
-        if (run_r == RUN_FLUSH && !cmd_v_r && i_dma_idle && i_array_idle && i_cvt_idle &&
-            i_gj_idle && i_post_idle) begin
+        if (run_r == RUN_FLUSH && !cmd_v_r && !fetch_v_r && i_dma_idle && i_array_idle &&
+            i_cvt_idle && i_gj_idle && i_post_idle) begin
           run_r <= RUN_IDLE;
           flush_done_r <= 1'b1;
           mat_busy_r <= '0;
@@ -572,7 +575,7 @@ module sq_sched
   else $error("array command changed before it was accepted");
 
   fetch_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fetch_valid && !i_fetch_ready |=> o_fetch_valid && $stable(
       o_fetch
   ))

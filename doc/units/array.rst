@@ -246,8 +246,11 @@ On a stall-free stream the pass lengths therefore are:
      - ``16 * P``
      - ``4 * P`` per quadrant of eight elements
 
-The figures agree for the reference job (N = 64, L = 8). The last detection pass of a job costs
-``16 * P`` even when only some of its quadrants carry elements.
+The figures agree for the reference job (N = 64, L = 8) and differ elsewhere. A Gram plane needs
+``A / 4`` reduction slots whatever L is, and a pass that follows a detection pass waits for its D
+drain beats, so the longer cases cannot be shortened. Padding the shorter ones to the formula would
+only lose array cycles. The last detection pass of a job costs ``16 * P`` even when only some of
+its quadrants carry elements.
 
 Mapping
 -------
@@ -389,7 +392,7 @@ output models. ``make -C dv/array`` runs both at D = 16 and D = 4.
    * - Scheduler and array, D = 4, two jobs, an abort and a reset
      - 101 checks passed
    * - Reference job, N = 64, L = 8, 273 groups, G = 1, S = 12, one retry
-     - 97,885 cycles to the last detection beat (target 110,592)
+     - 97,757 cycles to the last detection beat (target 110,592)
 
 Limitations
 -----------

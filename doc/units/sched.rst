@@ -40,7 +40,7 @@ Ports
    * - ``o_fetch_valid``, ``o_fetch``, ``i_fetch_ready``
      - out, out, in
      - ``fetch_req_t``
-     - Fetch requests. A request is held until accepted, except that ``i_term`` withdraws it.
+     - Fetch requests. A request is held until accepted, also while ``i_term`` is high.
    * - ``i_fetch_done_valid``, ``i_fetch_done_kind``
      - in
      - 1, ``fetch_kind_e``
@@ -141,10 +141,12 @@ A command is loaded whenever the command register is empty or being accepted, wi
 
 Exactly one phase is loaded in any cycle (assertion ``one_phase_issues``). A detection pass takes
 up to 2D elements of the current group. When the group ends before the fourth quadrant, the
-remaining quadrants take the first elements of the next group if its filter has been issued and
-its samples have landed, otherwise they stay empty. A pass never spans three groups. The pass
-shape is computed in three register stages from the pointers, so after every detection issue the
-next one waits three cycles, which is far shorter than a pass.
+remaining quadrants take the first elements of the next group if its filter has been issued and its
+samples have landed, otherwise they stay empty. A pass never spans three groups. A pass that would
+end its group with empty quadrants only because the next group's samples have not landed is held
+while the scheduler or the array still has a command queued, so the samples get the rest of the
+array's queue to land. The pass shape is computed in three register stages from the pointers, so
+after every detection issue the next one waits three cycles, which is far shorter than a pass.
 
 A retry waits at most for the command held in the scheduler to be accepted, which takes the
 rest of the array's current pass and its queued command, under 150 cycles in the product. The
@@ -154,12 +156,13 @@ below the retry was served 22 cycles after it was requested.
 Termination
 -----------
 
-While ``i_term`` is high no fetch or command is loaded, a held fetch request is withdrawn, and
-retry requests are accepted and dropped. A command already held stays until the array accepts
-it. The scheduler then waits until it holds no command and ``sq_dma``, ``sq_array``, ``sq_cvt``,
-``sq_gj`` and ``sq_post`` are all idle, clears the matrix slots, output credits, sample space and
-pass records, and pulses ``o_flush_done`` once. Nothing more is issued until the next
-``i_job_start``.
+While ``i_term`` is high no fetch or command is loaded, and retry requests are accepted and
+dropped. A fetch request or command already held stays until it is accepted, because ``sq_dma`` and
+``sq_array`` check that a request never changes before its handshake. ``sq_dma`` accepts and
+discards fetches during termination. The scheduler then waits until it holds neither a fetch nor a
+command and ``sq_dma``, ``sq_array``, ``sq_cvt``, ``sq_gj`` and ``sq_post`` are all idle, clears
+the matrix slots, output credits, sample space and pass records, and pulses ``o_flush_done`` once.
+Nothing more is issued until the next ``i_job_start``.
 
 A job ends normally when every group has been detected and no pass is outstanding. A downlink
 job, or a job with no group, ends at once without work.
@@ -181,17 +184,17 @@ Gram row, one inverse per 160 cycles, in group order, one retry) and of the outp
      - Filter
      - Detection
    * - N = 64, L = 8, 273 groups, G = 1, S = 12
-     - 97,885
+     - 97,757
      - 8,768
      - 9,872
-     - 78,787
+     - 78,659
    * - N = 32, L = 8, 273 groups, G = 1, S = 12
-     - 50,891
+     - 50,881
      - 4,368
      - 6,544
      - 39,366
    * - N = 16, L = 8, 273 groups, G = 1, S = 12
-     - 44,399
+     - 44,332
      - 4,296
      - 2,184
      - 29,211
@@ -202,6 +205,43 @@ by the modelled inversion rate (273 x 160 cycles). The same testbench checks eve
 every detected element bit for bit, a retry in the middle of the reference job, an abort and a
 reset in the middle of a job, and a job started after each.
 
+At the top level, with the real neighbours, the reference job was run by the testbench test
+``ul_full`` (random AXI latency up to 200 cycles, no other throttling).
+``dv/array/sq_sched_mon.sv`` can be bound into that build (``EXTRA_VFLAGS``) to split the issue
+slot by owner and the idle cycles by cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Quantity
+     - Before the hold
+     - With the hold
+   * - ``JOB_CYCLES``
+     - 102,230
+     - 101,055
+   * - Gram, filter, detection cycles
+     - 8,736, 10,864, 80,969
+     - 8,736, 10,864, 79,817
+   * - Idle issue slot
+     - 1,273
+     - 1,319
+   * - Detection passes (1,229 at the minimum)
+     - 1,265
+     - 1,247
+
+The first detection pass starts 1,325 cycles after the job start, and 1,053 of the idle cycles fall
+before it, waiting for the first channel blocks and for the coefficients of group 0. A sample fetch
+of one symbol (48 words) takes 245 cycles on average from request to completion, so the 768-word
+sample ring runs only about 1.3 groups ahead of detection. The passes that still end a group short
+are those whose next-group samples land after the array queue has drained. The filter cycles
+include the 2,128 cycles in which a filter plane waits for the drain of the preceding detection
+pass, which is the ``+ 8`` of the admission cost.
+
+With 70 % ready and valid on every AXI channel as well (``ul_full_backpressure``) the job takes
+125,754 cycles. The two read ports then carry at most 1.4 beats per cycle, while the job reads
+about 166,000 beats (608 per group), so read bandwidth alone bounds it near 119,000 cycles.
+
 ``sq_sched`` alone was mapped with Yosys and ABC to the ASAP7 slow-corner library. Its worst
 register-to-register path is 2.04 ns before placement, against the 2.71 ns cycle.
 
@@ -209,7 +249,6 @@ Limitations
 -----------
 
 * Downlink jobs are not scheduled.
-* Detection passes of the last groups do not wait for a straddle, so a group whose successor's
-  filter is late loses up to three quadrants of one pass.
-* The scheduler has not yet been run with the real ``sq_dma``, ``sq_cvt``, ``sq_gj`` and
-  ``sq_post``.
+* A detection pass does not wait for a straddle when the next group's filter is late, and it
+  waits for late samples only while the array has a command queued. A group that ends such a
+  pass loses up to three quadrants of it.
