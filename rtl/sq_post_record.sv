@@ -407,9 +407,11 @@ module sq_post_record
       o_wr_req
   ))
   else $error("sq_post_record: write request changed while waiting");
+  // record beats never come from the beat queue, so a marker may leave it while a record is sent
   phantom_between_bursts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phantom_pop |-> beat_index_r == '0)
-  else $error("sq_post_record: pass marker inside a burst");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phantom_pop |-> beat_index_r == '0 || acc_count_r != '0 && acc_head.is_record)
+  else $error("sq_post_record: pass marker inside a sample burst");
   beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       o_wr_beat_valid && !i_wr_beat_ready |=> o_wr_beat_valid && $stable(

@@ -206,7 +206,8 @@ Closed beats go into a 64-entry beat queue and closed bursts into a 64-entry req
 detection pass has at most 16 drain beats and each closes at most one beat, so four passes (the
 four output credits) fit. A pass whose last drain beat carries no element and finds no open beat
 leaves a marker in the beat queue. The marker is never written and only returns the pass's
-credit once every earlier beat has gone.
+credit once every earlier beat has gone. Record beats do not come from the beat queue, so a marker
+can leave it while a record is being sent, but never between two beats of a sample burst.
 
 Record sequencer and write port
 -------------------------------
@@ -269,6 +270,8 @@ Assertions
    * - ``burst_contiguous``, ``open_beat_same_line``, ``beat_queue_space``
      - Bursts are contiguous, a piece merges only into its own line, and the output buffer never
        overruns.
+   * - ``phantom_between_bursts``
+     - A pass marker leaves the beat queue only while no sample burst is partly sent.
    * - ``table_entry_free``, ``det_group_known``, ``ack_for_busy_group``
      - A table entry is never reused before its record, and drain beats and acknowledgements
        refer to groups present in the table.
@@ -289,8 +292,15 @@ and every record word. Jobs cover layer counts 1, 2, 3, 4, 5 and 8, MMSE and ZF,
 and 4 with partial last groups, 1 to 14 symbols, all-zero, duplicated-column and weak channels,
 empty drain beats (some of them ending a pass), error responses to records, four terminations
 (one before any record, three at random points) with both termination statuses, and two resets in
-the middle of a job, each followed by a clean job. Run
-it with ``dv/post/run.sh``.
+the middle of a job, each followed by a clean job.
+
+Five more jobs drive the drain as the array shapes it: 16 beats per pass in quadrants of eight
+elements, the rest of a group from the first quadrant and, in some passes, the first elements of
+the next group in the quadrants left over. Most of their passes end with empty beats and leave a
+marker. They include N = 8 with L = 1, where the output run of a symbol is 48 bytes and group
+boundaries fall inside a line, groups of 12 elements, all-zero channel groups and a termination.
+The testbench requires at least one marker to leave the beat queue while a record is being sent.
+Run it with ``dv/post/run.sh``.
 
 Known limitations
 -----------------

@@ -49,6 +49,7 @@ module tb_post;
 
   localparam int TIMEOUT = 3000000;
   localparam int PASS_BEATS = 16;
+  localparam int QUAD_ELEMS = 8;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -199,6 +200,10 @@ module tb_post;
     return prb_last - first + 1 < group_prb ? prb_last - first + 1 : group_prb;
   endfunction
 
+  function automatic int group_elems(input int g);
+    return 12 * group_blocks(g) * symbols;
+  endfunction
+
   function automatic longint elem_addr(input int g, input int e, input int l);
     int run;
     int s;
@@ -302,6 +307,23 @@ module tb_post;
     end
   endtask
 
+  // drain values of elements e and e + 1, kept for the output check where they are valid
+  function automatic void fill_values(input int g, input int e);
+    for (int half = 0; half < 2; half++) begin
+      for (int l = 0; l < MAX_UL_LAYERS; l++) begin
+        longint value_re;
+        longint value_im;
+        value_re = random_value(tbp_out_shift(g, l < n_layers ? l : 0));
+        value_im = random_value(tbp_out_shift(g, l < n_layers ? l : 0));
+        det.values[half*8+l] = {value_im[ACC_W-1:0], value_re[ACC_W-1:0]};
+        if (det.elem_valid[half] && l < n_layers) begin
+          acc_store[elem_addr(g, e+half, l)]   = value_re;
+          acc_store[elem_addr(g, e+half, l)+2] = value_im;
+        end
+      end
+    end
+  endfunction
+
   // detection drain: passes of up to sixteen beats, one output credit each
   task automatic drive_detection();
     int g;
@@ -333,7 +355,7 @@ module tb_post;
         det_valid = 1'b0;
       end
       if (abort_run && term) break;
-      elems = 12 * group_blocks(g) * symbols;
+      elems = group_elems(g);
       @(negedge clk);
       det_valid = 1'b1;
       det = '0;
@@ -341,19 +363,7 @@ module tb_post;
       det.group = GROUP_W'(g);
       det.elem = ELEM_W'(e);
       det.elem_valid = e + 1 < elems ? 2'b11 : 2'b01;
-      for (int half = 0; half < 2; half++) begin
-        for (int l = 0; l < MAX_UL_LAYERS; l++) begin
-          longint value_re;
-          longint value_im;
-          value_re = random_value(tbp_out_shift(g, l < n_layers ? l : 0));
-          value_im = random_value(tbp_out_shift(g, l < n_layers ? l : 0));
-          det.values[half*8+l] = {value_im[ACC_W-1:0], value_re[ACC_W-1:0]};
-          if (det.elem_valid[half] && l < n_layers) begin
-            acc_store[elem_addr(g, e+half, l)]   = value_re;
-            acc_store[elem_addr(g, e+half, l)+2] = value_im;
-          end
-        end
-      end
+      fill_values(g, e);
       e += 2;
       beats_in_pass++;
       if (e >= elems) begin
@@ -386,6 +396,94 @@ module tb_post;
     det_valid   = 1'b0;
     det_stopped = 1'b1;
   endtask
+
+  // detection drain as the array shapes it: sixteen beats per pass in four quadrants of eight
+  // elements, the rest of a group from quadrant 0 and, in some passes, the first elements of the
+  // next group in the quadrants left over
+  bit array_passes;
+  int markers_in_record;
+  int markers_before;
+
+  task automatic drive_passes();
+    int g;
+    int e;
+    int elems;
+    int count;
+    int quads;
+    bit straddle;
+    int next_count;
+    g = 0;
+    e = 0;
+    while (g < groups) begin
+      while ((credits == 0 || fac_groups_done <= g) && !(abort_run && term)) begin
+        @(negedge clk);
+        det_valid = 1'b0;
+      end
+      if (abort_run && term) break;
+      repeat ($urandom_range(
+          0, 6
+      )) begin
+        @(negedge clk);
+        det_valid = 1'b0;
+      end
+      credits--;
+      passes_sent++;
+      elems = group_elems(g);
+      count = elems - e > 4 * QUAD_ELEMS ? 4 * QUAD_ELEMS : elems - e;
+      quads = (count + QUAD_ELEMS - 1) / QUAD_ELEMS;
+      straddle = $urandom_range(0, 3) != 0 && e + count == elems && quads < 4 && g + 1 < groups &&
+          fac_groups_done > g + 1;
+      next_count = 0;
+      if (straddle) begin
+        next_count = (4 - quads) * QUAD_ELEMS;
+        if (next_count > group_elems(g + 1)) next_count = group_elems(g + 1);
+      end
+      for (int beat = 0; beat < PASS_BEATS; beat++) begin
+        int quad;
+        int first;
+        int left;
+        quad = beat / 4;
+        if (quad >= quads && next_count > 0) begin
+          first = (quad - quads) * QUAD_ELEMS;
+          left  = next_count - first;
+        end else begin
+          first = e + quad * QUAD_ELEMS;
+          left  = count - quad * QUAD_ELEMS;
+        end
+        @(negedge clk);
+        det_valid = 1'b1;
+        det = '0;
+        det.epoch = job.epoch;
+        det.group = GROUP_W'(quad >= quads && next_count > 0 ? g + 1 : g);
+        det.elem = ELEM_W'(first + 2 * (beat % 4));
+        det.elem_valid = {left > 2 * (beat % 4) + 1, left > 2 * (beat % 4)};
+        det.pass_last = beat == PASS_BEATS - 1;
+        fill_values(int'(det.group), int'(det.elem));
+        if (abort_run && cycle >= abort_after && !term) begin
+          term = 1'b1;
+        end
+      end
+      e += count;
+      if (e == group_elems(g)) begin
+        g++;
+        e = next_count;
+        if (next_count > 0 && e == group_elems(g)) begin
+          g++;
+          e = 0;
+        end
+      end
+    end
+    @(negedge clk);
+    det_valid   = 1'b0;
+    det_stopped = 1'b1;
+  endtask
+
+  // a pass marker that reaches the head of the beat queue while a record is half sent
+  always @(posedge clk) begin
+    if (rst_n && dut.u_record.phantom_pop && dut.u_record.beat_index_r != '0) begin
+      markers_in_record <= markers_in_record + 1;
+    end
+  end
 
   always @(posedge clk) begin
     if (out_free) begin
@@ -680,7 +778,8 @@ module tb_post;
         fork
           drive_readout();
           sink_factors();
-          drive_detection();
+          if (array_passes) drive_passes();
+          else drive_detection();
           if (abort && abort_after < 0) begin
             repeat (30) @(posedge clk);
             @(negedge clk);
@@ -786,6 +885,18 @@ module tb_post;
     run_job(8, MODE_MMSE, 32'h3a83_126f, 2, 12, 1, 2, 64, 10, 0, 0);
     run_reset_in_job(1500);
     run_job(3, MODE_ZF, 32'h0, 0, 15, 2, 3, 16, 20, 0, 1);
+
+    // array-shaped passes with markers, one L = 1 group per 48 output bytes and all-zero groups
+    array_passes   = 1'b1;
+    markers_before = markers_in_record;
+    run_job(1, MODE_ZF, 32'h3ab6_a0c6, 83, 89, 1, 4, 8, 20, 1, 0);
+    run_job(4, MODE_MMSE, 32'h3b09_e089, 10, 16, 1, 6, 8, 30, 0, 0);
+    run_job(4, MODE_ZF, 32'h0, 0, 2, 1, 1, 16, 10, 1, 0);
+    run_job(1, MODE_MMSE, 32'h3a83_126f, 0, 150, 1, 1, 8, 50, 1, 0);
+    run_job(2, MODE_ZF, 32'h0, 100, 140, 1, 3, 8, 20, 1, 1);
+    check(markers_in_record > markers_before, "pass marker returned while a record is half sent");
+    $display("pass markers returned during a record: %0d", markers_in_record - markers_before);
+    array_passes = 1'b0;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "tb_post failed");
     $finish;
