@@ -7,7 +7,7 @@ RTL_F := rtl/sq_top.f
 RTL_D4_F := rtl/sq_top_d4.f
 VLT_WAIVERS := rtl/sq_lint.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants sinr gj-sweep fpu-sweep synth pnr clean
 
 all: lint test elab
 
@@ -27,6 +27,25 @@ elab:
 
 test:
 	python3 scripts/run_tests.py --build $(BUILD)
+
+# mutants of every unit whose own tests pass; the table in dv/mutants lists them
+MUTANT_TESTS ?= fpu gj dma jobq cvt post tb
+
+mutants:
+	python3 scripts/mutants.py run --tests $(MUTANT_TESTS) --parallel 6
+
+# measurements outside the per-landing checks
+sinr:
+	python3 dv/scripts/sinr_accuracy.py --draws 1000
+
+gj-sweep:
+	$(MAKE) -C dv/gj sweep
+
+fpu-sweep:
+	FPU_SWEEP=1 bash dv/fpu/run.sh
+
+synth pnr:
+	$(MAKE) -f syn/Makefile $@
 
 clean:
 	rm -rf $(BUILD)

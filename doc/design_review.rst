@@ -25,28 +25,34 @@ test exercises the case today; the case is then in the test plan of the verifica
        all-zero ZF channel was never flagged and took the reciprocal of zero.
      - The test is ``|p|^2 <= t * ref^2`` with a dimensionless ``t``. A reference at or below
        REF_FLOOR goes straight to the singular path.
-     - Not covered yet.
+     - Top-level tests ``ul_zero_channel`` (ZF and MMSE) and ``ul_singular`` (identical columns at
+       two channel levels 30 dB apart, both flagged), model self-check ``test_numerics`` (weak
+       Rayleigh groups never flagged), Gauss-Jordan unit test (condition number 100, no flag).
    * - R2
      - high
      - DL precoding sums over layers in one accumulator, so per-layer block exponents of B'
        sent a weak layer out several dB too hot.
      - In DL the drain shifts each filter column by its layer's exponent before rounding, so
        the precoder leaves the drain in one common scale.
-     - Not covered yet (downlink not built).
+     - Not covered yet. The downlink is not built.
    * - R3
      - high
      - A filter pass after an APPLY pass overwrote the shadow accumulators before the APPLY
        drain ended, and the filter store could not absorb the drain rate.
      - No pass copies into the shadow before the previous drain ends. The filter store takes
        one drained word per cycle. The admission cost counts the extra cycles.
-     - Not covered yet.
+     - Assertion ``shadow_not_overwritten`` in the array drain and ``flt_write_free`` in the
+       buffers, top-level tests ``ul_antennas`` (N = 8 to 64) and ``case_ul_square_8x8_zf``. The
+       comparison of the per-phase counters with the admission cost is not done yet.
    * - R4
      - high
      - A pivot failure of one group while the later groups hold every other matrix slot
        deadlocked in-order retirement.
      - The retry is a separate highest-priority array request that reuses the group's own
        channel and matrix slots and is served within a bounded time.
-     - Not covered yet.
+     - Gauss-Jordan unit test with a singular matrix in the middle of a batch that holds all eight
+       slots, assertion ``retry_served_in_bound`` (256 cycles) in the scheduler. The formal proof of
+       tag order is not run yet.
    * - R5
      - high
      - After a retry the ZF SINR formula reported a high SINR for two identical users, and a
@@ -54,7 +60,9 @@ test exercises the case today; the case is then in the test plan of the verifica
      - One uplink factor formula for any loading. Singular groups get zero factors and B' = 0.
        Floors on ``mu`` and on denominators, SINR saturation, and specified results of every
        operator for special inputs.
-     - Not covered yet.
+     - Top-level tests ``ul_zero_channel``, ``case_ul_identical_columns`` and
+       ``case_ul_mmse_sigma2_zero``, operator unit test on zero, negative, infinite and NaN inputs.
+       The DL RZF all-zero group is not covered (downlink not built).
    * - R6
      - high
      - An abort during a retry, or a read error before a group's later passes, stopped issue
@@ -63,13 +71,15 @@ test exercises the case today; the case is then in the test plan of the verifica
      - Termination is a flush followed by in-order records of the remaining groups. Job epochs
        drop stale results. An abort while idle only clears ENABLE and discards a fetched
        descriptor.
-     - Not covered yet.
+     - Top-level tests ``abort`` and ``err_sample_read``, job-queue unit tests ``abort_running``,
+       ``abort_sweep`` and ``abort_idle``. An abort during a retry is not covered yet, and no
+       bounded-progress assertion from abort to status exists yet.
    * - R7
      - high
      - An error response to a record write had no defined outcome.
      - Status BUS_ERROR with channel "record write". A record write is issued exactly once per
        group and never reissued.
-     - Not covered yet.
+     - Top-level test ``err_record_write``.
    * - R8
      - high
      - A reset of the block alone left half-sent write bursts and stale read beats whose IDs a
@@ -77,27 +87,34 @@ test exercises the case today; the case is then in the test plan of the verifica
      - ``i_rst_n`` is ARESETn of every AXI interface and PRESETn, so the interconnect resets
        with the block. STATUS.IDLE supports a clean stop. Every R and B ID must match an
        outstanding tag (assertion).
-     - Not covered yet.
+     - Top-level test ``reset_mid_job`` (memory models reset alongside, register access and ring
+       enable in the first cycle after reset), assertions ``rid_outstanding`` and
+       ``bid_outstanding`` in the DMA.
    * - R9
      - medium
      - The budget claimed that a 273-PRB DL 64 x 16 job is refused only from 12 symbols, while
        its inversion cycles alone exceed the limit.
      - Budget corrected. No requirement changes.
-     - Not covered yet.
+     - Job-queue unit test ``admission`` and model self-check ``test_jobs`` at the boundaries (G = 1
+       with S = 9 refused, G = 2 and G = 4 with S = 11 accepted and S = 12 refused, a job at exactly
+       90% of the slot).
    * - R10
      - medium
      - Slot storage with one macro per slot collided lane write-backs with lane reads and
        halved the lane rate.
      - One-read one-write register-file banks, the pivot row and multiplier column in
        registers, loading and read-out in free port cycles.
-     - Not covered yet.
+     - Gauss-Jordan unit batch test (``make -C dv/gj test``): 142.5 cycles per 8 x 8 and 1,019 per
+       16 x 16 inverse, lane-busy fraction reported.
    * - R11
      - low
      - The admission cost undercounted groups that end mid-quadrant, single-symbol jobs and
        drain-bound passes at N = 8.
      - Groups are rounded up to whole quadrant slices and every pass is counted at its real
        length.
-     - Not covered yet.
+     - Model self-check ``test_jobs`` for the cost formula. The array's pass lengths differ from the
+       formula outside L = 8 (listed in the known issues), and no stall-free comparison with the
+       counters is run yet.
    * - S1
      - high
      - Uplink filter rows rounded at one fixed position leave weak rows with 32 to 64 LSB at a
@@ -106,27 +123,30 @@ test exercises the case today; the case is then in the test plan of the verifica
      - Every uplink filter row has its own exponent ``g_k``, derived from the row norm
        ``d_k^2 (B_kk - lambda s_k)`` that the factor unit already computes, applied in the
        filter drain and undone in the output shift.
-     - Not covered yet.
+     - ``make sinr`` (1,000 Rayleigh draws, 64 x 8 MMSE at 30 dB SNR, channel rms 2^-6 and 2^-2) on
+       the bit-exact model: no miss of 0.1 dB.
    * - S2
      - high
      - In DL after a retry with an absolute loading, ``B_jj - lambda s_j`` cancels in binary32
        and the column scale is wrong by 6 dB or the layer is muted.
      - Retry loading is a fraction (RETRY_LOAD) of the largest Gram diagonal. The downlink
        column norms will be taken from the wide filter accumulators at the drain.
-     - Not covered yet (downlink not built).
+     - Not covered yet. The downlink is not built.
    * - S3
      - high
      - A descriptor fetched before an abort ran after software had rebuilt the ring.
      - A fetched descriptor is discarded whenever ENABLE clears or an abort is accepted, and is
        fetched again from RING_TAIL on enable. An aborted job advances RING_TAIL.
-     - Not covered yet.
+     - Job-queue unit tests ``abort_running`` and ``disable_running``. A top-level test that
+       rewrites the ring entry after an abort is in the test plan.
    * - S4
      - high
      - Admission checked each job alone, so two jobs of one slot could together exceed its
        budget.
      - The descriptor carries a slot number, and the costs of consecutive jobs with the same
        slot number add up against the limit.
-     - Not covered yet.
+     - Job-queue unit test ``admission`` and model self-check ``test_jobs`` (slot sums). A top-level
+       test is in the test plan.
    * - S5
      - none
      - The case assumed that ASAP7 offers only one-port macros for the Gauss-Jordan slots.

@@ -69,9 +69,14 @@ scheduler then signals the end of the flush, and the record sequencer writes one
 termination status for every group whose record was not yet issued, in order. Every command and
 drained value carries the job epoch, so a value of an earlier job is dropped.
 
-Unit details
-------------
-
-The unit chapters below give the pipelines, bank mappings and measured figures of each unit.
-
+.. include:: units/jobq.rst
+.. include:: units/csr.rst
+.. include:: units/dma.rst
+.. include:: units/hbuf.rst
+.. include:: units/sched.rst
+.. include:: units/array.rst
+.. include:: units/cvt.rst
+.. include:: units/gj.rst
+.. include:: units/fpu.rst
+.. include:: units/post.rst
 .. include:: numerics.rst

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Runs the test suites, prints every verdict and fails on any failure not in the known issues."""
 import argparse
+import concurrent.futures
 import os
 import re
 import subprocess
@@ -10,16 +11,18 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 
+# longest first, so that they start early
 SUITES = {
-    "model": "make -s -C dv/model test BUILD={build}/model",
+    "array": "bash dv/array/run.sh --build {build}/array",
+    "tb": "make -s -C dv/tb BUILD={build}/tb && BUILD={build}/tb bash dv/tb/run.sh all",
     "fpu": "FPU_BUILD_DIR={build}/fpu bash dv/fpu/run.sh",
     "gj": "bash dv/gj/run.sh --build {build}/gj",
     "dma": "BUILD={build} bash dv/dma/run.sh",
     "jobq": "BUILD={build} bash dv/jobq/run.sh",
-    "array": "bash dv/array/run.sh --build {build}/array",
     "cvt": "BUILD={build} bash dv/cvt/run.sh",
     "post": "BUILD={build} bash dv/post/run.sh",
-    "tb": "make -s -C dv/tb BUILD={build}/tb && BUILD={build}/tb bash dv/tb/run.sh all",
+    "model": "make -s -C dv/model test BUILD={build}/model",
+    "sinr": "python3 dv/scripts/sinr_accuracy.py --draws 1000",
 }
 
 VERDICT = re.compile(r"^(PASS|FAIL) (\S+)")
@@ -41,26 +44,33 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("suites", nargs="*", default=list(SUITES))
     parser.add_argument("--build", default=os.path.join(ROOT, "build"))
+    parser.add_argument("--parallel", type=int, default=3)
     args = parser.parse_args()
     build = os.path.abspath(args.build)
     os.makedirs(os.path.join(build, "test"), exist_ok=True)
     known = known_issues()
 
-    results = []
-    for suite in args.suites:
-        if suite not in SUITES:
-            sys.exit("run_tests: unknown suite %s" % suite)
+    def run_suite(suite):
         log = os.path.join(build, "test", suite + ".log")
         start = time.time()
         with open(log, "w") as handle:
             code = subprocess.run(SUITES[suite].format(build=build), shell=True, cwd=ROOT,
                                   stdout=handle, stderr=subprocess.STDOUT).returncode
-        seconds = time.time() - start
-        with open(log) as handle:
+        return suite, code, time.time() - start, log
+
+    for suite in args.suites:
+        if suite not in SUITES:
+            sys.exit("run_tests: unknown suite %s" % suite)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        runs = list(pool.map(run_suite, args.suites))
+
+    results = []
+    for suite, code, seconds, log in runs:
+        with open(log, errors="replace") as handle:
             lines = handle.read().splitlines()
         cases = [(m.group(2), m.group(1) == "PASS") for m in map(VERDICT.match, lines) if m]
         closing = [m for m in map(CLOSING.match, lines) if m]
-        # a suite without a closing line or with a non-zero exit and no failing case fails whole
+        # a suite without a closing line, or with a non-zero exit and no failing case, fails whole
         suite_ok = code == 0 and bool(closing)
         if suite == "tb":
             for name, ok in cases:

@@ -1,0 +1,97 @@
+# Suqian-MIMO
+
+Suqian-MIMO is a massive-MIMO linear detector and precoder for a 64-transmit, 64-receive 5G NR
+TDD radio. It reads channel estimates and antenna samples from system memory, forms one Gram
+matrix per resource-block group on a single 16 x 16 complex multiply-accumulate array, inverts it
+in binary32 by Gauss-Jordan elimination, forms the group's filter on the same array and applies it
+to every resource element of the group. Layer outputs and one record per group are written back
+to memory. The block runs on one clock at 368.64 MHz (ASAP7 reference flow).
+
+```
+            APB4                 256-bit AXI4 (descriptors)
+              |                          |
+         +---------+   cfg/report   +---------+
+ irq <---| sq_csr  |<-------------->| sq_jobq |
+         +---------+                +---------+
+                                         | job, terminate
+                                    +----------+   fetch    +---------+  2 x 512-bit AXI4
+                                    | sq_sched |----------->| sq_dma  |<==================>
+                                    +----------+            +---------+
+                                      | commands              | landing   ^ writes
+                                      v                       v           |
+   +--------+  Gram rows  +----------+  reads/writes   +---------+        |
+   | sq_cvt |<------------| sq_array |<--------------->| sq_hbuf |        |
+   +--------+             +----------+                 +---------+        |
+     |   ^ coefficients ^      | detection drain                          |
+     v   |              |      v                                          |
+   +-------+ inverse  +---------+  factors, packed outputs, records       |
+   | sq_gj |--------->| sq_post |-----------------------------------------+
+   +-------+          +---------+
+                          ^ binary32 operators (sq_fpu, shared with sq_cvt)
+```
+
+## Repository
+
+| path | content |
+| --- | --- |
+| `rtl/` | SystemVerilog RTL; `sq_top.f` (product, D = 16) and `sq_top_d4.f` (layout build, D = 4) |
+| `doc/` | `interface.rst` (ports, registers, descriptor, memory layouts), `numerics.rst`, `microarchitecture.rst`, `design_review.rst`, `verification.rst`, `implementation.rst` |
+| `dv/` | C reference model, unit and top-level testbenches, test inputs in `dv/tests/cases/`, mutant table |
+| `sw/sq_regs.h` | C register header, used by the testbench driver |
+| `syn/` | OpenROAD flow configuration and constraints |
+| `scripts/` | test runner, mutant runner, elaboration check, seed-table generator |
+
+## Running the checks
+
+The test command is
+
+```
+make lint test elab mutants
+```
+
+`.ci/run` installs the packages it uses (apt and pip) and runs this command. It expects
+Verilator 5.052, slang, Yosys with `read_slang` and Verible on the PATH, as on the reference
+machine image, and fails if one is missing. `make test` runs every suite through
+`scripts/run_tests.py`; a test listed in `dv/tests/known_issues.txt` is still run and reported
+but does not fail the run.
+
+## Features
+
+Working and tested at the top level:
+
+- Uplink MMSE and ZF jobs for 8, 16, 32 and 64 antennas, 1 to 8 layers, group sizes 1, 2 and 4
+  with partial last groups, 1 to 14 symbols, any resource-block range, bit-exact against the
+  reference model.
+- Descriptor ring with prefetch, field checks, admission with per-slot cost sums, status
+  write-back, interrupt, abort and termination with one record per group in order, bus-error
+  handling on every channel, ring halt on descriptor errors, register file with running counters.
+- Two 512-bit managers with 32 tagged reads and 16 writes outstanding each, read data landing by
+  ID, 4 KB-safe bursts of up to 16 beats.
+- Gauss-Jordan engine with eight interleaved slots on four complex lanes, partial pivoting, retry
+  with added loading and in-order retirement.
+- binary32 operators with round to nearest even and flush to zero, Newton-Raphson reciprocal and
+  reciprocal square root from generated seed tables.
+
+## Measured results
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,055 cycles (JOB_CYCLES, seed 1) | `make test` (suite tb, test `ul_full`) |
+| 8 x 8 inverse, batch | 1 per 160 cycles | 1 per 142.5 cycles | `make -C dv/gj test` |
+| 16 x 16 inverse, batch | 1 per 1,200 cycles | 1 per 1,019 cycles | `make -C dv/gj test` |
+| worst `||XG - I||_F / sqrt(n)`, n = 1 to 16, condition number up to 100 | 2^-12 (2.4e-4) | 5.3e-6 | `make -C dv/gj test` |
+| post-detection SINR against double-precision MMSE, 30 dB SNR, 1,000 draws at channel rms 2^-6 and 2^-2 | within 0.1 dB | worst -0.064 dB, no miss | `make sinr` |
+| reciprocal, reciprocal square root error over all normal inputs | none stated | 1.98 ulp, 2.16 ulp | `make fpu-sweep` |
+
+The SINR figure is measured on the bit-exact reference model with the block's 16-bit filter, not
+on RTL output; the top-level tests show that the RTL matches the model bit for bit.
+
+## Known issues
+
+| item | reason |
+| --- | --- |
+| Downlink ZF and RZF precoding not built | The array's downlink modes, the column scale and the downlink numerics are not implemented or specified yet. A downlink job passes the field checks and admission, then ends without outputs. |
+| D = 4 build runs only small jobs | At D = 4 the array supports N = 8 with L <= 2; larger shapes stop on an assertion. |
+| SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
+| Array pass lengths differ from the admission formula outside L = 8 | The admission cost equals the array cycles only for the reference shape; see the array chapter. |
+| Coverage, formal proofs, layout | Not run in CI yet. The admission proof exists as `dv/jobq/prove.sh`; `make synth` and `make pnr` are set up (see the implementation chapter). |
