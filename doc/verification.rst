@@ -441,10 +441,13 @@ Running
    make -C dv/tb run        # every test, long ones included
    make -C dv/tb ci         # the CI subset
    bash dv/tb/run.sh smoke abort
+   SEEDS="1 2 3 4 5" bash dv/tb/run.sh all
+   bash dv/tb/run.sh d4     # build into build/tb4 at D = 4 and run its list
 
 The RTL file list is ``rtl/sq_top.f``. Each test is one simulator run with ``+test=NAME`` and
 ``+seed=N`` (default 1, or ``SEED`` in the environment of ``run.sh``), and its log is kept in
-``build/tb/logs``. A test prints ``PASS`` or ``FAIL`` with its error and cycle counts, and the run
+``build/tb/logs``. With a list of seeds in ``SEEDS`` every test runs once per seed, and its
+verdict and log are named ``NAME@SEED``. A test prints ``PASS`` or ``FAIL`` with its error and cycle counts, and the run
 ends with ``N passed, N failed`` and fails when any test fails or prints no verdict. Tests run in
 parallel on all cores. Every committed case file in ``dv/tests/cases/top`` is also run as a test
 named ``case_<file name>``. The full uplink job simulates in 10 to 16 seconds, so the CI subset
@@ -454,8 +457,15 @@ To reproduce a failure on one uplink job, the test ``job`` runs the job given in
 variable ``SQ_JOB`` as ``mode,N,L,first,last,G,S`` (for example ``SQ_JOB=0,8,4,0,1,1,1``). The
 layout of every job (base addresses and strides) is printed in the log. Likewise ``abort_one``
 aborts the ``abort`` test's job once record ``r`` is in memory and ``d`` more cycles have passed,
-with ``SQ_ABORT=r,d`` (``r = -1`` aborts ``d`` cycles after STATUS.BUSY is read). A build at the
-layout size is made with ``make -C dv/tb BUILD=build/tb4 DUT_PARAMS=-GD=4``.
+with ``SQ_ABORT=r,d`` (``r = -1`` aborts ``d`` cycles after STATUS.BUSY is read). 
+The layout size D = 4 supports N = 8 with L of 1 or 2 only, so ``run.sh d4`` runs the tests whose
+jobs fit that scope: ``smoke``, ``regs``, ``ul_symbols``, ``desc_invalid``, ``admission``,
+``admission_slot``, ``reset_mid_job``, ``abort``, ``abort_prefetch``, ``disable_prefetch`` and the
+five ``err_*`` tests. The testbench passes D to the tests, which then use N = 8 and L = 2 where
+they use N = 16 and L = 4 at D = 16, and ``admission_slot`` leaves out its inversion-bound jobs.
+The command builds its own simulator with ``make -C dv/tb BUILD=build/tb4 DUT_PARAMS=-GD=4``
+(``BUILD`` in the environment selects another folder). A build folder records its parameters and
+is verilated again when they change.
 
 Test plan
 ---------
@@ -523,6 +533,13 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
        slot, an INVALID job and a smaller job in a further slot.
      - REFUSED and accepted as computed by the testbench's own cost formula, which is also
        compared with the model's.
+   * - ``admission_slot``
+     - SLOT_LEN set so that one array-bound job (8 x 1, 19 groups) costs two thirds of the limit.
+       Two such jobs in one slot, a small job in the same slot, the same job in two further slots,
+       then the same pattern with an inversion-bound job (8 x 8), and an array-bound job in the
+       slot of an inversion-bound one.
+     - Scoreboard. The second job of each slot is REFUSED, the small job and the others are
+       accepted (the two sums are kept apart), as the model's admission gives.
    * - ``ul_backpressure``
      - Three jobs under heavy backpressure.
      - Scoreboard.
@@ -534,6 +551,15 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
      - Abort once the job is busy, after records 2, 11 and 22 of 24, then abort while idle and a
        job after it.
      - Termination invariants, status ABORTED, ENABLE cleared, RING_TAIL advanced, IDLE.
+   * - ``abort_prefetch``
+     - Job A (24 groups) with job B posted behind it. Abort once B's descriptor has been read
+       and A has four records out. B's entry is then rewritten with job C (other addresses, tag
+       and mode) and ENABLE is set. SLOT_LEN admits A with B or A with C, but not all three.
+     - A as for ``abort``, the entry read again after the enable, C by scoreboard (so B's cost
+       was not kept in the slot sums), no write to B's regions, RING_TAIL past A and C.
+   * - ``disable_prefetch``
+     - As ``abort_prefetch``, with ENABLE cleared in place of the abort.
+     - A by scoreboard, no start while disabled, then as ``abort_prefetch``.
    * - ``err_sample_read``
      - SLVERR on one sample read burst, DECERR on one channel read burst, then a clean job.
      - Termination invariants, status BUS_ERROR, ERR_CODE, ERR_ADDR equal to the burst of the
@@ -558,10 +584,14 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
 Results
 ~~~~~~~
 
-The whole suite (31 tests) runs in under 20 seconds on 8 cores once the simulator is built, and
-the build takes 2 to 5 minutes. The reference uplink job gives the following cycle counts.
-JOB_CYCLES is read from the block, and the testbench counts from the end of the RING_HEAD write to
-the interrupt. The outputs, records and status match the model bit for bit in every run.
+The whole suite (34 tests) runs in about 35 seconds on 8 cores once the simulator is built, most of
+it in the two full jobs, and the build takes 2 to 5 minutes. Every test passes at seeds 1 to 5
+(170 runs in about 100 seconds), and the D = 4 list (15 tests) passes in a few seconds. In both
+prefetch tests the descriptor of B had been read before the abort or the disable at every seed.
+
+The reference uplink job gives the following cycle counts. JOB_CYCLES is read from the block, and
+the testbench counts from the end of the RING_HEAD write to the interrupt. The outputs, records and
+status match the model bit for bit in every run.
 
 .. list-table::
    :header-rows: 1
@@ -572,29 +602,45 @@ the interrupt. The outputs, records and status match the model bit for bit in ev
      - Testbench count
    * - ``ul_full``
      - 1
-     - 102,521
-     - 102,562
+     - 101,055
+     - 101,096
    * - ``ul_full``
      - 2
-     - 102,835
-     - 103,002
+     - 101,891
+     - 102,058
    * - ``ul_full``
      - 3
-     - 103,028
-     - 103,208
+     - 101,710
+     - 101,890
+   * - ``ul_full``
+     - 4
+     - 101,360
+     - 101,395
+   * - ``ul_full``
+     - 5
+     - 101,888
+     - 102,058
    * - ``ul_full_backpressure``
      - 1
-     - 125,968
-     - 126,011
+     - 125,754
+     - 125,797
    * - ``ul_full_backpressure``
      - 2
-     - 125,089
-     - 125,257
+     - 125,668
+     - 125,836
    * - ``ul_full_backpressure``
      - 3
-     - 124,874
-     - 125,054
+     - 125,356
+     - 125,536
+   * - ``ul_full_backpressure``
+     - 4
+     - 125,562
+     - 125,597
+   * - ``ul_full_backpressure``
+     - 5
+     - 124,811
+     - 124,981
 
-Under latency alone the job finishes within the target of 110,592 cycles with about 7% to spare.
+Under latency alone the job finishes within the target of 110,592 cycles with about 8% to spare.
 With the default backpressure added (ready and valid on 70% of cycles), which limits each sample
 manager to 0.7 beats per cycle, it takes about 13% more than the target.

@@ -34,12 +34,16 @@ VFLAGS := --main --exe --timing --assert -O2 --x-assign unique --x-initial uniqu
 	-CFLAGS -O2 \
 	$(DUT_PARAMS) $(EXTRA_VFLAGS)
 
-.PHONY: all run ci long list clean
+# a build folder verilated with other parameters is verilated again
+PARAMS_STAMP := $(BUILD)/dut_params
+$(shell mkdir -p $(BUILD) && { echo '$(DUT_PARAMS)' | cmp -s - $(PARAMS_STAMP) || echo '$(DUT_PARAMS)' > $(PARAMS_STAMP); })
+
+.PHONY: all run ci long d4 list clean
 
 all: $(SIM)
 
 # the C parts relink without verilating again
-$(OBJ)/Vsq_tb_top.mk: $(RTL_DEPS) $(TB_SV)
+$(OBJ)/Vsq_tb_top.mk: $(RTL_DEPS) $(TB_SV) $(PARAMS_STAMP)
 	mkdir -p $(OBJ)
 	cd $(ROOT) && verilator $(VFLAGS) $(RTL_ARGS) $(TB_SV) $(C_LIB) > $(BUILD)/build.log 2>&1 || { tail -40 $(BUILD)/build.log; exit 1; }
 
@@ -69,6 +73,10 @@ ci: $(SIM)
 
 long: $(SIM)
 	bash $(TB_DIR)/run.sh long
+
+# builds its own simulator at D = 4
+d4:
+	bash $(TB_DIR)/run.sh d4
 
 list: $(SIM)
 	$(SIM) +test=none 2>/dev/null | tail -n +2 || true

@@ -1,29 +1,46 @@
 #!/usr/bin/env bash
-# usage: run.sh [ci|long|all|TEST...]
+# usage: run.sh [ci|long|all|d4|TEST...], SEEDS="1 2 3" runs every test at each seed
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-build=${BUILD:-$root/build/tb}
+list=${1:-all}
+if [ "$list" = d4 ]; then
+  build=${BUILD:-$root/build/tb4}
+else
+  build=${BUILD:-$root/build/tb}
+fi
 sim=$build/obj/sq_tb_top
 logs=$build/logs
 jobs=${JOBS:-$(nproc)}
-seed=${SEED:-1}
+seeds=${SEEDS:-${SEED:-1}}
 
 ci_tests="ul_full ul_full_backpressure smoke regs ul_antennas ul_layers ul_groups ul_symbols ul_ring ul_random ul_zf ul_zero_channel
-  ul_singular desc_invalid admission ul_backpressure reset_mid_job abort err_sample_read err_sample_write
-  err_record_write err_desc_read err_status_write"
+  ul_singular desc_invalid admission admission_slot ul_backpressure reset_mid_job abort abort_prefetch disable_prefetch
+  err_sample_read err_sample_write err_record_write err_desc_read err_status_write"
 long_tests="ul_full ul_full_backpressure"
+
+# every test whose jobs stay at N = 8 and L <= 2 on the layout size
+d4_tests="smoke regs ul_symbols desc_invalid admission admission_slot reset_mid_job abort abort_prefetch disable_prefetch
+  err_sample_read err_sample_write err_record_write err_desc_read err_status_write"
+
 case_dir=$root/dv/tests/cases/top
 for file in "$case_dir"/*.txt; do
   [ -e "$file" ] && ci_tests="$ci_tests case_$(basename "$file" .txt)"
 done
 
-case "${1:-all}" in
+case "$list" in
   ci) tests=$ci_tests ;;
   long) tests=$long_tests ;;
   all) tests="$ci_tests" ;;
+  d4) tests=$d4_tests ;;
   *) tests="$*" ;;
 esac
+
+if [ "$list" = d4 ] && ! make -s -C "$root/dv/tb" BUILD="$build" DUT_PARAMS=-GD=4; then
+  echo "simulator at D = 4 did not build"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 if [ ! -x "$sim" ]; then
   echo "simulator $sim not built"
@@ -31,24 +48,31 @@ if [ ! -x "$sim" ]; then
   exit 1
 fi
 
+# one seed keeps the plain test names that the project runner reads
+set -- $seeds
+multi=0
+[ $# -gt 1 ] && multi=1
+
 mkdir -p "$logs"
 run_one() {
-  local test=$1
-  "$sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    > "$logs/$test.log" 2>&1
+  local test=$1 seed=$2 name=$1
+  [ "$multi" -eq 1 ] && name=$test@$seed
+  local log=$logs/$name.log
+  "$sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
   local rc=$?
-  if [ $rc -eq 0 ] && grep -q "^PASS $test " "$logs/$test.log"; then
-    echo "PASS $test $(grep -m1 -o '([0-9]* errors, [0-9]* cycles)' "$logs/$test.log")"
+  if [ $rc -eq 0 ] && grep -q "^PASS $test " "$log"; then
+    echo "PASS $name $(grep -m1 -o '([0-9]* errors, [0-9]* cycles)' "$log")"
   else
-    echo "FAIL $test (exit $rc, log $logs/$test.log)"
+    echo "FAIL $name (exit $rc, log $log)"
   fi
 }
 export -f run_one
-export sim logs seed
+export sim logs multi
 export SQ_CASE_DIR=$case_dir
 
 start=$(date +%s)
-results=$(printf '%s\n' $tests | xargs -P "$jobs" -I{} bash -c 'run_one {}')
+results=$(for test in $tests; do for seed in $seeds; do echo "$test $seed"; done; done |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"')
 echo "$results" | sort -k2
 passed=$(echo "$results" | grep -c '^PASS' || true)
 failed=$(echo "$results" | grep -c '^FAIL' || true)

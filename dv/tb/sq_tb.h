@@ -85,6 +85,10 @@ int tb_err_add(int port_mask, int kind, int resp, uint64_t lo, uint64_t hi);
 size_t tb_err_events(const tb_err_event_t **events);
 void tb_err_events_clear(void);
 int tb_axi_idle(void);
+
+/* descriptor reads of one address since the last clear, done counts those fully returned */
+int tb_desc_reads(uint64_t addr, int *done);
+void tb_desc_reads_clear(void);
 void tb_bus_seed(uint32_t seed);
 
 /* verdict */
@@ -106,5 +110,8 @@ int tb_reset_then_write(uint32_t cycles, uint32_t addr, uint32_t data);
 int tb_reset_then_read(uint32_t cycles, uint32_t addr, uint32_t *data);
 int tb_irq(void);
 void tb_watchdog(uint64_t cycles);
+
+/* array dimension of the simulated block */
+extern int tb_dim;
 
 #endif

@@ -73,6 +73,27 @@ static uint32_t bus_rand_state = 0x2545f491u;
 static tb_wburst_t *wlog;
 static size_t wlog_n, wlog_cap;
 
+/* descriptor reads, for the prefetch tests */
+#define MAX_DESC_READS 4096
+static struct {
+  uint64_t addr;
+  int done;
+} desc_reads[MAX_DESC_READS];
+static size_t desc_reads_n;
+
+void tb_desc_reads_clear(void) { desc_reads_n = 0; }
+
+int tb_desc_reads(uint64_t addr, int *done) {
+  int count = 0;
+  *done = 0;
+  for (size_t i = 0; i < desc_reads_n; i++)
+    if (desc_reads[i].addr == addr) {
+      count++;
+      *done += desc_reads[i].done;
+    }
+  return count;
+}
+
 size_t tb_wlog(const tb_wburst_t **list) {
   *list = wlog;
   return wlog_n;
@@ -337,7 +358,12 @@ void sq_tb_axi_tick(int port, svBit rst_n,
     if (p->rd_n < MAX_BURSTS) {
       uint64_t bytes = (uint64_t)(ar.len + 1) * p->bytes;
       p->rd[p->rd_n++] = (burst_t){ar.addr, ar.id, ar.len & 0xff, 0, p->cycle + (uint64_t)latency(),
-                                   error_resp(port, TB_ERR_READ, ar.addr, bytes), 0};
+                                   error_resp(port, TB_ERR_READ, ar.addr, bytes), SIZE_MAX};
+      if (port == TB_PORT_DM && desc_reads_n < MAX_DESC_READS) {
+        desc_reads[desc_reads_n].addr = ar.addr;
+        desc_reads[desc_reads_n].done = 0;
+        p->rd[p->rd_n - 1].log = desc_reads_n++;
+      }
     } else {
       tb_fail("%s ar: model queue overflow", p->name);
     }
@@ -381,6 +407,7 @@ void sq_tb_axi_tick(int port, svBit rst_n,
     st->r_beats++;
     r->beats++;
     if (r->beats > r->len) {
+      if (port == TB_PORT_DM && r->log < desc_reads_n) desc_reads[r->log].done = 1;
       memmove(&p->rd[p->r_idx], &p->rd[p->r_idx + 1], sizeof(burst_t) * (size_t)(p->rd_n - p->r_idx - 1));
       p->rd_n--;
     }

@@ -19,6 +19,7 @@ static int finished;
 static int reported;
 static uint64_t now;
 static int irq_level;
+int tb_dim = 16;
 
 static struct {
   int op, addr, data, arg;
@@ -52,7 +53,7 @@ static void verdict_at_exit(void) {
   }
 }
 
-int sq_tb_start(const char *name, int seed) {
+int sq_tb_start(const char *name, int seed, int dim) {
   atexit(verdict_at_exit);
   snprintf(test_name, sizeof(test_name), "%s", name);
   current = tb_find_test(name);
@@ -61,7 +62,8 @@ int sq_tb_start(const char *name, int seed) {
     tb_list_tests();
     return -1;
   }
-  printf("test %s seed %d\n", name, seed);
+  tb_dim = dim;
+  printf("test %s seed %d D %d\n", name, seed, dim);
   const char *dir = getenv("SQ_CASE_DIR");
   if (dir) snprintf(tb_case_dir, sizeof(tb_case_dir), "%s", dir);
   tb_srand((uint32_t)seed * 2654435761u + 17u);

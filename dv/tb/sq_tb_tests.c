@@ -10,6 +10,10 @@
 #define MAX_JOBS 40
 
 static uint64_t ring_base;
+
+/* job shapes that fit the array, the layout size D = 4 runs only N = 8 with L <= 2 */
+static int mid_antennas(void) { return tb_dim < 16 ? 8 : 16; }
+static int mid_layers(void) { return tb_dim < 16 ? 2 : 4; }
 static const tb_bus_cfg_t bus_default = {200, 70, 70, 70, 70, 70};
 static const tb_bus_cfg_t bus_heavy = {200, 15, 15, 15, 20, 20};
 /* the target is stated for latency alone, so nothing else throttles the bus */
@@ -66,7 +70,9 @@ static int wait_ring(uint64_t max_cycles, uint64_t *irq_cycle) {
     if (waited < 0) break;
     if (irq_cycle && !seen) *irq_cycle = tb_cycle();
     seen |= (int)irq_status;
-    if (sq_drv_tail() == sq_drv_ring.head) {
+    unsigned tail = sq_drv_tail();
+    tb_info("interrupt 0x%x, RING_TAIL %u", irq_status, tail);
+    if (tail == sq_drv_ring.head) {
       uint32_t late = sq_drv_read(SQ_REG_IRQ_STATUS);
       sq_drv_write(SQ_REG_IRQ_STATUS, late);
       return seen | (int)late;
@@ -422,8 +428,9 @@ static void test_desc_invalid(void) {
   tb_job_t jobs[15];
   uint32_t bits[15];
   int count = 0;
+  int n = mid_antennas();
   for (int i = 0; i < 15; i++) {
-    tb_job_ul(&jobs[i], 0, 16, 2, 4, 5, 1, 1);
+    tb_job_ul(&jobs[i], 0, n, 2, 4, 5, 1, 1);
     tb_job_layout(&jobs[i], NULL);
   }
   jobs[count].d.antennas = 12, bits[count++] = SQ_INV_ANT;
@@ -453,8 +460,8 @@ static void test_desc_invalid(void) {
 
   /* a negative zero noise and reserved bit 19 */
   tb_job_t more[2];
-  tb_job_ul(&more[0], 0, 16, 2, 4, 5, 1, 1);
-  tb_job_ul(&more[1], 0, 16, 2, 4, 5, 1, 1);
+  tb_job_ul(&more[0], 0, n, 2, 4, 5, 1, 1);
+  tb_job_ul(&more[1], 0, n, 2, 4, 5, 1, 1);
   for (int i = 0; i < 2; i++) tb_job_layout(&more[i], NULL);
   more[0].d.noise = 0x80000000u;
   more[1].d.ctrl_raw = sq_drv_ctrl_word(&more[1].d) | (SQ_DESC_CTRL_RESERVED & 0xf0000u);
@@ -472,15 +479,15 @@ static void test_admission(void) {
   bring_up(RING_LOG2);
   tb_job_t probe;
   uint64_t cost = 0, inv = 0, array = 0;
-  int prbs = 0;
+  int prbs = 0, n = mid_antennas(), l = mid_layers();
   for (prbs = 1; prbs < 60; prbs++) {
-    tb_job_ul(&probe, 0, 16, 4, 0, prbs - 1, 1, 2);
+    tb_job_ul(&probe, 0, n, l, 0, prbs - 1, 1, 2);
     array = tb_job_expected_cost(&probe, &inv);
     cost = array > inv ? array : inv;
     if (cost % 9 == 0) break;
   }
   uint64_t model_array, model_inv;
-  sq_model_cost(0, 16, 4, 0, prbs - 1, 1, 2, &model_array, &model_inv);
+  sq_model_cost(0, n, l, 0, prbs - 1, 1, 2, &model_array, &model_inv);
   if (model_array != array || model_inv != inv)
     tb_fail("admission cost: testbench %llu/%llu, model %llu/%llu", (unsigned long long)array, (unsigned long long)inv,
             (unsigned long long)model_array, (unsigned long long)model_inv);
@@ -491,7 +498,7 @@ static void test_admission(void) {
   /* one cycle short of the boundary */
   set_param(SQ_REG_SLOT_LEN, slot_len - 1);
   tb_job_t first[1];
-  tb_job_ul(&first[0], 0, 16, 4, 0, prbs - 1, 1, 2);
+  tb_job_ul(&first[0], 0, n, l, 0, prbs - 1, 1, 2);
   first[0].d.slot = 1;
   tb_job_layout(&first[0], NULL);
   run_batch(first, 1, "one cycle over the budget");
@@ -503,7 +510,7 @@ static void test_admission(void) {
   static const int slots[5] = {2, 2, 3, 3, 4};
   static const int want[5] = {SQ_STATUS_DONE, SQ_STATUS_REFUSED, SQ_STATUS_DONE, SQ_STATUS_INVALID, SQ_STATUS_DONE};
   for (int i = 0; i < 5; i++) {
-    tb_job_ul(&jobs[i], 0, 16, 4, 0, prbs - 1, 1, 2);
+    tb_job_ul(&jobs[i], 0, n, l, 0, prbs - 1, 1, 2);
     jobs[i].d.slot = slots[i];
     tb_job_layout(&jobs[i], NULL);
   }
@@ -514,6 +521,80 @@ static void test_admission(void) {
   for (int i = 0; i < 5; i++) {
     uint32_t status = tb_mem_read32(jobs[i].desc + SQ_DESC_STATUS);
     if ((status & SQ_DSTAT_CODE_MASK) != (uint32_t)want[i]) tb_fail("admission job %d (slot %d): status 0x%08x, expected code %d", i, slots[i], status, want[i]);
+  }
+}
+
+/* two jobs of one slot, each under 90 % of SLOT_LEN, that exceed it together */
+static void test_admission_slot(void) {
+  tb_watchdog(4000000);
+  bring_up(RING_LOG2);
+
+  /* array-bound job X and inversion-bound job Y, Y only where the array runs L = 8 */
+  int with_inversion = tb_dim >= 16;
+  tb_job_t probe;
+  uint64_t x_array, x_inv, y_array = 0, y_inv = 0, small_array, small_inv;
+  int x_last = with_inversion ? 18 : 9;
+  tb_job_ul(&probe, 0, 8, 1, 0, x_last, 1, 4);
+  x_array = tb_job_expected_cost(&probe, &x_inv);
+  tb_job_ul(&probe, 0, 8, 1, 0, 1, 1, 4);
+  small_array = tb_job_expected_cost(&probe, &small_inv);
+  if (with_inversion) {
+    tb_job_ul(&probe, 0, 8, 8, 0, 3, 1, 1);
+    y_array = tb_job_expected_cost(&probe, &y_inv);
+  }
+
+  /* the limit 9 * SLOT_LEN / 10 lands near 1.5 times the larger single cost */
+  uint64_t single = x_array > y_inv ? x_array : y_inv;
+  uint32_t slot_len = (uint32_t)((single * 15 + 8) / 9);
+  uint64_t limit = 9ull * slot_len;
+  if (10 * x_array > limit || 20 * x_array <= limit || 10 * (x_array + small_array) > limit ||
+      (with_inversion && (10 * y_inv > limit || 20 * y_inv <= limit || 10 * (x_array + y_array) > limit ||
+                          10 * (x_inv + y_inv) > limit || 10 * (x_array + y_inv) <= limit)))
+    tb_fail("admission_slot: job costs %llu/%llu and %llu/%llu do not fit SLOT_LEN %u as intended",
+            (unsigned long long)x_array, (unsigned long long)x_inv, (unsigned long long)y_array,
+            (unsigned long long)y_inv, slot_len);
+  printf("admission_slot: X costs %llu array and %llu inversion cycles, Y %llu and %llu, SLOT_LEN %u\n",
+         (unsigned long long)x_array, (unsigned long long)x_inv, (unsigned long long)y_array,
+         (unsigned long long)y_inv, slot_len);
+  set_param(SQ_REG_SLOT_LEN, slot_len);
+
+  static const struct {
+    char kind;
+    int slot, code;
+    const char *what;
+  } plan[] = {
+      {'X', 5, SQ_STATUS_DONE, "first of slot 5"},
+      {'X', 5, SQ_STATUS_REFUSED, "array sum over the limit"},
+      {'s', 5, SQ_STATUS_DONE, "small job, the refused one added nothing"},
+      {'X', 6, SQ_STATUS_DONE, "new slot"},
+      {'X', 7, SQ_STATUS_DONE, "the same pair in different slots"},
+      {'Y', 8, SQ_STATUS_DONE, "first of slot 8"},
+      {'Y', 8, SQ_STATUS_REFUSED, "inversion sum over the limit"},
+      {'Y', 9, SQ_STATUS_DONE, "new slot"},
+      {'X', 9, SQ_STATUS_DONE, "array and inversion summed apart"},
+  };
+  int count = with_inversion ? 9 : 5;
+  tb_job_t jobs[9];
+  for (int i = 0; i < count; i++) {
+    if (plan[i].kind == 'X')
+      tb_job_ul(&jobs[i], 0, 8, 1, 0, x_last, 1, 4);
+    else if (plan[i].kind == 's')
+      tb_job_ul(&jobs[i], 0, 8, 1, 0, 1, 1, 4);
+    else
+      tb_job_ul(&jobs[i], 0, 8, 8, 0, 3, 1, 1);
+    jobs[i].d.slot = plan[i].slot;
+    tb_job_layout(&jobs[i], NULL);
+  }
+  run_batch(jobs, count, "slot sums below the limit each");
+  for (int i = 0; i < count; i++) {
+    uint32_t code = jobs[i].res.status_word & SQ_DSTAT_CODE_MASK;
+    uint32_t status = tb_mem_read32(jobs[i].desc + SQ_DESC_STATUS);
+    if (code != (uint32_t)plan[i].code)
+      tb_fail("admission_slot job %d (%s): model status 0x%08x, expected code %d", i, plan[i].what,
+              jobs[i].res.status_word, plan[i].code);
+    if ((status & SQ_DSTAT_CODE_MASK) != code)
+      tb_fail("admission_slot job %d (%s, slot %d): status 0x%08x, model 0x%08x", i, plan[i].what, plan[i].slot, status,
+              jobs[i].res.status_word);
   }
 }
 
@@ -535,7 +616,10 @@ static void test_reset_mid_job(void) {
   tb_watchdog(3000000);
   bring_up(RING_LOG2);
   tb_job_t job;
-  tb_job_ul(&job, 0, 32, 8, 0, 29, 1, 4);
+  if (tb_dim < 16)
+    tb_job_ul(&job, 0, 8, 2, 0, 29, 1, 4);
+  else
+    tb_job_ul(&job, 0, 32, 8, 0, 29, 1, 4);
   tb_job_layout(&job, NULL);
   tb_map_clear_counts(&tb_mem);
   tb_wlog_clear();
@@ -559,13 +643,13 @@ static void test_reset_mid_job(void) {
   sq_drv_init();
   sq_drv_ring_setup(ring_base, RING_LOG2);
   tb_job_t next[1];
-  tb_job_ul(&next[0], 0, 16, 4, 0, 5, 1, 2);
+  tb_job_ul(&next[0], 0, mid_antennas(), mid_layers(), 0, 5, 1, 2);
   tb_job_layout(&next[0], NULL);
   run_batch(next, 1, "job after a mid-job reset");
 
   /* reset with a job posted, and the ring head written in the first cycle */
   tb_job_t third;
-  tb_job_ul(&third, 0, 16, 4, 0, 3, 1, 2);
+  tb_job_ul(&third, 0, mid_antennas(), mid_layers(), 0, 3, 1, 2);
   tb_job_layout(&third, NULL);
   tb_reset(4);
   sb_reset();
@@ -598,7 +682,7 @@ static uint64_t records_written(const tb_job_t *job) {
 
 static void abort_at(int group, uint32_t delay) {
   tb_job_t *job = &abort_job;
-  tb_job_ul(job, 0, 16, 4, 0, 23, 1, 2);
+  tb_job_ul(job, 0, mid_antennas(), mid_layers(), 0, 23, 1, 2);
   tb_job_layout(job, NULL);
   sb_clear();
   tb_wlog_clear();
@@ -659,6 +743,116 @@ static void test_abort(void) {
   run_batch(after, 1, "job after the aborts");
 }
 
+/* job A runs while B waits fetched in the next entry, then B's entry is rewritten with C */
+static void prefetch_case(int abort, const char *label) {
+  tb_watchdog(3000000);
+  bring_up(RING_LOG2);
+  tb_job_t a, b, c;
+  tb_job_ul(&a, 0, mid_antennas(), mid_layers(), 0, 23, 1, 2);
+  tb_job_ul(&b, 0, 8, 2, 0, 24, 1, 2);
+  tb_job_ul(&c, 1, 8, 2, 0, 24, 1, 2);
+  tb_job_layout(&a, NULL);
+  tb_job_layout(&b, NULL);
+  tb_job_layout(&c, NULL);
+
+  /* A and B fit one slot together, and so do A and C, but not all three */
+  uint64_t a_inv, b_inv, c_inv;
+  uint64_t a_array = tb_job_expected_cost(&a, &a_inv);
+  uint64_t b_array = tb_job_expected_cost(&b, &b_inv);
+  uint64_t c_array = tb_job_expected_cost(&c, &c_inv);
+  uint64_t pair = a_array + (b_array > c_array ? b_array : c_array);
+  uint32_t slot_len = (uint32_t)((pair * 10 + 8) / 9);
+  if (10 * (a_inv + b_inv + c_inv) > 9ull * slot_len || 10 * (a_array + b_array + c_array) <= 9ull * slot_len)
+    tb_fail("%s: costs %llu, %llu and %llu do not fit SLOT_LEN %u as intended", label, (unsigned long long)a_array,
+            (unsigned long long)b_array, (unsigned long long)c_array, slot_len);
+  set_param(SQ_REG_SLOT_LEN, slot_len);
+  printf("%s: array costs A %llu B %llu C %llu, SLOT_LEN %u\n", label, (unsigned long long)a_array,
+         (unsigned long long)b_array, (unsigned long long)c_array, slot_len);
+
+  /* B is posted raw, so the model never runs it and any write to its regions is outside */
+  sb_clear();
+  tb_desc_reads_clear();
+  unsigned tail = sq_drv_tail();
+  unsigned size = 1u << RING_LOG2;
+  sq_drv_write(SQ_REG_IRQ_STATUS, SQ_IRQ_MASK);
+  post(&a);
+  b.desc = sq_drv_post(&b.d);
+  uint64_t entry = b.desc;
+  sq_drv_kick();
+
+  /* wait until B is fetched and A has records out, so the block has had time to check B */
+  uint64_t start = tb_cycle();
+  int fetched = 0;
+  while (tb_cycle() - start < 400000) {
+    tb_desc_reads(entry, &fetched);
+    if (fetched && tb_map_count(&tb_mem, a.d.rec + 128ull * 3)) break;
+    if (tb_map_count(&tb_mem, a.d.rec + 128ull * (a.groups - 4))) break;
+    tb_wait(9);
+  }
+  if (!fetched) tb_info("%s: B was not fetched while A ran", label);
+  tb_wait(60);
+  tb_info("%s: %s after %llu records of A, B fetched %d times", label, abort ? "abort" : "ENABLE cleared",
+          (unsigned long long)records_written(&a), fetched);
+  if (abort)
+    sq_drv_abort();
+  else
+    sq_drv_enable(0);
+
+  uint32_t irq_status = 0, value;
+  if (sq_drv_wait_irq((uint32_t)job_budget(&a, 1), &irq_status) < 0) {
+    tb_fail("%s: A did not complete", label);
+    return;
+  }
+  uint32_t a_status = tb_mem_read32(a.desc + SQ_DESC_STATUS);
+  if (abort) {
+    if (irq_status != SQ_IRQ_FAIL) tb_fail("%s: interrupt status 0x%x after the abort", label, irq_status);
+    if (sq_drv_wait_idle(5000) < 0) tb_fail("%s: STATUS.IDLE not set after the abort", label);
+    sb_check_terminated(&a, SQ_STATUS_ABORTED, 0);
+  } else {
+    if (irq_status != SQ_IRQ_DONE) tb_fail("%s: interrupt status 0x%x, A should complete", label, irq_status);
+    if (a_status != a.res.status_word) tb_fail("%s: A status 0x%08x, model 0x%08x", label, a_status, a.res.status_word);
+  }
+  if ((value = sq_drv_read(SQ_REG_CTRL)) != 0) tb_fail("%s: CTRL reads 0x%x, ENABLE should be clear", label, value);
+  if ((value = sq_drv_tail()) != ((tail + 1) & (size - 1))) tb_fail("%s: RING_TAIL %u after A, expected %u", label, value, (tail + 1) & (size - 1));
+
+  /* B must not start while the ring is disabled */
+  tb_wait(3000);
+  if ((value = sq_drv_read(SQ_REG_STATUS)) != SQ_STATUS_IDLE) tb_fail("%s: STATUS 0x%x while disabled", label, value);
+  if ((value = sq_drv_tail()) != ((tail + 1) & (size - 1))) tb_fail("%s: RING_TAIL moved to %u while disabled", label, value);
+  if (abort)
+    sb_check_writes_inside(&a, 1);
+  else
+    sb_check_done(&a, 1);
+
+  /* C replaces B in the same entry */
+  sb_clear();
+  tb_desc_reads_clear();
+  uint8_t raw[SQ_DESC_BYTES];
+  sq_drv_encode(&c.d, raw);
+  for (unsigned i = 0; i < SQ_DESC_BYTES; i++) tb_map_write8(&tb_mem, entry + i, raw[i]);
+  c.desc = entry;
+  sb_predict(&c);
+  c.cost_array = c_array;
+  c.cost_inv = c_inv;
+  if ((c.res.status_word & SQ_DSTAT_CODE_MASK) != SQ_STATUS_DONE) tb_fail("%s: model status 0x%08x for C", label, c.res.status_word);
+  sq_drv_enable(1);
+  uint64_t irq_at = 0;
+  int seen = wait_ring(job_budget(&c, 1), &irq_at);
+  if (seen >= 0) {
+    if (seen != SQ_IRQ_DONE) tb_fail("%s: interrupt status 0x%x for C", label, seen);
+    check_last(&c);
+  }
+  int done = 0;
+  if (!tb_desc_reads(entry, &done)) tb_fail("%s: the entry was not fetched again after ENABLE", label);
+  if ((value = sq_drv_tail()) != ((tail + 2) & (size - 1))) tb_fail("%s: RING_TAIL %u after C, expected %u", label, value, (tail + 2) & (size - 1));
+  if (sq_drv_wait_idle(2000) < 0) tb_fail("%s: STATUS.IDLE not set after C", label);
+  sb_check_done(&c, 1);
+}
+
+static void test_abort_prefetch(void) { prefetch_case(1, "abort_prefetch"); }
+
+static void test_disable_prefetch(void) { prefetch_case(0, "disable_prefetch"); }
+
 /* one abort from SQ_ABORT="record,delay", for reproducing a failure */
 static void test_abort_one(void) {
   int record = -1, delay = 40;
@@ -672,7 +866,7 @@ static void test_abort_one(void) {
 /* one bus error, then the invariants and a clean job */
 static void bus_error_case(const char *label, int channel, int ports, int kind, int resp, int region, int group) {
   tb_job_t job;
-  tb_job_ul(&job, 0, 16, 4, 0, 15, 1, 2);
+  tb_job_ul(&job, 0, mid_antennas(), mid_layers(), 0, 15, 1, 2);
   tb_job_layout(&job, NULL);
   sb_clear();
   tb_err_clear();
@@ -681,10 +875,10 @@ static void bus_error_case(const char *label, int channel, int ports, int kind, 
     lo = job.d.h + h_block(&job) * group;
     hi = lo + 64;
   } else if (region == 1) {
-    lo = job.d.in + 4ull * 16 * 12 * group + job.d.ant_sym_stride;
+    lo = job.d.in + 4ull * job.per_plane * 12 * group + job.d.ant_sym_stride;
     hi = lo + 64;
   } else if (region == 2) {
-    lo = job.d.out + 4ull * 4 * 12 * group;
+    lo = job.d.out + 4ull * job.layers_pad * 12 * group;
     hi = lo + 64;
   } else {
     lo = job.d.rec + 128ull * group;
@@ -942,9 +1136,12 @@ static const tb_test_t tests[] = {
     {"ul_singular", test_ul_singular, 0},
     {"desc_invalid", test_desc_invalid, 0},
     {"admission", test_admission, 0},
+    {"admission_slot", test_admission_slot, 0},
     {"ul_backpressure", test_ul_backpressure, 0},
     {"reset_mid_job", test_reset_mid_job, 0},
     {"abort", test_abort, 0},
+    {"abort_prefetch", test_abort_prefetch, 0},
+    {"disable_prefetch", test_disable_prefetch, 0},
     {"err_sample_read", test_err_sample_read, 0},
     {"err_sample_write", test_err_sample_write, 0},
     {"err_record_write", test_err_record_write, 0},

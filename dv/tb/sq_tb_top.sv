@@ -20,7 +20,8 @@ module sq_tb_top #(
 
   import "DPI-C" context function int sq_tb_start(
     input string test,
-    input int seed
+    input int seed,
+    input int dim
   );
   import "DPI-C" context function void sq_tb_step(
     input  int rdata,
@@ -385,7 +386,7 @@ module sq_tb_top #(
     u_apb.idle();
     if (!$value$plusargs("test=%s", test)) test = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (sq_tb_start(test, seed) != 0) begin
+    if (sq_tb_start(test, seed, D) != 0) begin
       void'(sq_tb_finish("unknown test"));
       $fatal(1, "unknown test %s", test);
     end
