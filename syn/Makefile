@@ -1,0 +1,46 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+ROOT := $(abspath $(SYN_DIR)/..)
+BUILD ?= $(ROOT)/build/syn
+RTL_DIR ?= $(ROOT)/rtl
+NUM_CORES ?= $(shell nproc)
+
+# yosys-abc hangs on a dumb terminal or a long TMPDIR
+FLOW_TERM := $(if $(filter-out dumb,$(TERM)),$(TERM),xterm)
+
+FLOW = env TMPDIR=/tmp TERM=$(FLOW_TERM) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+       DESIGN_CONFIG=$(SYN_DIR)/config.mk SQ_RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES)
+
+.PHONY: synth synth-unit pnr check-flow clean
+
+check-flow:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts" >&2; exit 1; }
+
+# full size, synthesis and timing of the netlist
+synth: check-flow
+	$(FLOW) D=16 WORK_HOME=$(BUILD)/d16 synth
+	$(FLOW) D=16 WORK_HOME=$(BUILD)/d16 run RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=sta_synth \
+	  SQ_STAGE=synth SQ_TIMING_DIR=$(BUILD)/d16/timing
+	$(SYN_DIR)/report.sh synth $(BUILD)/d16
+
+# one unit at full size, for a top too large to synthesize whole
+UNIT ?= sq_array_stage
+synth-unit: check-flow
+	$(FLOW) D=16 SQ_TOP=$(UNIT) WORK_HOME=$(BUILD)/units synth
+	$(FLOW) D=16 SQ_TOP=$(UNIT) WORK_HOME=$(BUILD)/units run RUN_SCRIPT=$(SYN_DIR)/sta.tcl \
+	  RUN_LOG_NAME_STEM=sta_synth SQ_STAGE=synth SQ_TIMING_DIR=$(BUILD)/units/timing/$(UNIT)
+	$(SYN_DIR)/report.sh unit $(BUILD)/units $(UNIT)
+
+# 4 by 4 array, layout to detailed route
+pnr: check-flow
+	$(FLOW) D=4 WORK_HOME=$(BUILD)/d4 route
+	$(FLOW) D=4 WORK_HOME=$(BUILD)/d4 run RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=sta_route \
+	  SQ_STAGE=route SQ_TIMING_DIR=$(BUILD)/d4/timing
+	$(SYN_DIR)/report.sh pnr $(BUILD)/d4
+
+clean:
+	rm -rf $(BUILD)/d16 $(BUILD)/d4 $(BUILD)/units

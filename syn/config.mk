@@ -1,0 +1,43 @@
+export PLATFORM = asap7
+
+# top or one unit, for a synthesis too large to take whole
+SQ_TOP ?= sq_top
+export DESIGN_NAME = $(SQ_TOP)
+
+# array size, 16 for make synth and 4 for make pnr
+D ?= 16
+export DESIGN_NICKNAME = $(SQ_TOP)_d$(D)
+export VERILOG_TOP_PARAMS = D $(D)
+
+SQ_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+SQ_RTL_DIR ?= $(abspath $(SQ_SYN_DIR)/../rtl)
+
+export VERILOG_FILES = $(addprefix $(SQ_RTL_DIR)/,$(notdir $(shell grep -v '^-' $(SQ_RTL_DIR)/sq_top.f)))
+export SDC_FILE = $(SQ_SYN_DIR)/constraint.sdc
+
+# RAM wrappers map to the platform's macros
+export VERILOG_DEFINES = -D SQ_ASAP7_MACROS
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# corners, slow for optimisation
+export CORNER = WC
+export CORNERS = WC BC
+
+# macros the RAM wrappers can select
+SQ_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram_256x64 fakeram_256x128 \
+            fakeram7_256x256 fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(SQ_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SQ_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2

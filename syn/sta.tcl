@@ -1,0 +1,77 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+# stage selects the database, synth or route
+set stage $::env(SQ_STAGE)
+set out_dir $::env(SQ_TIMING_DIR)
+file mkdir $out_dir
+
+if { $stage == "synth" } {
+  load_design 1_synth.odb 1_synth.sdc
+} elseif { $stage == "route" } {
+  load_design 5_route.odb 5_route.sdc
+  set_propagated_clock [all_clocks]
+  define_process_corner -ext_model_index 0 X
+  extract_parasitics -ext_model_file $::env(RCX_RULES)
+} else {
+  error "unknown stage $stage"
+}
+
+proc to_file { name body } {
+  global out_dir
+  sta::redirect_file_begin $out_dir/$name
+  uplevel 1 $body
+  sta::redirect_file_end
+}
+
+# cells and area
+to_file design.rpt {
+  puts "instances [llength [get_cells -hierarchical *]]"
+  report_design_area
+}
+
+# slack per corner
+foreach corner $::env(CORNERS) {
+  to_file slack_$corner.rpt {
+    puts "corner $corner"
+    set scene [sta::find_scene $corner]
+    puts "setup_wns [sta::format_time [sta::worst_slack_scene $scene max] 1]"
+    puts "setup_tns [sta::format_time [sta::total_negative_slack_scene_cmd $scene max] 1]"
+    puts "hold_wns [sta::format_time [sta::worst_slack_scene $scene min] 1]"
+    puts "hold_tns [sta::format_time [sta::total_negative_slack_scene_cmd $scene min] 1]"
+  }
+  to_file setup_paths_$corner.rpt {
+    report_checks -path_delay max -scenes $corner -group_path_count 10 \
+      -endpoint_path_count 1 -fields {fanout cap slew} -digits 1
+  }
+  to_file hold_paths_$corner.rpt {
+    report_checks -path_delay min -scenes $corner -group_path_count 10 \
+      -endpoint_path_count 1 -digits 1
+  }
+}
+
+# reset fanout is unbuffered until placement, so register-to-register paths are reported apart
+if { $stage == "synth" } {
+  to_file setup_paths_internal_WC.rpt {
+    report_checks -path_delay max -scenes WC -from [all_registers] -to [all_registers] \
+      -group_path_count 10 -endpoint_path_count 1 -fields {fanout cap slew} -digits 1
+  }
+}
+
+# routing completeness
+if { $stage == "route" } {
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if { [$net getSigType] != "SIGNAL" || [$net isSpecial] } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    if { [$net getWire] == "NULL" } {
+      incr unrouted
+    }
+  }
+  to_file route.rpt {
+    puts "unrouted_nets $unrouted"
+  }
+}
