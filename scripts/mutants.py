@@ -64,12 +64,12 @@ UNIT_TEST = {
 }
 
 TEST_CMD = {
-    "fpu": "FPU_BUILD_DIR=build/fpu bash dv/fpu/run.sh",
-    "gj": "bash dv/gj/run.sh --build build/gj",
-    "dma": "BUILD=build SEEDS=\"1 2\" bash dv/dma/run.sh",
-    "jobq": "BUILD=build bash dv/jobq/run.sh",
-    "cvt": "BUILD=build bash dv/cvt/run.sh",
-    "post": "BUILD=build bash dv/post/run.sh",
+    "fpu": "FPU_BUILD_DIR=$PWD/build/fpu bash dv/fpu/run.sh",
+    "gj": "bash dv/gj/run.sh --build $PWD/build/gj",
+    "dma": "BUILD=$PWD/build SEEDS=\"1 2\" bash dv/dma/run.sh",
+    "jobq": "BUILD=$PWD/build bash dv/jobq/run.sh",
+    "cvt": "BUILD=$PWD/build bash dv/cvt/run.sh",
+    "post": "BUILD=$PWD/build bash dv/post/run.sh",
     "tb": "make -s -C dv/tb BUILD=$PWD/build/tb && BUILD=$PWD/build/tb bash dv/tb/run.sh ci",
 }
 
@@ -225,7 +225,25 @@ def run_one(row, timeout):
                                   stderr=subprocess.STDOUT, timeout=timeout).returncode
     except subprocess.TimeoutExpired:
         return "time-out"
-    return "killed" if code != 0 else "SURVIVED"
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    if code == 0:
+        return "SURVIVED"
+    # only a failing check of a simulation that ran is a kill, never a failed testbench build
+    closing = re.findall(r"^(\d+) passed, (\d+) failed", text, re.M)
+    ran = any(int(failed) > 0 for _, failed in closing)
+    stopped = re.search(r"Assertion failed|Verilog \$stop|\$fatal|watchdog|^FAIL|MISMATCH|mismatch", text, re.M)
+    return "killed" if ran or stopped else "no verdict (testbench did not run)"
+
+
+def known_survivors():
+    known = {}
+    with open(os.path.join(ROOT, "dv", "tests", "known_issues.txt")) as handle:
+        for line in handle:
+            if line.startswith("mutants:"):
+                name, _, reason = line.strip().partition(" ")
+                known[name.split(":", 1)[1]] = reason
+    return known
 
 
 def run(args):
@@ -236,14 +254,19 @@ def run(args):
         sys.exit("mutants: no rows selected")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         verdicts = list(pool.map(lambda row: run_one(row, args.timeout), rows))
-    failed = 0
+    known = known_survivors()
+    failed = listed = 0
     for row, verdict in zip(rows, verdicts):
-        waived = row["id"] in args.waived
-        print("%s %-8s %-28s %s%s" % (row["id"], row["unit"], "%s:%s" % (row["file"], row["line"]),
-                                      verdict, " (waived)" if waived and verdict != "killed" else ""))
-        if verdict != "killed" and not waived:
+        note = ""
+        if verdict != "killed" and row["id"] in known:
+            note = "  (known issue: %s)" % known[row["id"]]
+            listed += 1
+        elif verdict != "killed":
             failed += 1
-    print("%d passed, %d failed" % (len(rows) - failed, failed))
+        print("%s %-8s %-28s %s%s" % (row["id"], row["unit"], "%s:%s" % (row["file"], row["line"]),
+                                      verdict, note))
+    print("%d surviving mutants listed as known issues" % listed)
+    print("%d passed, %d failed" % (len(rows) - failed - listed, failed))
     sys.exit(1 if failed else 0)
 
 
@@ -260,7 +283,6 @@ def main():
     p_run.add_argument("--ids", nargs="*")
     p_run.add_argument("--timeout", type=int, default=900)
     p_run.add_argument("--parallel", type=int, default=4)
-    p_run.add_argument("--waived", nargs="*", default=[])
     p_run.set_defaults(func=run)
     args = parser.parse_args()
     args.func(args)

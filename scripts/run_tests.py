@@ -15,6 +15,7 @@ KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 SUITES = {
     "array": "bash dv/array/run.sh --build {build}/array",
     "tb": "make -s -C dv/tb BUILD={build}/tb && BUILD={build}/tb bash dv/tb/run.sh all",
+    "tb4": "BUILD={build}/tb4 bash dv/tb/run.sh d4",
     "fpu": "FPU_BUILD_DIR={build}/fpu bash dv/fpu/run.sh",
     "gj": "bash dv/gj/run.sh --build {build}/gj",
     "dma": "BUILD={build} bash dv/dma/run.sh",
