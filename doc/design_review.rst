@@ -131,22 +131,24 @@ test exercises the case today; the case is then in the test plan of the verifica
        and the column scale is wrong by 6 dB or the layer is muted.
      - Retry loading is a fraction (RETRY_LOAD) of the largest Gram diagonal. The downlink
        column norms will be taken from the wide filter accumulators at the drain.
-     - Not covered yet. The downlink is not built.
+     - Not covered yet. The downlink is not built. The retry loading relative to the largest
+       diagonal is built and exercised by ``ul_singular`` and ``case_ul_identical_columns``.
    * - S3
      - high
      - A descriptor fetched before an abort ran after software had rebuilt the ring.
      - A fetched descriptor is discarded whenever ENABLE clears or an abort is accepted, and is
        fetched again from RING_TAIL on enable. An aborted job advances RING_TAIL.
-     - Job-queue unit tests ``abort_running`` and ``disable_running``. A top-level test that
-       rewrites the ring entry after an abort is in the test plan.
+     - Top-level tests ``abort_prefetch`` and ``disable_prefetch`` (the rewritten entry runs, the
+       discarded descriptor writes nothing and adds nothing to the slot sums), job-queue unit tests
+       ``abort_running`` and ``disable_running``.
    * - S4
      - high
      - Admission checked each job alone, so two jobs of one slot could together exceed its
        budget.
      - The descriptor carries a slot number, and the costs of consecutive jobs with the same
        slot number add up against the limit.
-     - Job-queue unit test ``admission`` and model self-check ``test_jobs`` (slot sums). A top-level
-       test is in the test plan.
+     - Top-level test ``admission_slot``, job-queue unit test ``admission`` and model self-check
+       ``test_jobs`` (slot sums).
    * - S5
      - none
      - The case assumed that ASAP7 offers only one-port macros for the Gauss-Jordan slots.

@@ -181,3 +181,13 @@ round_half_up(xacc[k][e], r_k)`` with saturation (Q4.12). A singular group outpu
 
 The record of a group carries ``sinr_k`` for ``k < L`` (zero for ``k >= L``), ``lambda`` and
 the output shifts ``r_k``.
+
+Downlink signal chain
+---------------------
+
+The downlink chain is not built yet. Two rules are fixed ahead of it. The column scale ``c_j``
+will be taken from the norm of precoder column ``j`` as it leaves the wide filter accumulators at
+the drain, not from ``B_jj - lambda s_j``, because that difference cancels in binary32 once
+``lambda s_j`` is close to ``B_jj`` (two nearly identical users after a retry, or a strong RZF
+regularization). The retry loading is ``RETRY_LOAD`` times the largest Gram diagonal, as in the
+uplink, so that the loaded matrix keeps its relative precision at every channel level.

@@ -581,6 +581,30 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
      - The committed case files, in batches of up to 15 jobs.
      - Scoreboard, model status against the file.
 
+Planned tests
+~~~~~~~~~~~~~
+
+The following cases are in the plan but have no test yet, because the part they exercise is not
+built or the check is not written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Planned check
+   * - Downlink ZF and RZF with layers of unequal channel energy
+     - Bit-exact against the model, and within tolerance of double precision, with one common
+       output scale.
+   * - Downlink column scale after a retry with two nearly identical users
+     - The column scale within 0.1 dB of double precision with the same loading.
+   * - An uplink-to-downlink switch under output backpressure
+     - Both jobs complete in order with nothing lost.
+   * - Abort during a retry
+     - One record per group in order, status ABORTED, within a bounded number of cycles.
+   * - Per-phase counters against the admission cost
+     - On a stall-free job the counters equal the cost of the admission formula.
+
 Results
 ~~~~~~~
 

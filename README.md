@@ -51,9 +51,18 @@ make lint test elab mutants
 
 `.ci/run` installs the packages it uses (apt and pip) and runs this command. It expects
 Verilator 5.052, slang, Yosys with `read_slang` and Verible on the PATH, as on the reference
-machine image, and fails if one is missing. `make test` runs every suite through
-`scripts/run_tests.py`; a test listed in `dv/tests/known_issues.txt` is still run and reported
-but does not fail the run.
+machine image, and fails if one is missing.
+
+| target | content |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the D = 16 and the D = 4 build; waivers in `rtl/sq_lint.vlt` and next to the code, each with its reason |
+| `make test` | every suite through `scripts/run_tests.py`: reference model self-checks, unit testbenches (operators, Gauss-Jordan engine, DMA and buffers, job queue and registers, array and scheduler, conversion, factor and output unit), the SINR measurement, and the top-level testbench at D = 16 and its D = 4 list |
+| `make elab` | Yosys with `read_slang` on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make mutants` | the 30 one-line mutants of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies), each against its unit's test |
+| `make synth`, `make pnr` | the OpenROAD flow (see the implementation chapter); `make pnr` runs the array at 4 by 4 from the same config; neither is part of CI |
+
+A test or a surviving mutant listed in `dv/tests/known_issues.txt` is still run and reported but
+does not fail the run.
 
 ## Features
 
@@ -94,4 +103,9 @@ on RTL output; the top-level tests show that the RTL matches the model bit for b
 | D = 4 build runs only small jobs | At D = 4 the array supports N = 8 with L <= 2; larger shapes stop on an assertion. |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
 | Array pass lengths differ from the admission formula outside L = 8 | The admission cost equals the array cycles only for the reference shape; see the array chapter. |
-| Coverage, formal proofs, layout | Not run in CI yet. The admission proof exists as `dv/jobq/prove.sh`; `make synth` and `make pnr` are set up (see the implementation chapter). |
+| Six surviving mutants | M09, M14, M17, M23, M24 and M25 survive their unit testbenches; none has a new test or an equivalence proof yet. |
+| `make synth` fails | Yosys infers memories over the flow's 4,096-bit limit from register arrays in the array's operand staging, drain and Gram buffer. Units of the array synthesized alone at D = 16 show no failing path at either corner. |
+| `make pnr` not completed | Even the D = 4 build is far over 40,000 cells because every buffer keeps its full size; the layout needs a split by unit that is not defined yet. |
+| Timing of the whole block unknown | No full-size timing result exists; see the implementation chapter for the per-unit figures. |
+| Coverage and formal proofs | Not run. The admission proof exists as `dv/jobq/prove.sh` but is not part of CI. |
+| CI time | About 45 minutes on 8 cores, above the ten-minute aim, mostly the mutant builds. |
