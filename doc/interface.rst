@@ -315,6 +315,9 @@ The block may fetch the next entry while a job runs. A fetched descriptor is dis
 ENABLE is cleared or an abort is accepted, and is fetched again from RING_TAIL after ENABLE is
 set, so software may rewrite entries while the ring is disabled.
 
+RING_BASE and RING_SIZE may be written only while ENABLE is 0 and STATUS.BUSY is 0; a write at
+any other time leaves the ring's behaviour undefined.
+
 When ENABLE is written from 0 to 1 the HALTED bit clears. RING_TAIL is reset only by
 ``i_rst_n``. Software may write RING_HEAD at any time; a change is seen within two cycles, and a
 write in the cycle the block compares the pointers is seen at the next comparison.

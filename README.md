@@ -106,6 +106,7 @@ on RTL output; the top-level tests show that the RTL matches the model bit for b
 | Six surviving mutants | M09, M14, M17, M23, M24 and M25 survive their unit testbenches; none has a new test or an equivalence proof yet. |
 | `make synth` fails | Yosys infers memories over the flow's 4,096-bit limit from register arrays in the array's operand staging, drain and Gram buffer. Units of the array synthesized alone at D = 16 show no failing path at either corner. |
 | `make pnr` not completed | Even the D = 4 build is far over 40,000 cells because every buffer keeps its full size; the layout needs a split by unit that is not defined yet. |
-| Timing of the whole block unknown | No full-size timing result exists; see the implementation chapter for the per-unit figures. |
+| Timing of the whole block unknown | No full-size timing result exists; see the implementation chapter for the per-unit figures. A quick synthesis of `sq_fpu` alone, without buffering, missed the clock by 440 ps on one high-fanout operand net. |
+| Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | Coverage and formal proofs | Not run. The admission proof exists as `dv/jobq/prove.sh` but is not part of CI. |
 | CI time | About 45 minutes on 8 cores, above the ten-minute aim, mostly the mutant builds. |
