@@ -103,10 +103,10 @@ on RTL output; the top-level tests show that the RTL matches the model bit for b
 | D = 4 build runs only small jobs | At D = 4 the array supports N = 8 with L <= 2; larger shapes stop on an assertion. |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
 | Array pass lengths differ from the admission formula outside L = 8 | The admission cost equals the array cycles only for the reference shape; see the array chapter. |
-| Six surviving mutants | M09, M14, M17, M23, M24 and M25 survive their unit testbenches; none has a new test or an equivalence proof yet. |
+| Eight surviving mutants | M07, M09, M14, M17, M19, M23, M24 and M25 survive their tests (22 of 30 killed); none has a new test or an equivalence proof yet. |
 | `make synth` fails | Yosys infers memories over the flow's 4,096-bit limit from register arrays in the array's operand staging, drain and Gram buffer. Units of the array synthesized alone at D = 16 show no failing path at either corner. |
 | `make pnr` not completed | Even the D = 4 build is far over 40,000 cells because every buffer keeps its full size; the layout needs a split by unit that is not defined yet. |
 | Timing of the whole block unknown | No full-size timing result exists; see the implementation chapter for the per-unit figures. A quick synthesis of `sq_fpu` alone, without buffering, missed the clock by 440 ps on one high-fanout operand net. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | Coverage and formal proofs | Not run. The admission proof exists as `dv/jobq/prove.sh` but is not part of CI. |
-| CI time | About 45 minutes on 8 cores, above the ten-minute aim, mostly the mutant builds. |
+| CI time | About 25 minutes on 8 cores (lint, test and elab about 7, the mutants about 17), above the ten-minute aim. |
