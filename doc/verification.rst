@@ -668,3 +668,21 @@ status match the model bit for bit in every run.
 Under latency alone the job finishes within the target of 110,592 cycles with about 8% to spare.
 With the default backpressure added (ready and valid on 70% of cycles), which limits each sample
 manager to 0.7 beats per cycle, it takes about 13% more than the target.
+
+Mutants
+-------
+
+``dv/mutants/table.tsv`` holds 30 one-line RTL faults. They are deliberate test bugs, applied
+only to copies of the tree, never to the product. ``scripts/mutants.py draw`` picked their lines
+once with ``shuf`` from a fixed random source, 15 in control logic and 15 in datapath logic across
+the units, and took each fault from a fixed list of operators. The table was committed before any
+run. A later draw only adds rows, and a row leaves the table only if its mutant does not build or
+its line is gone.
+
+``make mutants`` applies every row to a copy of the tree, checks that the copy still builds, and
+runs the unit's own testbench against it (the top-level suite for the array and the scheduler).
+A mutant counts as killed only when a simulation ran and a check, assertion or the cycle watchdog
+failed; a testbench that did not build or a wall-clock time-out is no kill. In the run of
+``make mutants`` on the landed tree, 22 of the 30 mutants were killed. M07, M09, M14, M17, M19,
+M23, M24 and M25 survive. None of them has a new test or an equivalence proof yet, so they are
+listed as known issues and do not fail the run, and none is waived.
