@@ -169,41 +169,27 @@ module sq_fp_add
 
   // stage 3: normalize, round, pack
   logic [SUM_W-1:0] norm;
-  logic [FP_MANT_W-1:0] mant;
-  logic guard;
-  logic sticky;
-  logic round_up;
-  logic [FP_MANT_W:0] mant_rounded;
   logic signed [EXP_W-1:0] exp_norm;
-  logic signed [EXP_W-1:0] exp_rounded;
   logic [FP_W-1:0] y_nxt;
 
   assign norm = s2_sum_r << s2_lead_zeros_r;
-  assign mant = norm[SUM_W-1-:FP_MANT_W];
-  assign guard = norm[SUM_W-1-FP_MANT_W];
-  assign sticky = |norm[SUM_W-2-FP_MANT_W:0];
-  assign round_up = guard && (sticky || mant[0]);
-  assign mant_rounded = {1'b0, mant} + (FP_MANT_W + 1)'(round_up);
   assign exp_norm = $signed({2'b00, s2_exp_r}) + 1 - $signed(EXP_W'(s2_lead_zeros_r));
-  assign exp_rounded = exp_norm + EXP_W'(mant_rounded[FP_MANT_W]);
 
-  always_comb begin
-    if (s2_nan_r) begin
-      y_nxt = FP_QNAN;
-    end else if (s2_inf_r) begin
-      y_nxt = {s2_inf_sign_r, FP_POS_INF[FP_W-2:0]};
-    end else if (s2_zero_r) begin
-      y_nxt = {s2_both_neg_r, {(FP_W - 1) {1'b0}}};
-    end else if (exp_norm <= 0) begin
-      y_nxt = {s2_sign_r, {(FP_W - 1) {1'b0}}};
-    end else if (exp_rounded >= EXP_W'(FP_EXP_MAX)) begin
-      y_nxt = {s2_sign_r, FP_POS_INF[FP_W-2:0]};
-    end else if (mant_rounded[FP_MANT_W]) begin
-      y_nxt = {s2_sign_r, exp_rounded[FP_EXP_W-1:0], {FP_FRAC_W{1'b0}}};
-    end else begin
-      y_nxt = {s2_sign_r, exp_rounded[FP_EXP_W-1:0], mant_rounded[FP_FRAC_W-1:0]};
-    end
-  end
+  sq_fp_round #(
+      .EXP_W(EXP_W)
+  ) u_round (
+      .i_nan(s2_nan_r),
+      .i_inf(s2_inf_r),
+      .i_inf_sign(s2_inf_sign_r),
+      .i_zero(s2_zero_r),
+      .i_zero_sign(s2_both_neg_r),
+      .i_sign(s2_sign_r),
+      .i_exp(exp_norm),
+      .i_mant(norm[SUM_W-1-:FP_MANT_W]),
+      .i_guard(norm[SUM_W-1-FP_MANT_W]),
+      .i_sticky(|norm[SUM_W-2-FP_MANT_W:0]),
+      .o_y(y_nxt)
+  );
 
   logic valid_r;
   logic [FP_W-1:0] y_r;

@@ -22,6 +22,7 @@ rtl/sq_dma_gather.sv
 rtl/sq_dma_rd.sv
 rtl/sq_dma_wr.sv
 rtl/sq_dma_wr_port.sv
+rtl/sq_fp_round.sv
 rtl/sq_fp_add.sv
 rtl/sq_fp_cmsub.sv
 rtl/sq_fp_mul.sv

@@ -8,6 +8,7 @@ mkdir -p "$out" "$vectors"
 
 rtl=(
   rtl/sq_pkg.sv
+  rtl/sq_fp_round.sv
   rtl/sq_fp_add.sv
   rtl/sq_fp_mul.sv
   rtl/sq_fp_cmsub.sv

@@ -15,7 +15,7 @@ mkdir -p "$build"
 cases="$root/dv/tests/cases/gj"
 
 rtl=(
-  rtl/sq_pkg.sv rtl/sq_ram_1r1w.sv rtl/sq_fp_add.sv rtl/sq_fp_mul.sv rtl/sq_fp_cmsub.sv
+  rtl/sq_pkg.sv rtl/sq_ram_1r1w.sv rtl/sq_fp_round.sv rtl/sq_fp_add.sv rtl/sq_fp_mul.sv rtl/sq_fp_cmsub.sv
   rtl/sq_fp_recip_seed.sv rtl/sq_fp_recip.sv rtl/sq_gj_pkg.sv rtl/sq_gj_rr.sv rtl/sq_gj_pipe.sv
   rtl/sq_gj_mag2.sv rtl/sq_gj_slot.sv rtl/sq_gj_store.sv rtl/sq_gj_pivot.sv rtl/sq_gj_rdout.sv
   rtl/sq_gj.sv
