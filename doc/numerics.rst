@@ -185,9 +185,112 @@ the output shifts ``r_k``.
 Downlink signal chain
 ---------------------
 
-The downlink chain is not built yet. Two rules are fixed ahead of it. The column scale ``c_j``
-will be taken from the norm of precoder column ``j`` as it leaves the wide filter accumulators at
-the drain, not from ``B_jj - lambda s_j``, because that difference cancels in binary32 once
-``lambda s_j`` is close to ``B_jj`` (two nearly identical users after a retry, or a strong RZF
-regularization). The retry loading is ``RETRY_LOAD`` times the largest Gram diagonal, as in the
-uplink, so that the loaded matrix keeps its relative precision at every channel level.
+The downlink uses the stored channel ``h`` (N x L, Q1.15 integers ``h_int``) of the uplink
+layout. The channel that the users see is taken as ``H^H`` (L x N): user ``i`` receives ``sum over
+a of conj(h[a][i]) * z[a]``. A driver whose reciprocal channel estimate is ``h[a][i]`` itself
+stores its conjugate. The precoder ``W`` (N x L) is ``H B diag(c)``, so ``H^H W = G B diag(c)``,
+which is diagonal for ZF. Every column of ``W`` has unit norm, so each layer is sent with the
+power of its symbols ``s``.
+
+The column scale ``c_j`` is measured on the precoder itself. A first filter pass (the norm pass)
+forms ``H B`` in the array and the drain sums the squared magnitudes of each column. The scale is
+then folded into the coefficients of a second filter pass (the write pass), whose drain writes
+``W`` in Q1.15. Let ``rho`` be the binary32 regularization of the descriptor and ``s_int`` the
+layer symbols (Q1.15 integers).
+
+Gram, loading and inversion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The Gram matrix, the loading, the pivot reference and the Gauss-Jordan inversion follow the
+uplink rules above for every L up to 16, with ``lambda0 = 0`` for ZF and ``lambda0 = rho`` for
+RZF (a subnormal ``rho`` counts as a zero of its sign). The retry loading, REF_FLOOR, the retry
+and the singular group are unchanged, and ``B`` denotes the inverse that the engine delivers (a
+zero matrix for a singular group).
+
+Norm coefficients
+~~~~~~~~~~~~~~~~~
+
+For row ``j`` of ``B``, ``emax0_j`` is the largest biased exponent of all real and imaginary
+parts of the row (after flushing). ``e0_j = 0`` if ``emax0_j = 0``, otherwise ``e0_j = 126 -
+emax0_j``, and ``Bq0[j][l] = f2fix(B[j][l], e0_j + 15)`` for each part. These are the uplink
+coefficients with ``d_j = 1``.
+
+Norm pass
+~~~~~~~~~
+
+``pacc0[a][j] = sum over l of h_int[a][l] * conj(Bq0[j][l])`` (exact, 48 bits), which is ``H B``
+scaled by ``2^(30 + e0_j)`` in column ``j``.
+
+The drain treats the values of one plane ``p`` and one layer ``j`` as a word: the ``2A`` real and
+imaginary parts of ``pacc0[a][j]`` for the ``A`` antennas ``a`` of the plane. For a part ``v``,
+``n(v)`` is the smallest ``n >= 0`` with ``-2^n <= v < 2^n``. With ``m`` the largest ``n(v)`` of
+the word, the word exponent is ``x[p][j] = max(0, m - 15)``. Every part is rounded as ``u =
+round_half_up(v, x[p][j])`` with saturation to 16 bits, and the word energy is the exact integer
+
+``E[p][j] = sum over the A antennas of (u_re * u_re + u_im * u_im)`` (below 2^36).
+
+Column scale
+~~~~~~~~~~~~
+
+For every layer ``j < L``:
+
+* ``t_p = fix2f(E[p][j], -2 * x[p][j])`` for ``p = 0 .. P-1`` (exact scaling by ``2^(2x)``,
+  always finite).
+* ``en_j`` starts at +0, and ``en_j = fadd(en_j, t_p)`` for ``p = 0 .. P-1`` in order.
+* If the group is singular, ``c_j = 0`` and no layer flag is set.
+* Otherwise, if ``en_j = 0``, ``c_j = 0`` and the layer is floored (record flag LAYER_FLOOR and
+  bit ``j`` of the floor mask).
+* Otherwise ``c_j = fmul(rsqrt(en_j), pow2(30 + e0_j))``, where ``pow2(k)`` is the binary32 value
+  ``2^k`` for ``-126 <= k <= 127``, +0 below and +inf above. If ``c_j`` is zero or infinite, the
+  layer is floored as above and ``c_j = 0``.
+
+``c_j`` is the inverse norm of column ``j`` of ``H B``, with ``B`` quantized as ``Bq0``.
+
+Filter coefficients
+~~~~~~~~~~~~~~~~~~~
+
+``B'[j][l] = cscale(B[j][l], c_j)``. For row ``j``, ``emax1_j`` is the largest biased exponent
+of the parts of row ``j`` of ``B'``, ``e1_j = 0`` if ``emax1_j = 0`` and ``126 - emax1_j``
+otherwise, and ``Bq1[j][l] = f2fix(B'[j][l], e1_j + 15)``. The filter shift of layer ``j`` is
+``sh_j = 15 + e1_j``, clamped to [-16, 63]. A singular group has ``Bq1 = 0`` and ``sh_j = 15``.
+
+Write pass
+~~~~~~~~~~
+
+``pacc1[a][j] = sum over l of h_int[a][l] * conj(Bq1[j][l])`` (exact, 48 bits), and the stored
+weight is ``Wq[a][j] = round_half_up(pacc1[a][j], sh_j)`` with saturation (Q1.15). A unit-norm
+column cannot exceed 1 in magnitude, so a part saturates only when one antenna carries nearly the
+whole column.
+
+Precoding and output
+~~~~~~~~~~~~~~~~~~~~
+
+``zacc[a][e] = sum over j < L of Wq[a][j] * s_int[j][e]`` (exact, 48 bits) for every antenna
+``a`` and resource element ``e`` of the group. The output shift is 15 for every antenna and
+layer: ``z[a][e] = round_half_up(zacc[a][e], 15)`` with saturation (Q1.15). Padding layers of
+``s`` (``j >= L``) are never used. A singular group, and every floored layer, contributes zeros,
+so a singular group outputs ``z = 0``.
+
+Because ``W`` has unit-norm columns, ``z`` carries the total power of ``s`` spread over the N
+antennas. Headroom against saturation of ``z`` is set by the amplitude of ``s``.
+
+Record
+~~~~~~
+
+The record of a downlink group carries ``lambda``, the flags RETRIED, SINGULAR, REF_FLOOR and
+LAYER_FLOOR with the floor mask, the filter shifts ``sh_j`` and the column scales ``c_j`` for
+``j < L`` (zero for ``j >= L``). SINR_SAT is never set in the downlink.
+
+Accuracy
+~~~~~~~~
+
+The column energy is a sum of non-negative terms taken from the precoder values, so it cannot
+cancel. Each word keeps at least 15 significant bits in its largest part, and ``en_j`` adds at
+most four terms, so ``c_j`` is within about 2^-14 of the inverse norm of the quantized column. The
+difference ``B_jj - lambda s_j`` is never formed. Where two users are nearly identical, the large
+coefficients of ``B`` cancel inside the exact integer accumulators, and the only loss is the
+16-bit quantization of the coefficients. For two identical users after a retry with
+``RETRY_LOAD`` = 2^-7 that quantization keeps the column power of ``W`` within about 0.05 dB of 1.
+With a very small RZF regularization and nearly identical users, the part of ``B`` that reaches
+the antennas can shrink to a few coefficient LSBs. ``c_j`` still gives the formed column unit
+power, but the column is then only as fine as those LSBs.
