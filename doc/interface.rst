@@ -397,7 +397,7 @@ A descriptor is 64 bytes, little-endian, 64-byte aligned.
    * - 0x08
      - noise
      - binary32 noise variance sigma^2 (UL) or regularization (DL RZF), in the Q1.15 power
-       scale (full-scale real part has power 1).
+       scale (full-scale real part has power 1). It is checked but not used by a DL ZF job.
    * - 0x0c
      - tag
      - Job tag, copied into LAST_TAG and every record.
@@ -488,6 +488,37 @@ a new sum, and so does the first job after reset. A job is refused (status REFUS
 when either sum including the job would exceed ``9 * SLOT_LEN / 10``, that is when ``10 * sum >
 9 * SLOT_LEN``. A refused job does not add to the sums. An INVALID job leaves the sums unchanged.
 
+Downlink cost
+~~~~~~~~~~~~~
+
+A downlink group uses the array for one Gram pass, two filter passes (the norm pass and the write
+pass of the numerics chapter) and its precoding passes. On a stall-free stream at D = 16 these
+take the following array cycles per group, and the admission cost must count the same figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Phase
+     - N >= 16
+     - N = 8
+   * - Gram
+     - As the uplink Gram pass for ``L <= 8``, ``N`` for ``L > 8``
+     - As the uplink Gram pass
+   * - Filter
+     - ``2 * P * L``
+     - ``2 * L``
+   * - Precoding
+     - ``ceil(E_g / 8) * P * max(L, 16) / 2``
+     - ``ceil(E_g / 8) * max(L, 16) / 4``
+
+A filter pass that follows a precoding pass waits for that pass's drain, so its first plane lasts
+``max(L, 16)`` cycles, as in the uplink. Both filter passes of a group normally follow precoding
+passes. The inversion cycles are those of the uplink formula for the same L. At N = 64, L = 16 and
+273 resource blocks, a group of G = 1 and S = 12 costs 64 + 128 + 576 = 768 array cycles and
+1,200 inversion cycles. With SLOT_LEN at its reset value the largest accepted jobs are then
+138 groups at G = 1 (inversion bound), S = 10 at G = 2 and S = 11 at G = 4.
+
 Status codes
 ~~~~~~~~~~~~
 
@@ -518,7 +549,8 @@ Data in memory
 --------------
 
 Let ``A = min(N, 16)`` be the antennas per plane, ``P = N / A`` the plane count, ``Lp`` the
-layer count rounded up to a power of two, and ``G_g`` the resource blocks in group ``g``. Groups
+layer count rounded up to a power of two, ``Ls = max(Lp, 4)``, and ``G_g`` the resource blocks in
+group ``g``. Groups
 are numbered from 0 in resource block order; group ``g`` starts at resource block ``first + g *
 G`` and the last group may be partial. The group count is ``ceil((last - first + 1) / G)``. A
 resource element of group ``g`` has the index ``e = s * 12 * G_g + c`` where ``s`` is the symbol
@@ -534,9 +566,14 @@ and ``c`` the subcarrier within the group.
      - Element (symbol ``s``, plane ``p``, subcarrier ``k``, antenna ``a``) at ``base + s *
        ant_sym_stride + p * ant_plane_stride + 4 * (A * k + a)``, with ``k = 12 * rb + c`` and
        ``rb`` the absolute resource block.
-   * - x, s (layer symbols)
+   * - x (layer outputs)
      - Element (symbol ``s``, subcarrier ``k``, layer ``l``) at ``base + s * lay_sym_stride + 4 *
        (Lp * k + l)``. Padding layers of x are written as 0.
+   * - s (layer symbols, Q1.15)
+     - Element (symbol ``s``, subcarrier ``k``, layer ``l``) at ``base + s * lay_sym_stride + 4 *
+       (Ls * k + l)``. Padding layers (``l >= L``) are read and ignored. With at least four layer
+       slots per subcarrier, the symbols of a group in one symbol start on a 64-byte boundary and
+       fill whole lines.
    * - h (channel)
      - One block per group in group order, each ``ceil(4 * N * L / 64) * 64`` bytes. Within
        the block of group ``g`` the coefficient of plane ``p``, layer ``l`` and antenna ``a`` is
@@ -560,10 +597,10 @@ Record format:
    * - 0x08
      - Job tag.
    * - 0x0c
-     - bits 15:0 floor mask, one bit per layer whose factor was floored.
+     - bits 15:0 floor mask, one bit per layer whose factor (UL) or column scale (DL) was floored.
    * - 0x10 to 0x1f
-     - Output shift ``r_k`` of layer ``k`` at byte ``0x10 + k`` (signed 8 bits, UL); 0 for
-       unused layers.
+     - Signed 8-bit shift of layer ``k`` at byte ``0x10 + k``: the output shift ``r_k`` (UL) or
+       the filter shift ``sh_k`` of the write pass (DL); 0 for unused layers.
    * - 0x20 to 0x3f
      - 0.
    * - 0x40 to 0x7f
@@ -571,7 +608,8 @@ Record format:
        ``k >= L``.
 
 A record of a group that did not run (BUS_ERROR or ABORTED) holds the group index, status and
-tag, and zeros elsewhere.
+tag, and zeros elsewhere. A DL record never sets SINR_SAT. The values of both directions are
+defined in the numerics chapter.
 
 Job completion
 --------------
