@@ -406,3 +406,160 @@ Limitations
   longest logic path found runs from the drain beat counter through the shadow row select into
   the filter rounding shifter, which is why the filter drain has its own select stage. Timing at
   D = 16 is unverified.
+
+Downlink
+--------
+
+The downlink adds three phases to the command stream: ``PH_DL_GRAM``, ``PH_DL_FILTER`` and
+``PH_PRECODE``. A filter command carries its pass kind (``DLF_NORM`` or ``DLF_WRITE``) and a
+precoding command its plane, in the ``array_dl_cmd_t`` word that travels beside ``array_cmd_t``.
+The cells, shadows and drain gate are shared with the uplink. The values of each phase follow the
+numerics chapter (section Downlink signal chain).
+
+Mapping at D = 16
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 28 28
+
+   * - Phase
+     - Cell (row, column) and quadrant
+     - Row operand
+     - Column operand
+   * - DL Gram, ``L <= 8``
+     - The uplink Gram pass, unchanged
+     - As uplink
+     - As uplink
+   * - DL Gram, ``L > 8``
+     - Layers ``(i, j)``, quadrant ``2 * (i / 8) + j / 8``; one antenna per cycle
+     - ``conj(h[a][i])`` (``conj_row``)
+     - ``h[a][j]``
+   * - DL filter
+     - Layer ``j``, antenna ``a`` of the plane, quadrant ``2 * (j / 8) + a / 8``; one layer
+       ``l`` per cycle
+     - Column ``l`` of the coefficient store, ``conj(Bq[j][l])`` (``conj_row``)
+     - Channel word ``p * L + l``
+   * - Precoding, ``N >= 16``
+     - Antenna ``a`` of plane ``p``, pass element ``t < 16``, quadrant ``2 * (a / 8) + t / 8``;
+       one layer ``j`` per cycle
+     - Filter word ``p * L + j`` of the quadrant's group
+     - Layer ``j`` of the staged symbols
+   * - Precoding, ``N = 8``
+     - Antenna ``a < 8``, pass element ``t < 32``, quadrant ``t / 8``, as uplink detection
+     - Filter word ``j`` of the quadrant's group
+     - Layer ``j`` of the staged symbols
+
+``conj_out`` is never set in the downlink, and precoding uses no conjugate at all. At ``N = 8`` the
+filter uses column half 0 only (quadrants 0 and 2). The DL Gram for ``L > 8`` lands layers 0 to 7
+of a plane in the Gram transpose and layers 8 to 15 in the port 0 half of the filter transpose,
+which the downlink does not otherwise use, so no staging is added. The two halves alternate banks
+by plane as in the uplink, so the channel reads of one plane overlap the reduction of the
+previous one.
+
+Precoding reads its row operand straight from the filter store, one word per cycle and port, so
+the filter transpose is not used. Quadrants before ``quad_next`` read port 0 (``group``) and the
+others port 1 (``group_next``). At ``N >= 16`` a pass straddles two groups at column-half
+granularity (8 elements), at ``N = 8`` at quadrant granularity.
+
+Symbol staging
+~~~~~~~~~~~~~~
+
+A precoding command covers one plane of one window of pass elements, and every plane of the window
+is a separate command. The staging reads one sample word per pass element (two per cycle, port 0
+for even and port 1 for odd elements) one command ahead into the sample transpose. With ``Ls =
+max(Lp, 4)``, the element ``elem_first + i`` of ``group`` lies in word ``smp_base + (o + Ls * i) /
+16`` at lanes ``(o + Ls * i) mod 16`` upwards, where ``o = (Ls * elem_first) mod 16``. Elements of
+``group_next`` count from ``smp_base_next`` with ``o = 0``. The staging rotates the element's
+``Ls`` lanes down to lanes 0 to ``Ls - 1`` of its transpose entry, so the column operand of cycle
+``j`` is lane ``j`` of each element. Two elements of one read pair are in the same or in adjacent
+words, which the sample banking always serves. The same window is staged again for each plane.
+
+Passes
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 22 30
+
+   * - Phase
+     - Issue slots
+     - Shadow copy
+     - Drain beats
+   * - DL Gram, ``L > 8``
+     - ``16 * P`` (16 per plane)
+     - last slot
+     - ``L`` rows
+   * - DL filter, per plane
+     - ``L``
+     - last slot of the plane
+     - ``L`` words
+   * - Precoding
+     - ``L``
+     - slot ``L - 1``
+     - 16 beats
+
+With the drain gate, a precoding command occupies ``max(L, 16)`` cycles and a filter plane that
+follows a precoding command ``max(L, 16)``. A stream of precoding commands at N = 64 and L = 16
+takes 64 cycles per window of 16 elements, four cycles per resource element.
+
+Drain
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Phase
+     - Output
+     - Rounding
+   * - DL Gram
+     - ``o_gram``, row ``i`` per cycle
+     - None. For ``L > 8`` row ``i`` comes from quadrants ``2 * (i / 8)`` and ``2 * (i / 8) + 1``
+       without quadrant sums.
+   * - Norm pass
+     - ``norm_beat_t`` to ``sq_post``, word ``(p, j)`` per cycle, ``last`` on the last layer of
+       the last plane
+     - The word exponent ``x`` from the sign-bit count of the 32 parts, each part rounded by
+       ``x`` in the existing filter rounding stages, then 32 exact squares summed into
+       ``energy``. ``coef_exp`` is the row shift of the coefficient store, which carries
+       ``e0_j`` in this pass. Nothing is written to the filter store.
+   * - Write pass
+     - ``o_flt_wr_*``, word ``p * L + j``
+     - As the uplink filter, by the row shift ``sh_j`` of the coefficient store.
+   * - Precoding
+     - ``pre_drain_t`` to ``sq_post``
+     - None, exact in 48 bits. At ``N >= 16`` beat ``t`` holds the 16 antennas of pass element
+       ``t``. At ``N = 8`` it holds elements ``2t`` (``values[0..7]``) and ``2t + 1``
+       (``values[8..15]``).
+
+Every precoding command drains exactly 16 beats, invalid elements included, and ``pass_last``
+marks beat 15. The norm and precoding drains have no ready.
+
+Coefficient store
+~~~~~~~~~~~~~~~~~
+
+Each group loads the store twice, once for the norm pass and once for the write pass. The store
+holds ``D x D`` coefficients as four banks of ``D/2 x D/2``. For ``L <= 8`` the banks form two
+slots, selected by ``group[0]`` as in the uplink. For ``L > 8`` they form one slot, and
+``o_coef_ready`` stays low from the last coefficient of a load until the filter command that uses
+it starts the drain of its last plane. The row shift of a norm load is ``e0_j`` and of a write
+load ``sh_j``.
+
+D = 4
+~~~~~
+
+At D = 4 each downlink pass is cut into tiles of 4 x 4 cells. A tile repeats the pass's reduction
+with its own slice of the row and column operands, and the drain assembles each beat from the
+tiles that hold it, so values, rounding and beats at ``sq_cvt``, ``sq_hbuf`` and ``sq_post`` are
+those of D = 16. A Gram pass has ``ceil(L / 4)^2`` tiles and a filter plane ``ceil(L / 4) *
+ceil(A / 4)``. A precoding command holds D elements at ``N >= 16`` and 2D at ``N = 8``, so it has
+four tiles at every N. The cycles of a pass multiply by its tile count.
+
+Assertions
+~~~~~~~~~~
+
+The downlink extends ``cmd_phase_known`` and ``pass_done_known`` to the three downlink phases and
+``shape_supported`` to ``L <= D`` in the downlink, and adds ``precode_fits`` (a precoding command
+holds at most D elements at ``N >= 16`` and 2D at ``N = 8``) and ``coef_single_slot`` (no load into
+the single slot for ``L > 8`` while it is full).
