@@ -241,3 +241,46 @@ Known limitations
 The raw storage holds 96 bits per element for all eight slots (196,608 bits), which is more than
 the inversion engine's own slot storage. Packing the upper triangle would save about half.
 Downlink column scaling and the precoding side are not built.
+
+Downlink
+--------
+
+The loading path serves the downlink unchanged for L up to 16. ``lambda0`` is +0 for ZF and the
+flushed regularization of the descriptor for RZF, and the retry loading, the reference and the
+floor are those of the uplink.
+
+The coefficient path converts each downlink inverse twice, because the engine sends both of its
+read-outs to ``sq_cvt`` in a downlink job. The two passes of a group arrive one after the other,
+so the unit tells them apart by order: the first read-out of a group is the norm load, the second
+the write load. ``i_term`` and ``i_job_start`` reset that order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 30 30
+
+   * - Load
+     - Factor
+     - Coefficients
+     - Row shift in ``coef_t``
+   * - Norm
+     - None, taken as 1 (no wait on ``i_fac``)
+     - ``Bq0 = f2fix(B, e0_j + 15)``
+     - ``e0_j`` clamped to [-128, 127]
+   * - Write
+     - ``c_j`` from ``sq_post`` (``scale``), ``filter_exp`` 0
+     - ``Bq1 = f2fix(cscale(B, c_j), e1_j + 15)``
+     - ``sh_j = clamp(15 + e1_j, -16, 63)``
+
+Skipping the multiplication by 1 gives the same bits as performing it, because ``f2fix`` already
+treats a subnormal as zero and a NaN as 0. A singular group gives zero coefficients, ``e0_j = 0``
+and ``sh_j = 15``. The row shift of a write load is the uplink shift with ``g_j = 0``, so the
+drain removes the row exponent ``e1_j`` and every column of ``W`` leaves the array in Q1.15.
+
+``o_coef_done_valid`` pulses once per load, so a downlink group gives two pulses in group order.
+For each row of a write load the unit also sends ``dl_shift_t`` (group, row, ``sh_j``) to
+``sq_post`` for the record, in row order, with ``last`` on row ``L - 1``.
+
+The write load of a group cannot start before ``sq_post`` has delivered its ``c_j``, which comes
+after the norm pass in the array. The engine's read-out port stays on that group meanwhile, so
+later inverses wait in their slots. The 32-entry factor queue holds the factors of two 16-layer
+groups, which is more than one write load needs.

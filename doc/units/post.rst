@@ -314,3 +314,69 @@ while all four rows wait for their programs. With read-outs back to back the eng
 8 x 8 group every 158 cycles. The table keeps
 eight layers per group, which is the uplink maximum. The downlink column scale ``c_j`` and the
 precoded output are not built.
+
+Downlink
+--------
+
+In a downlink job ``sq_post`` computes the column scales from the norm drain, packs the precoded
+antenna samples ``z`` and writes one record per group. The uplink factor program and the SINR are
+not used.
+
+Read-out and group table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine sends the first read-out of a downlink group to ``sq_post`` and ``sq_cvt`` together.
+``sq_post`` claims the group's table entry with the first element, takes ``lambda`` and the flags
+RETRIED, SINGULAR and REF_FLOOR, and discards the values. A downlink entry holds 16 layers, so
+the table has eight downlink entries (group index modulo 8) in the storage of the sixteen uplink
+entries, and a read-out stalls while its entry is held by the group eight earlier. Because the
+norm pass of a group runs only after its first read-out, every norm beat finds its entry claimed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Downlink content
+   * - ``c_j``
+     - The RAM of ``sinr_k``, 16 words per entry
+   * - ``sh_j``
+     - 16 signed bytes in the storage of ``r_k``, from ``dl_shift_t``
+   * - lambda, flags, floor mask
+     - As uplink; LAYER_FLOOR and the mask bits come from the column scale
+
+Column scale
+~~~~~~~~~~~~
+
+A norm beat (``norm_beat_t``) arrives in every cycle of a norm drain, plane by plane and within a
+plane layer by layer, without ready. For each beat the engine forms ``t = fix2f(energy, -2 *
+exp)`` (a 36-bit conversion followed by an exponent add, always exact in range) and adds it to the
+layer's sum in plane order, starting from +0. Beats of one layer can arrive one cycle apart when
+L is small, so the terms are held per plane and layer until the add of the previous plane has
+returned. After the last plane the engine computes, per layer, ``rsqrt(en_j)`` and
+``fmul(r_j, pow2(30 + coef_exp))`` on the shared operator port, applies the floors of the numerics
+chapter (section Column scale), writes ``c_j`` and the flags into the table and sends ``factor_t``
+with ``scale = c_j`` and ``filter_exp = 0`` to ``sq_cvt`` in row order. The beats carry ``e0_j``
+in ``coef_exp`` (equal for every plane of a layer).
+
+Output path
+~~~~~~~~~~~
+
+Each precoding beat (``pre_drain_t``) is rounded by 15 bits with saturation in ``sq_post_round``
+and fills one whole 64-byte line. At ``N >= 16`` the line of pass element ``e`` (symbol ``s``,
+subcarrier ``k``) in plane ``p`` is at ``out + s * ant_sym_stride + p * ant_plane_stride + 64 *
+k``. At ``N = 8`` a beat holds the even element and the next one, which share a line. The
+symbol and subcarrier of an element come from the same counters as in the uplink. Lines of one
+plane, one symbol and one group are contiguous and form bursts, closed at 16 beats, before a 4 KB
+page, at the end of a symbol run and at the end of a command. Every strobe is set. A beat whose
+elements are not valid writes nothing, and a command that writes nothing leaves a marker as in
+the uplink. One output credit covers one precoding command (at most 16 lines), so the 64-entry
+beat queue holds the four credits.
+
+Record
+~~~~~~
+
+A downlink DONE record holds the group index, status 1, the flags, ``lambda``, the tag and the
+floor mask as in the uplink, ``sh_j`` at byte ``0x10 + j`` and ``c_j`` at byte ``0x40 + 4j`` for
+``j < L``, and zeros elsewhere. The sequencer issues it once the group's sample writes are
+acknowledged, exactly as in the uplink, and termination records are unchanged.
