@@ -338,3 +338,32 @@ over the whole job (seeds 1 to 5, fill and tail included). The 768-word sample b
 testbench's scheduler is full for most of that job, because it holds only 16 sample fetches of
 48 words while each waits up to 200 cycles for its slowest burst. Both managers reach 32 reads
 outstanding only while the buffer fills at the start.
+
+Downlink
+--------
+
+The channel fetch is unchanged. A sample fetch of a downlink job gathers the layer symbols ``s``
+of one symbol of one group, and sample writes carry the precoded antenna samples ``z``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 32 28
+
+   * - Kind
+     - Runs
+     - Source of beat ``b``
+     - Buffer word of beat ``b``
+   * - symbols
+     - one run of ``Bs = 3 * Ls * G_g / 4`` beats
+     - ``in + s * lay_sym_stride + 48 * Ls * rb0 + 64 * b``
+     - sample word ``(smp_base + b) mod 768``
+
+``Ls = max(Lp, 4)``, so every run starts on a 64-byte boundary and is a whole number of beats, and
+the tag stride is 0. A downlink ``z`` write is a ``WR_SAMPLES`` request of whole lines with every
+strobe set, split and acknowledged as in the uplink. Error channels are those of the uplink:
+symbol reads report ``CH_SMP_READ`` and ``z`` writes ``CH_SMP_WRITE``.
+
+At N = 64 and L = 16 the job reads one beat per resource element and writes four, about 0.25 read
+and 1 write beat per cycle. Write bursts are as long as a symbol run of one plane allows (12 lines
+at G = 1), so the 32 write bursts outstanding on both managers hold about 250 beats, which covers
+200 cycles of write-response latency.

@@ -172,3 +172,29 @@ read back through the array ports after its fetch completes, newest words first 
 reads find their word still in a landing queue, while other reads aimed at the bank being landed
 hold the queues back for a few hundred cycles at a time. The filter store is written at random
 while both read ports read either slot, a read of the word being written included.
+
+Downlink
+--------
+
+The downlink uses the same buffers, ports and banks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Buffer
+     - Downlink layout
+   * - channel slot
+     - As uplink. At N = 64 and L = 16 the block fills all 64 words.
+   * - filter slot
+     - Word ``p * L + j`` holds ``Wq[a][j]`` of the 16 antennas of plane ``p`` in lane ``a``
+       (lanes 8 to 15 written as 0 at N = 8), up to 64 words. The write pass writes one word per
+       cycle, and precoding reads word ``p * L + j`` on port 0 and, when it straddles, on port 1.
+   * - sample buffer
+     - The symbol fetches of a group are contiguous in the ring. With ``Ls = max(Lp, 4)``,
+       element ``e`` of the group (in symbol order) is in word ``(base + (Ls * e) / 16) mod 768``,
+       layer ``l`` in lane ``(Ls * e) mod 16 + l``.
+
+The two sample reads of a cycle read neighbouring elements of one group, which are in the same
+word or in adjacent words, so the bank rule always holds. The filter store is read directly and
+sees at most two reads and one write per cycle, as in the uplink.

@@ -252,3 +252,81 @@ Limitations
 * A detection pass does not wait for a straddle when the next group's filter is late, and it
   waits for late samples only while the array has a command queued. A group that ends such a
   pass loses up to three quadrants of it.
+
+Downlink
+--------
+
+A downlink group passes through
+
+``FETCH_H -> DL_GRAM -> CVT_IN -> INV -> CVT_NORM -> NORM -> SCALE -> CVT_WRITE -> WRITE ->
+PRECODE -> PACK -> WRITE_OUT``
+
+with the layer symbols fetched beside it. ``NORM`` and ``WRITE`` are the two filter commands of
+the group (``PH_DL_FILTER`` with ``DLF_NORM`` and ``DLF_WRITE``), and ``SCALE`` is the column scale
+in ``sq_post``. Groups keep the uplink order rules, and the retry is the uplink retry with a
+``PH_DL_GRAM`` command.
+
+Credits
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 34 42
+
+   * - Resource
+     - Held
+     - Rule
+   * - 16 channel slots
+     - From the channel fetch until the write pass completes
+     - As uplink. The norm pass, the write pass and a retry read the group's own slot.
+   * - 8 matrix slots
+     - From Gram issue until ``i_mat_free_valid``
+     - As uplink. The slot is freed after the write load, which follows the norm pass.
+   * - Coefficient loads
+     - ``i_coef_done_valid`` twice per group
+     - The first pulse of a group enables its norm pass, the second its write pass.
+   * - 2 filter slots
+     - From write-pass issue until the last precoding command of the group is issued
+     - Group ``g`` uses slot ``g mod 2``. The norm pass needs no filter slot.
+   * - 768 sample words
+     - From the symbol fetch until the last plane command of the window that reads them completes
+     - A fetch of one symbol reserves ``3 * Ls * G_g / 4`` words, ``Ls = max(Lp, 4)``.
+   * - ``OUT_CREDITS``
+     - From precoding issue until ``i_out_free``
+     - One credit per precoding command.
+
+Array commands
+~~~~~~~~~~~~~~
+
+A command is loaded with this priority:
+
+1. Retry: a ``PH_DL_GRAM`` with ``retry`` set, outside stage order.
+2. DL Gram of the next group whose channel has landed, if a matrix slot is free.
+3. Norm pass of the next group whose norm load is done.
+4. Write pass of the next group whose write load is done, if its filter slot is free.
+5. Precoding command of the current window, if the window's filter commands have been issued, its
+   symbols have landed and an output credit is available.
+
+A window holds up to D pass elements at ``N >= 16`` and 2D at ``N = 8``, taken as the uplink
+detection pass takes its elements, with the next group straddled at column-half granularity (D/2
+elements) or, at ``N = 8``, at quadrant granularity. Each window is issued as ``P`` commands,
+plane 0 first, and ``array_dl_cmd_t.plane`` names the plane. The hold that lets late samples of
+the next group land applies to the first plane command of a window only, so that all planes of a
+window cover the same elements. ``smp_base`` is the ring word holding ``elem_first`` and
+``smp_base_next`` the word holding element 0 of ``group_next``.
+
+The retry bound holds in the downlink. The longest downlink command is a DL Gram or a filter pass
+of at most 80 cycles, so the two commands ahead of a retry take less than the 256 cycles of
+``retry_served_in_bound``.
+
+Job switch and end
+~~~~~~~~~~~~~~~~~~
+
+A downlink job ends when every group's last precoding command has completed. Jobs never overlap,
+so at a switch from uplink to downlink (or back) the scheduler receives ``i_job_start`` only after
+the previous job's last record response. Output backpressure then only delays that start, and the
+new job starts from empty credits and pointers, so nothing of either job is lost. Termination is
+the uplink flush, with ``sq_post``'s column-scale state among the idle conditions.
+
+``o_array_phase`` reports ``PH_DL_GRAM``, ``PH_DL_FILTER`` (both passes) and ``PH_PRECODE``, which
+``sq_csr`` counts in CNT_DL_GRAM, CNT_DL_FILTER and CNT_PRECODE.
