@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
 Each finding was worked through a concrete case. The fixes are part of the specification
 (interface and numerics chapters) and of the microarchitecture. A second reading of the plan
-added the cases S1 to S5.
+added the cases S1 to S5, and the downlink design added D1 to D9.
 
 The last column names the test or run that covers each finding. "Not covered yet" means that no
 test exercises the case today; the case is then in the test plan of the verification chapter.
@@ -155,3 +155,74 @@ test exercises the case today; the case is then in the test plan of the verifica
      - No change. The platform's fakeregfile macros have one read and one write port, and the
        slot storage is built on them.
      - Not applicable.
+   * - D1
+     - high
+     - RZF with a regularization of 2^-20 of the Gram diagonal and two nearly identical users: a
+       drain shift chosen from ``B_jj`` before the filter pass puts column ``j`` about 2^10 too
+       low, so the stored layer keeps a few bits, and scaling ``s`` by ``c_j`` afterwards cannot
+       bring the layers back to one scale for the sum over layers.
+     - A norm pass measures every column from the exact accumulators with one exponent per drain
+       word, ``c_j`` is folded into a second conversion, and the write pass stores ``W`` with
+       unit-norm columns in Q1.15.
+     - Not covered yet. Planned top-level tests: RZF with a small regularization and nearly
+       identical users, ZF with two identical users after a retry (column power against double
+       precision with the same loaded inverse), layers of unequal channel energy.
+   * - D2
+     - medium
+     - The norm pass adds ``P * L`` array cycles per group. At N = 64, L = 16 and 273 resource
+       blocks with G = 2 the largest accepted job falls from S = 11 to S = 10.
+     - None. The alternative, a per-layer scale of ``s`` at the staging, needs 32 multipliers and
+       still a second look at every column. G = 1 stays bound by inversion and G = 4 keeps S =
+       11.
+     - Not covered yet. The admission tests of R9 move to the new G = 2 boundary.
+   * - D3
+     - high
+     - A precoding command covering all four planes of a window needs four output credits, while
+       the beat queue holds four planes, so each command waits until the previous one has left
+       the queue and precoding falls to about seven cycles per element.
+     - One precoding command per plane, one credit each.
+     - Not covered yet. Planned: the largest accepted 64 x 16 job within SLOT_LEN, with the
+       precoding cycles per element reported.
+   * - D4
+     - high
+     - At L > 8 the coefficients of one group fill all four coefficient banks. A norm load of
+       group ``k + 1`` written while the write pass of group ``k`` runs corrupts its precoder.
+     - For L > 8 the store is one slot, and ready stays low until the filter command using it
+       drains its last plane.
+     - Not covered yet. Planned: back-to-back groups at L = 9 to 16, and the assertion
+       ``coef_single_slot``.
+   * - D5
+     - medium
+     - At L = 1 and N = 64 the norm beats of one layer arrive one cycle apart, faster than the
+       binary32 adder, and the norm drain has no ready.
+     - The column-scale engine holds the terms per plane and layer and adds them in plane order.
+     - Not covered yet. Planned: L = 1 at N = 64.
+   * - D6
+     - high
+     - With G = 1, S = 1 and slow write responses, more than eight groups can wait for their
+       record, and a table entry claimed by a norm beat (which cannot stall) would overwrite one
+       of them.
+     - The entry is claimed by the first read-out of the inverse, which can stall. The downlink
+       uses eight entries of 16 layers.
+     - Not covered yet. Planned: many single-symbol groups under write-response backpressure.
+   * - D7
+     - medium
+     - With L = 1 or 2 and an odd first resource block the symbols of a group start in the middle
+       of a line and a symbol run is not a whole number of beats.
+     - The layer-symbol layout uses at least four layer slots per subcarrier, so every run is
+       line-aligned and whole.
+     - Not covered yet. Planned: L = 1 and L = 2 with an odd first resource block.
+   * - D8
+     - low
+     - The read-out port of the inversion engine waits for ``c_j`` between the two read-outs of a
+       group. The chain of waits was checked for a cycle: read-out, norm pass, coefficient store,
+       previous write pass, filter slot, precoding of an earlier group.
+     - None. The chain ends at precoding, which needs no inversion, so it always drains.
+     - Not covered yet. Planned: single-symbol jobs at L = 16 and L = 4.
+   * - D9
+     - low
+     - ``c_j`` is measured with the norm coefficients and applied with the write coefficients,
+       which are rounded separately. For two identical users after a retry the stored column
+       power differs from 1 by up to about 0.05 dB.
+     - None. The bound is stated in the numerics chapter.
+     - Not covered yet. Planned: the identical-user test of D1 with a tolerance of 0.1 dB.
