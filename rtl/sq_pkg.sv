@@ -467,6 +467,64 @@ package sq_pkg;
     logic last;
   } coef_t;
 
+  // downlink
+  localparam int unsigned DL_MIN_LAYER_SLOTS = 4;
+  localparam int unsigned DL_OUT_SHIFT = 15;
+  localparam int unsigned DL_TABLE_GROUPS = 8;
+  localparam int unsigned NORM_KEEP_BITS = 15;
+  localparam int unsigned NORM_EXP_W = 6;
+  localparam int unsigned NORM_ENERGY_W = 36;
+
+  typedef enum logic {
+    DLF_NORM  = 1'b0,
+    DLF_WRITE = 1'b1
+  } dl_flt_pass_e;
+
+  // downlink fields that travel beside an array command
+  typedef struct packed {
+    dl_flt_pass_e flt_pass;
+    logic [PLANE_W-1:0] plane;
+  } array_dl_cmd_t;
+
+  // norm pass drain, one word (plane, layer) per cycle
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic [GROUP_W-1:0] group;
+    logic [PLANE_W-1:0] plane;
+    logic [MAT_IDX_W-1:0] layer;
+    logic last;
+    logic [NORM_EXP_W-1:0] exp;
+    logic signed [SHIFT_W-1:0] coef_exp;
+    logic [NORM_ENERGY_W-1:0] energy;
+  } norm_beat_t;
+
+  // precoding drain, one 64-byte line of z per cycle
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic [GROUP_W-1:0] group;
+    logic [PLANE_W-1:0] plane;
+    logic [ELEM_W-1:0] elem;
+    logic [1:0] elem_valid;
+    logic pass_last;
+    logic [PLANE_ANT-1:0][CPLX_ACC_W-1:0] values;
+  } pre_drain_t;
+
+  // write-pass filter shift of one layer, conversion to the record
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic [MAT_IDX_W-1:0] row;
+    logic last;
+    logic signed [SHIFT_W-1:0] shift;
+  } dl_shift_t;
+
+  // downlink record fields kept per group until the record is issued
+  typedef struct packed {
+    logic [RF_W-1:0] flags;
+    logic [FP_W-1:0] lambda;
+    logic [MAX_DL_LAYERS-1:0] floor_mask;
+    logic [MAX_DL_LAYERS-1:0][SHIFT_W-1:0] shift;
+  } dl_rec_fields_t;
+
   // shared binary32 operator port
   typedef enum logic [2:0] {
     FOP_ADD   = 3'd0,
