@@ -223,6 +223,7 @@ test exercises the case today; the case is then in the test plan of the verifica
      - low
      - ``c_j`` is measured with the norm coefficients and applied with the write coefficients,
        which are rounded separately. For two identical users after a retry the stored column
-       power differs from 1 by up to about 0.05 dB.
-     - None. The bound is stated in the numerics chapter.
-     - Not covered yet. Planned: the identical-user test of D1 with a tolerance of 0.1 dB.
+       power can differ from 1 by about 0.2 dB.
+     - None. The estimate is stated in the numerics chapter.
+     - Not covered yet. Planned: the identical-user test of D1, ``c_j`` within 0.1 dB of double
+       precision with the same inverse and the column power of ``W`` within 0.2 dB of 1.

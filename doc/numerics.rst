@@ -290,7 +290,9 @@ most four terms, so ``c_j`` is within about 2^-14 of the inverse norm of the qua
 difference ``B_jj - lambda s_j`` is never formed. Where two users are nearly identical, the large
 coefficients of ``B`` cancel inside the exact integer accumulators, and the only loss is the
 16-bit quantization of the coefficients. For two identical users after a retry with
-``RETRY_LOAD`` = 2^-7 that quantization keeps the column power of ``W`` within about 0.05 dB of 1.
+``RETRY_LOAD`` = 2^-7 the part of a row that reaches the antennas keeps about seven bits, which
+puts ``c_j`` within about 0.1 dB of its double-precision value for the same inverse and the column
+power of ``W`` within about 0.2 dB of 1, because ``Bq0`` and ``Bq1`` are rounded separately.
 With a very small RZF regularization and nearly identical users, the part of ``B`` that reaches
 the antennas can shrink to a few coefficient LSBs. ``c_j`` still gives the formed column unit
 power, but the column is then only as fine as those LSBs.
