@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
 Each finding was worked through a concrete case. The fixes are part of the specification
 (interface and numerics chapters) and of the microarchitecture. A second reading of the plan
-added the cases S1 to S5.
+added the cases S1 to S5, and the review of the downlink specification added S6 to S9.
 
 The last column names the test or run that covers each finding. "Not covered yet" means that no
 test exercises the case today; the case is then in the test plan of the verification chapter.
@@ -34,7 +34,8 @@ test exercises the case today; the case is then in the test plan of the verifica
        sent a weak layer out several dB too hot.
      - In DL the drain shifts each filter column by its layer's exponent before rounding, so
        the precoder leaves the drain in one common scale.
-     - Not covered yet. The downlink is not built.
+     - Model self-check ``test_dl`` (bit-exact downlink rendering, layers of unequal channel
+       energy). No top-level downlink test exists yet.
    * - R3
      - high
      - A filter pass after an APPLY pass overwrote the shadow accumulators before the APPLY
@@ -62,7 +63,7 @@ test exercises the case today; the case is then in the test plan of the verifica
        operator for special inputs.
      - Top-level tests ``ul_zero_channel``, ``case_ul_identical_columns`` and
        ``case_ul_mmse_sigma2_zero``, operator unit test on zero, negative, infinite and NaN inputs.
-       The DL RZF all-zero group is not covered (downlink not built).
+       The DL RZF all-zero group is covered by the model self-check ``test_dl`` only.
    * - R6
      - high
      - An abort during a retry, or a read error before a group's later passes, stopped issue
@@ -131,8 +132,9 @@ test exercises the case today; the case is then in the test plan of the verifica
        and the column scale is wrong by 6 dB or the layer is muted.
      - Retry loading is a fraction (RETRY_LOAD) of the largest Gram diagonal. The downlink
        column norms will be taken from the wide filter accumulators at the drain.
-     - Not covered yet. The downlink is not built. The retry loading relative to the largest
-       diagonal is built and exercised by ``ul_singular`` and ``case_ul_identical_columns``.
+     - Model self-check ``test_dl`` (column power of two identical users after the retry against
+       double precision). The retry loading relative to the largest diagonal is exercised at the
+       top level by ``ul_singular`` and ``case_ul_identical_columns``.
    * - S3
      - high
      - A descriptor fetched before an abort ran after software had rebuilt the ring.
@@ -155,3 +157,43 @@ test exercises the case today; the case is then in the test plan of the verifica
      - No change. The platform's fakeregfile macros have one read and one write port, and the
        slot storage is built on them.
      - Not applicable.
+   * - S6
+     - medium
+     - The downlink cost counted a filter pass as ``P * L`` cycles and a Gram pass as ``P * L``,
+       while a pass that follows a precoding pass waits for its 16-cycle drain. A 64 x 4 group of
+       one resource block and one symbol was costed 112 cycles and runs 136 (64 x 1: 76 against
+       118), so a job costed at 90% of the slot overruns it.
+     - The downlink cost table counts the wait: Gram ``max(P * L, 16)`` for ``L <= 8``, filter
+       ``2 * ((P - 1) * L + 16)``. The reference configuration (L = 16) is unchanged at 768 cycles
+       per group.
+     - Model self-check ``test_dl_jobs`` (cost at L = 1, 4, 16 and N = 8). The comparison with the
+       per-phase counters on a stall-free downlink job is not run (no downlink RTL on this branch).
+   * - S7
+     - high
+     - With the norm pass added, a 273-block 64 x 16 job at G = 2 and S = 11 costs 170,464 array
+       cycles, above the limit of 165,888. The model still costed one filter pass (161,696) and
+       accepted it, and the boundaries of R9 expected S = 11 to be accepted at G = 2.
+     - The model costs both filter passes. The boundaries are G = 1 with 138 groups accepted and
+       139 refused, G = 2 with S = 10 accepted and S = 11 refused, G = 4 with S = 11 accepted and
+       S = 12 refused.
+     - Model self-checks ``test_jobs`` and ``test_dl_jobs`` at these boundaries. The job-queue unit
+       test ``admission`` compares the RTL with the model's cost and must be run again.
+   * - S8
+     - high
+     - RZF 16 x 2 with both user columns equal to one Rayleigh draw at 2^-3 and ``rho`` =
+       2^-12.9 ``G_00`` passes the pivot test without a retry. The part of each coefficient row
+       that reaches the antennas is 2 to 4 LSBs, the norm pass and the write pass round it
+       differently, and the written columns carry -3.5 dB to +3.9 dB over 20 draws (-1.0 dB to
+       +1.5 dB at 2^-12 ``G_00``), with no flag.
+     - A layer is floored when ``en_j <= 2^42 * dmax``, which mutes a column whose useful part is
+       below about 64 coefficient LSBs. The accuracy text no longer claims unit power for such
+       columns.
+     - Model self-check ``test_dl`` (small RZF regularization with identical users floored, two
+       identical ZF users after the retry not floored, Rayleigh groups never floored).
+   * - S9
+     - low
+     - The accuracy text promised a column power within about 0.05 dB of 1 for two identical ZF
+       users after the retry. An 8 x 2 group at 2^-1 gives 0.074 dB.
+     - The stated bound is 0.1 dB, which the model meets over every measured draw.
+     - Model self-check ``test_dl`` (identical users after the retry, column power against
+       double precision with the same loading).

@@ -493,7 +493,7 @@ Downlink cost
 
 A downlink group uses the array for one Gram pass, two filter passes (the norm pass and the write
 pass of the numerics chapter) and its precoding passes. On a stall-free stream at D = 16 these
-take the following array cycles per group, and the admission cost must count the same figures.
+take the following array cycles per group, and the admission cost counts the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -503,21 +503,47 @@ take the following array cycles per group, and the admission cost must count the
      - N >= 16
      - N = 8
    * - Gram
-     - As the uplink Gram pass for ``L <= 8``, ``N`` for ``L > 8``
-     - As the uplink Gram pass
+     - ``max(P * L, 16)`` for ``L <= 8``, ``N`` for ``L > 8``
+     - ``16``
    * - Filter
-     - ``2 * P * L``
-     - ``2 * L``
+     - ``2 * ((P - 1) * L + 16)``
+     - ``32``
    * - Precoding
-     - ``ceil(E_g / 8) * P * max(L, 16) / 2``
-     - ``ceil(E_g / 8) * max(L, 16) / 4``
+     - ``ceil(E_g / 8) * P * 8``
+     - ``ceil(E_g / 8) * 4``
 
-A filter pass that follows a precoding pass waits for that pass's drain, so its first plane lasts
-``max(L, 16)`` cycles, as in the uplink. Both filter passes of a group normally follow precoding
-passes. The inversion cycles are those of the uplink formula for the same L. At N = 64, L = 16 and
-273 resource blocks, a group of G = 1 and S = 12 costs 64 + 128 + 576 = 768 array cycles and
-1,200 inversion cycles. With SLOT_LEN at its reset value the largest accepted jobs are then
-138 groups at G = 1 (inversion bound), S = 10 at G = 2 and S = 11 at G = 4.
+A pass that follows a precoding pass waits for that pass's drain of 16 cycles. The first plane of
+a filter pass therefore lasts 16 cycles, and a Gram pass lasts at least 16 cycles. Both filter
+passes and the Gram pass of a group normally follow precoding passes, so the cost counts the wait
+for every group. The inversion cycles are those of the uplink formula for the same L.
+
+At N = 64, L = 16 and 273 resource blocks, a group of G = 1 and S = 12 costs 64 + 128 + 576 = 768
+array cycles and 1,200 inversion cycles. With SLOT_LEN at its reset value the limit is 165,888
+cycles, and the largest accepted jobs are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - G
+     - Largest accepted job
+     - Array cycles
+     - Inversion cycles
+     - Smallest refused job
+   * - 1
+     - 138 groups, any S
+     - 119,232 at S = 14
+     - 165,600
+     - 139 groups (166,800 inversion cycles)
+   * - 2
+     - 273 blocks, S = 10
+     - 157,344
+     - 164,400
+     - S = 11 (170,464 array cycles)
+   * - 4
+     - 273 blocks, S = 11
+     - 157,408
+     - 82,800
+     - S = 12 (170,496 array cycles)
 
 Status codes
 ~~~~~~~~~~~~

@@ -238,8 +238,9 @@ For every layer ``j < L``:
   always finite).
 * ``en_j`` starts at +0, and ``en_j = fadd(en_j, t_p)`` for ``p = 0 .. P-1`` in order.
 * If the group is singular, ``c_j = 0`` and no layer flag is set.
-* Otherwise, if ``en_j = 0``, ``c_j = 0`` and the layer is floored (record flag LAYER_FLOOR and
-  bit ``j`` of the floor mask).
+* Otherwise, if ``en_j <= fmul(dmax, 2^42)`` (binary32 compare, ``dmax`` of the loading rules),
+  ``c_j = 0`` and the layer is floored (record flag LAYER_FLOOR and bit ``j`` of the floor mask).
+  This includes ``en_j = 0``.
 * Otherwise ``c_j = fmul(rsqrt(en_j), pow2(30 + e0_j))``, where ``pow2(k)`` is the binary32 value
   ``2^k`` for ``-126 <= k <= 127``, +0 below and +inf above. If ``c_j`` is zero or infinite, the
   layer is floored as above and ``c_j = 0``.
@@ -286,11 +287,19 @@ Accuracy
 
 The column energy is a sum of non-negative terms taken from the precoder values, so it cannot
 cancel. Each word keeps at least 15 significant bits in its largest part, and ``en_j`` adds at
-most four terms, so ``c_j`` is within about 2^-14 of the inverse norm of the quantized column. The
-difference ``B_jj - lambda s_j`` is never formed. Where two users are nearly identical, the large
-coefficients of ``B`` cancel inside the exact integer accumulators, and the only loss is the
-16-bit quantization of the coefficients. For two identical users after a retry with
-``RETRY_LOAD`` = 2^-7 that quantization keeps the column power of ``W`` within about 0.05 dB of 1.
-With a very small RZF regularization and nearly identical users, the part of ``B`` that reaches
-the antennas can shrink to a few coefficient LSBs. ``c_j`` still gives the formed column unit
-power, but the column is then only as fine as those LSBs.
+most four terms, so ``c_j`` is within about 2^-14 of the inverse norm of the column formed with
+``Bq0``. The difference ``B_jj - lambda s_j`` is never formed.
+
+The written column is formed with ``Bq1``, whose rounding differs from that of ``Bq0``. Where two
+users are nearly identical, the large coefficients of ``B`` cancel inside the exact integer
+accumulators, and the part of a row that reaches the antennas is only a few hundred coefficient
+LSBs. The two roundings then give the written column a power that differs from 1. For two
+identical users after a retry with ``RETRY_LOAD`` = 2^-7 that part is 128 to 256 LSBs, and the
+column power stays within 0.1 dB of 1.
+
+``en_j / dmax`` measures that part directly, because one coefficient LSB through the strongest
+user's channel adds about ``2^30 * dmax`` to ``en_j``. The floor at ``2^42 * dmax`` mutes a
+column whose useful part is below about 64 LSBs. Without it, a small RZF regularization with
+nearly identical users passes the pivot test and sends the column several dB off unit power with
+no flag. The floor also mutes a layer whose channel energy is more than about 48 dB below the
+strongest layer of its group.

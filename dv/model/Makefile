@@ -6,8 +6,8 @@ CC ?= gcc
 CFLAGS ?= -std=c99 -O2 -Wall -Wextra -Werror -fPIC -ffp-contract=off
 PYTHON ?= python3
 
-SOURCES := sq_fp.c sq_model_gj.c sq_model.c
-HEADERS := sq_model.h sq_fp.h
+SOURCES := sq_fp.c sq_model_gj.c sq_model.c sq_model_dl.c
+HEADERS := sq_model.h sq_fp.h sq_model_dl.h
 OBJECTS := $(SOURCES:%.c=$(BUILD)/%.o)
 
 .PHONY: all lib test clean

@@ -2,6 +2,7 @@
 
 #include "sq_model.h"
 #include "sq_fp.h"
+#include "sq_model_dl.h"
 
 #define MAX_ANT 64
 #define MAX_LAYERS 16
@@ -98,7 +99,7 @@ void sq_model_cost(int dir, int antennas, int layers, int first, int last, int g
     if (dir == 0)
       array += planes * lay + planes * lay + 8 + ceil_div(elements, 8) * (ant > 16 ? ant : 16) / 4;
     else
-      array += ant + planes * lay + ceil_div(elements, 8) * planes * (lay > 16 ? lay : 16) / 2;
+      array += sq_model_dl_group_cycles(antennas, layers, elements);
     inv += layers <= 8 ? ceil_div(5 * n3, 16) : ceil_div(75 * n3, 256);
   }
 
@@ -435,8 +436,15 @@ int sq_model_run_job(const sq_model_regs_t *regs, const sq_model_mem_t *mem, uin
   slot_array_sum = array_sum;
   slot_inv_sum = inv_sum;
 
-  if (d.dir != 0)
-    return -1;
+  if (d.dir != 0) {
+    sq_dl_job_t dl = {d.mode, d.antennas, d.layers, d.first, d.last, d.group_size, d.symbols,
+                      d.noise, d.tag, d.h, d.in, d.out, d.rec,
+                      d.ant_sym_stride, d.ant_plane_stride, d.lay_sym_stride};
+    groups = (uint32_t)ceil_div((uint64_t)(d.last - d.first + 1), (uint64_t)d.group_size);
+    res->record_flags_or = sq_model_dl_job(regs, mem, &dl);
+    finish(mem, desc_addr, res, SQ_STATUS_DONE, res->record_flags_or, groups);
+    return 0;
+  }
 
   /* uplink groups */
   groups = (uint32_t)ceil_div((uint64_t)(d.last - d.first + 1), (uint64_t)d.group_size);

@@ -7,9 +7,6 @@
 extern "C" {
 #endif
 
-/* Downlink is checked and costed like uplink (INVALID, REFUSED and the slot sums), but an accepted
-   downlink job is not modelled yet: sq_model_run_job then writes nothing and returns -1. */
-
 typedef struct {
   uint32_t slot_len, pivot_thresh, retry_load, mmse_floor, ref_floor;
 } sq_model_regs_t;
@@ -103,6 +100,33 @@ void sq_model_ul_record(const sq_model_group_t *group, int layers, uint32_t grou
 
 /* 128-byte record image of a group that did not run (status BUS_ERROR or ABORTED) */
 void sq_model_stub_record(uint32_t group_index, uint32_t status, uint32_t tag, uint8_t *record);
+
+/* one downlink group, from channel to precoder */
+typedef struct {
+  uint32_t flags;
+  uint32_t lambda;
+  uint32_t floor_mask;
+  int8_t filter_shift[16];
+  uint32_t scale[16];
+  int8_t norm_exp[16];
+  uint8_t word_exp[4][16];
+  uint32_t energy[16];
+} sq_model_dl_group_t;
+
+/* h is N x L row-major as for the uplink, and w gets the N x L precoder Wq (w[a * L + j], Q1.15).
+   mode is 1 for ZF, 2 for RZF. Returns 0, or -1 on bad arguments. */
+int sq_model_dl_filter(const sq_model_regs_t *regs, int mode, int antennas, int layers, uint32_t rho,
+                       const uint32_t *h, uint32_t *w, sq_model_dl_group_t *group);
+
+/* precoding of one element: s has L words, z gets N words (Q1.15) */
+void sq_model_dl_precode(int antennas, int layers, const uint32_t *w, const uint32_t *s, uint32_t *z);
+
+/* 128-byte record image of a downlink group that ran */
+void sq_model_dl_record(const sq_model_dl_group_t *group, int layers, uint32_t group_index,
+                        uint32_t tag, uint8_t *record);
+
+/* array cycles of one downlink group of the given resource elements */
+uint64_t sq_model_dl_group_cycles(int antennas, int layers, uint64_t elements);
 
 /* admission cost of one job from its descriptor fields, without touching the slot sums */
 void sq_model_cost(int dir, int antennas, int layers, int first, int last, int group_size,
