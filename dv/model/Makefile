@@ -30,7 +30,10 @@ $(BUILD)/libsq_model.a: $(OBJECTS)
 $(BUILD)/test_jobs: test/test_jobs.c $(BUILD)/libsq_model.a
 	$(CC) $(CFLAGS) -I. $< $(BUILD)/libsq_model.a -lm -o $@
 
-test: lib $(BUILD)/test_jobs
+$(BUILD)/test_dl_jobs: test/test_dl_jobs.c $(BUILD)/libsq_model.a
+	$(CC) $(CFLAGS) -I. $< $(BUILD)/libsq_model.a -lm -o $@
+
+test: lib $(BUILD)/test_jobs $(BUILD)/test_dl_jobs
 	$(CXX) -fsyntax-only -Wall -Wextra -Werror -x c++ sq_model.h
 	$(PYTHON) test/run_tests.py --build $(BUILD)
 

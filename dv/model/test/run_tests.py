@@ -18,6 +18,7 @@ def main():
 
     suites = [
         ("jobs", [str(build / "test_jobs")]),
+        ("downlink jobs", [str(build / "test_dl_jobs")]),
         ("binary32", [sys.executable, str(HERE / "test_fp.py")]),
         ("gauss-jordan", [sys.executable, str(HERE / "test_gj.py")]),
         ("numerics", [sys.executable, str(HERE / "test_numerics.py")]),

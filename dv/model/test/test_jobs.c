@@ -225,17 +225,17 @@ static void test_cost(void)
   sq_model_cost(1, 64, 16, 0, 272, 1, 9, &array, &inv);
   expect(inv == 327600, "cost downlink 64x16 G1 inversion");
   sq_model_cost(1, 64, 16, 0, 272, 2, 11, &array, &inv);
-  expect(array == 161696 && inv == 164400, "cost downlink 64x16 G2 S11");
+  expect(array == 170464 && inv == 164400, "cost downlink 64x16 G2 S11");
   sq_model_cost(1, 64, 16, 0, 272, 4, 11, &array, &inv);
-  expect(array == 152992 && inv == 82800, "cost downlink 64x16 G4 S11");
+  expect(array == 157408 && inv == 82800, "cost downlink 64x16 G4 S11");
   sq_model_cost(1, 64, 16, 0, 272, 4, 12, &array, &inv);
-  expect(array == 166080, "cost downlink 64x16 G4 S12");
+  expect(array == 170496, "cost downlink 64x16 G4 S12");
   sq_model_cost(0, 8, 8, 0, 0, 1, 1, &array, &inv);
   expect(array == 8 + 16 + ((12 + 7) / 8) * 16 / 4 && inv == 160, "cost uplink 8x8 one element row");
   sq_model_cost(0, 32, 3, 10, 14, 2, 3, &array, &inv);
   expect(array == 2 * (6 + 14 + 9 * 8) + (6 + 14 + 5 * 8) && inv == 3 * 9, "cost uplink partial group");
   sq_model_cost(1, 16, 9, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 9 + 1 * 16 && inv == (75 * 729 + 255) / 256, "cost downlink 16x9");
+  expect(array == 16 + 32 + 2 * 8 && inv == (75 * 729 + 255) / 256, "cost downlink 16x9");
 }
 
 static uint32_t status_code(const job_t *job, sq_model_result_t *res, int *rc)
@@ -274,11 +274,13 @@ static void test_admission(void)
   job.group_size = 2;
   job.symbols = 12;
   code = status_code(&job, &res, &rc);
-  expect(code == SQ_STATUS_REFUSED, "admission downlink 64x16 G2 S12 refused (174784 cycles)");
+  expect(code == SQ_STATUS_REFUSED, "admission downlink 64x16 G2 S12 refused");
   job.symbols = 11;
   code = status_code(&job, &res, &rc);
-  expect(rc == -1 && code == 0 && written_outside_status() == 0 && get32(DESC_ADDR + 0x3c) == 0,
-         "admission downlink 64x16 G2 S11 accepted, not modelled");
+  expect(code == SQ_STATUS_REFUSED, "admission downlink 64x16 G2 S11 refused (170464 cycles)");
+  job.symbols = 10;
+  code = status_code(&job, &res, &rc);
+  expect(rc == 0 && code == SQ_STATUS_DONE && res.groups == 137, "admission downlink 64x16 G2 S10 accepted");
 
   /* exact boundary: a job at exactly 90% of the slot */
   sq_model_reset();
