@@ -23,6 +23,7 @@ def main():
         ("gauss-jordan", [sys.executable, str(HERE / "test_gj.py")]),
         ("numerics", [sys.executable, str(HERE / "test_numerics.py")]),
         ("group rendering", [sys.executable, str(HERE / "test_group.py")]),
+        ("downlink", [sys.executable, str(HERE / "test_dl.py")]),
         ("SINR accuracy", [sys.executable, str(HERE.parents[1] / "scripts" / "sinr_accuracy.py")]),
         ("committed cases", [sys.executable, str(HERE.parents[1] / "scripts" / "gen_cases.py"), "--check"]),
     ]
