@@ -297,9 +297,9 @@ LSBs. The two roundings then give the written column a power that differs from 1
 identical users after a retry with ``RETRY_LOAD`` = 2^-7 that part is 128 to 256 LSBs, and the
 column power stays within 0.1 dB of 1.
 
-``en_j / dmax`` measures that part directly, because one coefficient LSB through the strongest
-user's channel adds about ``2^30 * dmax`` to ``en_j``. The floor at ``2^42 * dmax`` mutes a
-column whose useful part is below about 64 LSBs. Without it, a small RZF regularization with
+``en_j / dmax`` measures that part directly, because a useful part of ``K`` coefficient LSBs
+gives ``en_j`` of about ``K^2 * 2^30 * dmax``. The floor at ``2^42 * dmax`` mutes a column whose
+useful part is below about 64 LSBs. Without it, a small RZF regularization with
 nearly identical users passes the pivot test and sends the column several dB off unit power with
-no flag. The floor also mutes a layer whose channel energy is more than about 48 dB below the
+no flag. The floor also mutes a layer whose channel energy is about 50 dB or more below the
 strongest layer of its group.

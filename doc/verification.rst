@@ -16,15 +16,15 @@ and the status word). Bytes the block must not write are never passed to the cal
 testbench can compare the complete write footprint and not only the values.
 
 The model implements the field checks with their cause bits, admission with the slot sums, the
-group loop with a partial last group, and the uplink signal chain of the numerics chapter bit for
-bit. The admission sums are the only state kept between calls, and ``sq_model_reset`` clears them
+group loop with a partial last group, and the uplink and downlink signal chains of the numerics
+chapter bit for bit. An accepted downlink job writes its antenna samples ``z`` for every plane and
+symbol, its records and its status word, with the same footprint rules as an uplink job. The
+downlink chain is in ``sq_model_dl.c`` and reuses the Gauss-Jordan inversion and the binary32
+operators of the uplink. The admission sums are the only state kept between calls, and ``sq_model_reset`` clears them
 on a block reset.
 
 The following are left to the testbench: bus transactions and their order, bus errors and the
 BUS_ERROR and ABORTED records, abort, the register file, the ring pointers and interrupts.
-Downlink jobs are field-checked and costed, but an accepted downlink job is not modelled yet
-(the downlink numerics are not specified), so ``sq_model_run_job`` writes nothing for it and
-returns -1.
 
 .. list-table::
    :header-rows: 1
@@ -44,6 +44,14 @@ returns -1.
        values.
    * - ``sq_model_ul_detect``, ``sq_model_ul_record``
      - Detection of one resource element and the 128-byte record of one group.
+   * - ``sq_model_dl_filter``
+     - One downlink group from its channel through the norm pass, the column scale and the write
+       pass to the Q1.15 precoder ``Wq``, with the flags, loading, shifts, column scales and the
+       norm-pass exponents and energies.
+   * - ``sq_model_dl_precode``, ``sq_model_dl_record``
+     - Precoding of one resource element and the 128-byte record of one downlink group.
+   * - ``sq_model_dl_group_cycles``
+     - Array cycles of one downlink group, as used by the admission cost.
    * - ``sq_model_stub_record``
      - The record of a group that did not run (BUS_ERROR or ABORTED).
    * - ``sq_model_gj``
@@ -68,7 +76,7 @@ Self-checks
 ~~~~~~~~~~~
 
 ``make -C dv/model test`` builds the libraries under ``build/model`` and runs every suite below
-in about 20 seconds. Each suite and the whole run end with a line ``N passed, N failed``, and the
+in about 30 seconds. Each suite and the whole run end with a line ``N passed, N failed``, and the
 command fails on any failure, on a crash and on a suite that prints no such line.
 
 .. list-table::
@@ -85,7 +93,14 @@ command fails on any failure, on a crash and on a suite that prints no such line
        partial last group, the record layout, job outputs against the group functions, the
        record of a group that did not run, and a full uplink slot (64 x 8, 273 groups, 12
        symbols, in about 0.3 seconds).
-     - 66
+     - 67
+   * - downlink jobs (C)
+     - The complete write footprint and values of downlink jobs against the group functions
+       (32 x 5 RZF with two planes, five layer slots padded to eight and a partial last group,
+       8 x 1 ZF with a partial last group, 64 x 16 ZF with an all-zero group, 16 x 3 RZF), the
+       status word, the downlink record layout, the cost per group at L = 1, 4, 8, 12 and 16 and
+       N = 8, and admission at the boundaries of the downlink cost.
+     - 29
    * - binary32 (Python)
      - ``fadd``, ``fsub`` and ``fmul`` against softfloatpy with tininess before rounding on
        40,000 random operand pairs per operator (cancellation, tininess and overflow boundaries)
@@ -111,6 +126,15 @@ command fails on any failure, on a crash and on a suite that prints no such line
        40 random groups (8 to 64 antennas, 1 to 8 layers, both modes, channel levels from 2^-11
        to 2^-1.5) and the retry, singular, reference-floor, layer-floor and saturation paths.
      - 47
+   * - downlink (Python)
+     - One downlink group from channel to ``Wq``, flags, loading, floor mask, shifts, column
+       scales, norm exponents and energies, four precoded elements (one at full scale) and the
+       record, compared bit for bit with a second rendering of the numerics chapter on
+       softfloatpy over 40 random groups (8 to 64 antennas, 1 to 16 layers, ZF and RZF, channel
+       levels from 2^-11 to 2^-1.5, layer levels up to 12 dB apart) and the retry, singular,
+       reference-floor and layer-floor paths. Then the double-precision checks of the downlink
+       precoder (see Downlink precoder below).
+     - 304
    * - SINR accuracy (Python)
      - ``dv/scripts/sinr_accuracy.py`` at its defaults (see Accuracy), one check per layer and
        draw.
@@ -122,6 +146,64 @@ command fails on any failure, on a crash and on a suite that prints no such line
 Two outcomes differ from what a first reading might suggest. Two identical user columns under ZF
 are retried and then invert successfully, because the retry loading of 2^-7 of the largest
 diagonal makes the matrix regular. SINGULAR follows only when RETRY_LOAD is 0.
+
+Downlink precoder
+~~~~~~~~~~~~~~~~~
+
+The downlink suite (``python3 dv/model/test/test_dl.py``, run by ``make -C dv/model test``, seed
+11, 200 draws per row) measures the model's precoder against NumPy in double precision. Channels
+of 16, 32 or 64 antennas and 2 to 16 layers (1 to 16 for RZF) are built through the SVD with the
+given Gram condition number and an RMS level drawn from 2^-11 to 2^-1.5, then rounded to Q1.15.
+
+* ZF leakage is the power of the off-diagonal elements of a row of ``H^H W`` relative to its
+  diagonal element, per user, with ``H`` the rounded channel and ``W = Wq / 2^15``.
+* The RZF column error is ``||w_j - w_ref_j||^2`` in dB, where ``w_ref_j`` is column ``j`` of
+  ``H (H^H H + rho I)^-1`` normalized to unit norm.
+
+Every draw above -40 dB, and every flagged group, is printed. The checks hold the worst draw at
+condition numbers up to 100 to -40 dB. Condition number 1,000 is measured and not checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Condition number
+     - Median
+     - Worst
+   * - ZF leakage
+     - 1
+     - -83.5 dB
+     - -78.1 dB
+   * - ZF leakage
+     - 10
+     - -78.5 dB
+     - -72.8 dB
+   * - ZF leakage
+     - 100
+     - -65.8 dB
+     - -57.4 dB
+   * - ZF leakage
+     - 1,000
+     - -50.1 dB
+     - -38.1 dB
+   * - RZF column error
+     - 1
+     - -80.7 dB
+     - -76.5 dB
+   * - RZF column error
+     - 10
+     - -79.6 dB
+     - -74.5 dB
+   * - RZF column error
+     - 100
+     - -77.1 dB
+     - -69.3 dB
+
+No group in these rows was flagged. For two identical user columns under ZF (8 to 64 antennas, 2
+to 16 layers, RMS level 2^-11 to 2^-1, 200 draws) every group was retried and none was floored.
+The column power of ``Wq`` stays within 0.072 dB of 1 (the check allows 0.1 dB), and ``c_j`` is
+within 0.043 dB of the inverse column norm of ``H (H^H H + lambda I)^-1`` computed in double
+precision with the loading of the record. Four draws exceed 0.05 dB and are printed.
 
 Committed test cases
 ~~~~~~~~~~~~~~~~~~~~

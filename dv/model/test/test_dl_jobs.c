@@ -131,7 +131,7 @@ static int layer_slots(int layers)
   return slots;
 }
 
-/* fills channel and symbols, padding slots included, so that a read of padding changes nothing */
+/* padding slots of s hold larger values, so a job that used them would differ from the group functions */
 static void fill_inputs(const job_t *job, int zero_group)
 {
   int groups = (job->last - job->first + job->group_size) / job->group_size;
