@@ -166,8 +166,8 @@ test exercises the case today; the case is then in the test plan of the verifica
      - The downlink cost table counts the wait: Gram ``max(P * L, 16)`` for ``L <= 8``, filter
        ``2 * ((P - 1) * L + 16)``. The reference configuration (L = 16) is unchanged at 768 cycles
        per group.
-     - Model self-check ``test_dl_jobs`` (cost at L = 1, 4, 16 and N = 8). The comparison with the
-       per-phase counters on a stall-free downlink job is not run (no downlink RTL on this branch).
+     - Model self-check ``test_dl_jobs`` (cost at L = 1, 4, 8, 12 and 16 and N = 8). The
+       comparison with the per-phase counters on a stall-free downlink job is not run.
    * - S7
      - high
      - With the norm pass added, a 273-block 64 x 16 job at G = 2 and S = 11 costs 170,464 array
@@ -177,7 +177,9 @@ test exercises the case today; the case is then in the test plan of the verifica
        139 refused, G = 2 with S = 10 accepted and S = 11 refused, G = 4 with S = 11 accepted and
        S = 12 refused.
      - Model self-checks ``test_jobs`` and ``test_dl_jobs`` at these boundaries. The job-queue unit
-       test ``admission`` compares the RTL with the model's cost and must be run again.
+       test ``admission`` fails against the model's cost (it starts the job at G = 2 and S = 11, and
+       expects it to be accepted), so the job queue's downlink cost and that test must follow the
+       downlink cost table.
    * - S8
      - high
      - RZF 16 x 2 with both user columns equal to one Rayleigh draw at 2^-3 and ``rho`` =
