@@ -18,10 +18,12 @@ def main():
 
     suites = [
         ("jobs", [str(build / "test_jobs")]),
+        ("downlink jobs", [str(build / "test_dl_jobs")]),
         ("binary32", [sys.executable, str(HERE / "test_fp.py")]),
         ("gauss-jordan", [sys.executable, str(HERE / "test_gj.py")]),
         ("numerics", [sys.executable, str(HERE / "test_numerics.py")]),
         ("group rendering", [sys.executable, str(HERE / "test_group.py")]),
+        ("downlink", [sys.executable, str(HERE / "test_dl.py")]),
         ("SINR accuracy", [sys.executable, str(HERE.parents[1] / "scripts" / "sinr_accuracy.py")]),
         ("committed cases", [sys.executable, str(HERE.parents[1] / "scripts" / "gen_cases.py"), "--check"]),
     ]
