@@ -11,7 +11,7 @@ build=$(cd "$build" && pwd)
 
 cflags=(-std=c99 -O2 -Wall -Wextra -Werror -fPIC -ffp-contract=off)
 objects=()
-for src in "$root"/dv/model/sq_fp.c "$root"/dv/model/sq_model_gj.c "$root"/dv/model/sq_model.c \
+for src in "$root"/dv/model/sq_fp.c "$root"/dv/model/sq_model_gj.c "$root"/dv/model/sq_model.c "$root"/dv/model/sq_model_dl.c \
   "$root"/dv/jobq/sq_jobq_tb.c; do
   obj="$build/$(basename "${src%.c}").o"
   gcc "${cflags[@]}" -I"$root/dv/model" -I"$root/sw" -c "$src" -o "$obj"
