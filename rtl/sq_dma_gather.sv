@@ -52,16 +52,31 @@ module sq_dma_gather
 
   // job constants
   logic [RUN_W-1:0] chan_beats_r;
-  logic wide_plane_r;
+  logic [1:0] run_shift_r;
   logic [1:0] plane_log2_r;
+  logic [31:0] sym_stride_r;
   logic [ANT_W+LAYER_W-1:0] chan_words;
+  logic downlink;
+  logic [1:0] slot_shift;
 
   assign chan_words = (ANT_W + LAYER_W)'(i_job.antennas) * (ANT_W + LAYER_W)'(i_job.layers);
+  assign downlink = i_job.dir == DIR_DL;
+  assign slot_shift = (i_job.layers > LAYER_W'(8)) ? 2'd2 :
+      ((i_job.layers > LAYER_W'(4)) ? 2'd1 : 2'd0);
 
+  // a sample run is 3 * 2^run_shift beats per resource block in both directions, 12 or 6 for
+  // 16 or 8 antennas, and 3 * Ls / 4 for the layer symbols
   always_ff @(posedge i_clk) begin
     chan_beats_r <= RUN_W'((chan_words + (ANT_W + LAYER_W)'(15)) >> 4);
-    wide_plane_r <= i_job.antennas >= ANT_W'(PLANE_ANT);
-    plane_log2_r <= i_job.antennas[6] ? 2'd2 : (i_job.antennas[5] ? 2'd1 : 2'd0);
+    if (downlink) begin
+      run_shift_r  <= slot_shift;
+      plane_log2_r <= 2'd0;
+      sym_stride_r <= i_job.lay_sym_stride;
+    end else begin
+      run_shift_r  <= (i_job.antennas >= ANT_W'(PLANE_ANT)) ? 2'd2 : 2'd1;
+      plane_log2_r <= i_job.antennas[6] ? 2'd2 : (i_job.antennas[5] ? 2'd1 : 2'd0);
+      sym_stride_r <= i_job.ant_sym_stride;
+    end
   end
 
   // stage 1: products
@@ -101,7 +116,7 @@ module sq_dma_gather
       s1_smp_base_r <= i_fetch.smp_base;
       s1_ref_r <= (i_fetch.kind == FETCH_CHAN) ? i_chan_ref : i_smp_ref;
       s1_rb_first_r <= i_job.prb_first + PRB_W'(i_fetch.group * i_job.group_prb);
-      s1_sym_off_r <= ADDR_W'(SYM_OFF_W'(i_fetch.symbol) * SYM_OFF_W'(i_job.ant_sym_stride));
+      s1_sym_off_r <= ADDR_W'(SYM_OFF_W'(i_fetch.symbol) * SYM_OFF_W'(sym_stride_r));
       s1_chan_off_r <= PROD_W'(i_fetch.group) * PROD_W'(chan_beats_r);
     end
   end
@@ -122,7 +137,7 @@ module sq_dma_gather
   assign rb_last = (rb_end > {1'b0, i_job.prb_last}) ? {1'b0, i_job.prb_last} : rb_end;
   assign s2_take = s1_valid_r && (!s2_valid_r || s3_take);
 
-  // a resource block is 768 bytes of a 16-antenna plane, 384 with 8 antennas
+  // a resource block is 192 bytes times 2^run_shift
   logic [RB_OFF_W-1:0] rb_times3;
 
   assign rb_times3 = {s1_rb_first_r, 1'b0} + RB_OFF_W'(s1_rb_first_r);
@@ -149,7 +164,7 @@ module sq_dma_gather
         s2_rb_off_r <= ADDR_W'(s1_chan_off_r) << BEAT_SHIFT;
       end else begin
         s2_base_r   <= i_job.in_addr + s1_sym_off_r;
-        s2_rb_off_r <= ADDR_W'(rb_times3) << (wide_plane_r ? 8 : 7);
+        s2_rb_off_r <= (ADDR_W'(rb_times3) << 6) << run_shift_r;
       end
     end
   end
@@ -189,7 +204,7 @@ module sq_dma_gather
         s3_planes_r <= 3'd1;
       end else begin
         s3_sel_r <= HBUF_SMP;
-        s3_beats_r <= wide_plane_r ? RUN_W'(12 * s2_rb_count_r) : RUN_W'(6 * s2_rb_count_r);
+        s3_beats_r <= RUN_W'(3 * s2_rb_count_r) << run_shift_r;
         s3_dest_r <= s2_smp_base_r;
         s3_stride_r <= plane_log2_r;
         s3_planes_r <= 3'(1 << plane_log2_r);
