@@ -7,7 +7,7 @@ out=${BUILD:-$root/build/mem}/dma
 seeds=${SEEDS:-"1 2 3 4 5"}
 mkdir -p "$out"
 
-verilator --binary --timing --assert -j "$(nproc)" -Wall -Wno-fatal \
+verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wall -Wno-fatal \
   --x-assign unique --x-initial unique \
   -I"$root/rtl" --top-module sq_dma_tb -Mdir "$out/obj" -o sq_dma_tb \
   "$root/rtl/sq_lint.vlt" "$root/dv/dma/sq_dma_tb.vlt" "$root/rtl/sq_pkg.sv" "$root/rtl/sq_ram_sp.sv" "$root/rtl/sq_ram_1r1w.sv" \

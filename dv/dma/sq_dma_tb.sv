@@ -327,6 +327,8 @@ module sq_dma_tb;
     addr_t rec;
     int sym_stride;
     int plane_stride;
+    int lay_stride;
+    bit dl;
     int mode;
   } cfg_t;
 
@@ -335,9 +337,12 @@ module sq_dma_tb;
   localparam int MODE_WRITE_ERR = 2;
   localparam int MODE_ABORT = 3;
   localparam int MODE_RESET = 4;
+  localparam int MODE_ABORT_FETCH = 5;
 
   cfg_t cfg;
   int groups;
+  int antenna_counts[4] = '{8, 16, 32, 64};
+  int dl_layers[5] = '{1, 2, 4, 8, 16};
   bit active;
   longint unsigned now;
   int busy_pct;
@@ -357,8 +362,20 @@ module sq_dma_tb;
     return cfg.n < 16 ? cfg.n : 16;
   endfunction
 
+  function automatic int layers_pow2();
+    int lp = 1;
+    while (lp < cfg.l) lp *= 2;
+    return lp;
+  endfunction
+
+  // layer slots per subcarrier of s
+  function automatic int layer_slots();
+    return layers_pow2() < 4 ? 4 : layers_pow2();
+  endfunction
+
   function automatic int smp_words(int g);
     int a = plane_ants();
+    if (cfg.dl) return 4 * layer_slots() * 12 * group_rbs(g) / 64;
     return 4 * a * 12 * group_rbs(g) / 64 * (cfg.n / a);
   endfunction
 
@@ -392,6 +409,16 @@ module sq_dma_tb;
       for (int b = 0; b < nb; b++) begin
         keys.push_back(f.slot * 64 + b);
         srcs.push_back(cfg.h + addr_t'(f.group) * addr_t'(nb) * 64 + addr_t'(64 * b));
+      end
+    end else if (cfg.dl) begin
+      // s element (symbol, subcarrier k, layer l) at in + symbol * lay_sym_stride + 4 * (Ls * k + l)
+      int ls = layer_slots();
+      int rb0 = cfg.first + f.group * cfg.g;
+      int beats = 4 * ls * 12 * group_rbs(f.group) / 64;
+      addr_t base = cfg.y + addr_t'(f.sym) * addr_t'(cfg.lay_stride) + addr_t'(4 * ls * 12 * rb0);
+      for (int b = 0; b < beats; b++) begin
+        keys.push_back(1024 + (f.base + b) % 768);
+        srcs.push_back(base + addr_t'(64 * b));
       end
     end else begin
       int a = plane_ants();
@@ -816,6 +843,35 @@ module sq_dma_tb;
     end
   endfunction
 
+  // z element (symbol, plane p, subcarrier k, antenna a) at
+  // out + symbol * ant_sym_stride + p * ant_plane_stride + 4 * (A * k + a)
+  function automatic void plan_dl_writes();
+    int a = plane_ants();
+    plan = {};
+    beat_store = {};
+    strb_store = {};
+    for (int g = 0; g < groups; g++) begin
+      int rb0 = cfg.first + g * cfg.g;
+      for (int sym = 0; sym < cfg.s; sym++) begin
+        for (int p = 0; p < cfg.n / a; p++) begin
+          wreq_t r;
+          r.kind = WR_SAMPLES;
+          r.group = g;
+          r.last = sym == cfg.s - 1 && p == cfg.n / a - 1;
+          r.addr = cfg.out + addr_t'(sym) * addr_t'(cfg.sym_stride)
+              + addr_t'(p) * addr_t'(cfg.plane_stride) + addr_t'(4 * a * 12 * rb0);
+          r.beats = 4 * a * 12 * group_rbs(g) / 64;
+          r.first = beat_store.size();
+          for (int b = 0; b < r.beats; b++) begin
+            beat_store.push_back(random_word());
+            strb_store.push_back('1);
+          end
+          plan.push_back(r);
+        end
+      end
+    end
+  endfunction
+
   function automatic bit request_failed(wreq_t r);
     for (int b = 0; b < r.beats; b++) begin
       if (resp_at(r.addr + addr_t'(64 * b)) != AXI_RESP_OKAY) return 1;
@@ -971,7 +1027,7 @@ module sq_dma_tb;
   int term_errs;
   int rec_errs;
   longint unsigned term_at;
-  int ar_at_term;
+  int ar_in_term[2];
   int term_delay;
   longint unsigned abort_at;
 
@@ -1002,12 +1058,26 @@ module sq_dma_tb;
         end
       end
       if (cfg.mode == MODE_ABORT && now == abort_at) term_at = now;
+      if (cfg.mode == MODE_ABORT_FETCH && term_at == 0) begin
+        foreach (fetches[i]) begin
+          if (fetches[i].kind == FETCH_SMP && fetches[i].group != 0 && fetches[i].landed != 0
+              && fetches[i].landed < fetches[i].words)
+            term_at = now;
+        end
+      end
       if (term_at != 0 && now >= term_at && !term) begin
         term <= 1'b1;
-        ar_at_term = int'(u_axi_m0.ar_count + u_axi_m1.ar_count);
       end
-      if (term && int'(u_axi_m0.ar_count + u_axi_m1.ar_count) > ar_at_term + 2)
-        fail("reads issued during termination");
+
+      // the AR held in each manager when termination starts may still go out, nothing after it
+      if (term && m0_arvalid && m0_arready) begin
+        ar_in_term[0]++;
+        if (ar_in_term[0] > 1) fail("m0 issued a read during termination");
+      end
+      if (term && m1_arvalid && m1_arready) begin
+        ar_in_term[1]++;
+        if (ar_in_term[1] > 1) fail("m1 issued a read during termination");
+      end
     end
   end
 
@@ -1050,12 +1120,16 @@ module sq_dma_tb;
     rec_errs = 0;
     late_landings = '{0, 0};
     term_at = 0;
-    ar_at_term = 0;
+    ar_in_term = '{0, 0};
     clear_shared();
   endfunction
 
   function automatic void set_job();
     job = '0;
+    job.dir = cfg.dl ? DIR_DL : DIR_UL;
+    job.mode = cfg.dl ? MODE_ZF : MODE_MMSE;
+    job.layers_pad = (LAYER_W + 1)'(layers_pow2());
+    job.lay_sym_stride = 32'(cfg.lay_stride);
     job.antennas = ANT_W'(cfg.n);
     job.planes = (PLANE_W + 1)'(cfg.n < 16 ? 1 : cfg.n / 16);
     job.layers = LAYER_W'(cfg.l);
@@ -1104,7 +1178,8 @@ module sq_dma_tb;
     u_axi_m0.clear_stats();
     u_axi_m1.clear_stats();
     set_job();
-    plan_writes();
+    if (cfg.dl) plan_dl_writes();
+    else plan_writes();
     // traffic from the first cycle after reset
     rst_n <= 1'b1;
     active <= 1'b1;
@@ -1173,6 +1248,10 @@ module sq_dma_tb;
            rec_errs,
            write_err_bursts[1]
            ));
+    if (cfg.mode == MODE_ABORT_FETCH && !term_seen)
+      fail($sformatf("%s: no symbol fetch was caught part-landed", name));
+    if (u_axi_m0.ar_count + u_axi_m1.ar_count >= 32 && (u_axi_m0.ar_count == 0 || u_axi_m1.ar_count == 0))
+      fail($sformatf("%s: reads used one manager only", name));
     if (u_axi_m0.rd_max > max_rd) max_rd = int'(u_axi_m0.rd_max);
     if (u_axi_m1.rd_max > max_rd) max_rd = int'(u_axi_m1.rd_max);
     if (u_axi_m0.wr_max > max_wr) max_wr = int'(u_axi_m0.wr_max);
@@ -1204,10 +1283,47 @@ module sq_dma_tb;
     cfg.y = cfg.h + (addr_t'(16) << 20) + addr_t'(64 * $urandom_range(4095));
     cfg.plane_stride = 64 * (273 * 12 * 64 / 64 + int'($urandom_range(63)));
     cfg.sym_stride = cfg.plane_stride * 4 + 64 * int'($urandom_range(63));
+    cfg.lay_stride = cfg.plane_stride + 128;
+    cfg.dl = 0;
     cfg.out = cfg.y + (addr_t'(64) << 20) + addr_t'(64 * $urandom_range(4095));
     cfg.rec = cfg.out + (addr_t'(16) << 20) + addr_t'(64 * $urandom_range(4095));
     cfg.mode = mode;
     error_regions = {};
+  endfunction
+
+  function automatic void random_dl_cfg(int n, int l, int mode);
+    int span;
+    cfg.n = n;
+    cfg.l = l;
+    cfg.g = (int'($urandom_range(2)) == 0) ? 1 : ((int'($urandom_range(1)) == 0) ? 2 : 4);
+    cfg.s = int'($urandom_range(4, 1));
+    span = int'($urandom_range(24, 1));
+    cfg.first = int'($urandom_range(272 - span));
+    cfg.last = cfg.first + span - 1;
+    cfg.h = (addr_t'($urandom_range(255)) << 20) + addr_t'(64 * $urandom_range(255));
+    cfg.y = cfg.h + (addr_t'(16) << 20) + addr_t'(64 * $urandom_range(4095));
+    cfg.lay_stride = 64 * (273 * 12 * 16 * 4 / 64 + int'($urandom_range(63)));
+    cfg.plane_stride = 64 * (273 * 12 * 64 / 64 + int'($urandom_range(63)));
+    cfg.sym_stride = cfg.plane_stride * 4 + 64 * int'($urandom_range(63));
+    cfg.out = cfg.y + (addr_t'(64) << 20) + addr_t'(64 * $urandom_range(4095));
+    cfg.rec = cfg.out + (addr_t'(16) << 20) + addr_t'(64 * $urandom_range(4095));
+    cfg.dl = 1;
+    cfg.mode = mode;
+    error_regions = {};
+  endfunction
+
+  // a random antenna count of at least l
+  function automatic int dl_antennas(int l);
+    int c[$];
+    foreach (antenna_counts[i]) if (antenna_counts[i] >= l) c.push_back(antenna_counts[i]);
+    return c[$urandom_range(c.size() - 1)];
+  endfunction
+
+  // span of the job in resource blocks, with a partial last group when g > 1
+  function automatic void dl_span(int span);
+    if (cfg.g > 1 && span % cfg.g == 0) span++;
+    cfg.first = int'($urandom_range(273 - span));
+    cfg.last = cfg.first + span - 1;
   endfunction
 
   function automatic void add_error(addr_t a, logic [1:0] resp);
@@ -1243,7 +1359,7 @@ module sq_dma_tb;
   bit trace;
   initial trace = 0;
   always @(posedge clk)
-    if ($test$plusargs("trace") && cfg.mode == MODE_ABORT) trace = 1;
+    if ($test$plusargs("trace") && (cfg.mode == MODE_ABORT || cfg.mode == MODE_ABORT_FETCH)) trace = 1;
     else trace = 0;
   always @(posedge clk) begin
     if (trace && rst_n) begin
@@ -1297,7 +1413,6 @@ module sq_dma_tb;
   end
 
   int seed;
-  int antenna_counts[4] = '{8, 16, 32, 64};
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1441,6 +1556,103 @@ module sq_dma_tb;
     random_cfg(64, MODE_RESET);
     cfg.s = 2;
     run_case("reset in mid-traffic");
+
+    // downlink symbol fetches and z writes, the first job right after the uplink one
+    keep_reset_high = 1;
+    foreach (dl_layers[i]) begin
+      for (int g = 1; g <= 4; g *= 2) begin
+        random_dl_cfg(dl_antennas(dl_layers[i]), dl_layers[i], MODE_NORMAL);
+        cfg.g = g;
+        dl_span(int'($urandom_range(24, 1)));
+        knobs(int'($urandom_range(200, 20)), int'($urandom_range(90, 40)));
+        run_case($sformatf(
+                 "downlink N=%0d L=%0d G=%0d S=%0d rb %0d-%0d",
+                 cfg.n,
+                 cfg.l,
+                 cfg.g,
+                 cfg.s,
+                 cfg.first,
+                 cfg.last
+                 ));
+        keep_reset_high = 0;
+      end
+    end
+
+    begin
+      int l;
+      l = int'($urandom_range(16, 1));
+      random_dl_cfg(dl_antennas(l), l, MODE_NORMAL);
+      knobs(int'($urandom_range(200, 20)), int'($urandom_range(90, 40)));
+      run_case($sformatf("downlink random L=%0d N=%0d G=%0d", cfg.l, cfg.n, cfg.g));
+    end
+
+    // symbol runs and z writes across 4 KB boundaries, partial last group
+    random_dl_cfg(64, 16, MODE_NORMAL);
+    cfg.g = 4;
+    cfg.first = 266;
+    cfg.last = 272;
+    cfg.y = (cfg.y & ~addr_t'(4095)) + 4096 - 64 * 5;
+    cfg.lay_stride = 4096 * 13 + 64 * 7;
+    cfg.out = (cfg.out & ~addr_t'(4095)) + 4096 - 64 * 3;
+    cfg.plane_stride = 4096 * 3 + 64;
+    cfg.sym_stride = 4096 * 13 + 192;
+    knobs(50, 70);
+    run_case("downlink 4 KB crossings N=64 L=16 G=4 partial group");
+
+    random_dl_cfg(8, 3, MODE_NORMAL);
+    cfg.g = 2;
+    cfg.first = 0;
+    cfg.last = 44;
+    cfg.y = (cfg.y & ~addr_t'(4095)) + 4096 - 64;
+    cfg.lay_stride = 4096 * 9 - 64 * 2;
+    cfg.out = (cfg.out & ~addr_t'(4095)) + 4096 - 64 * 2;
+    knobs(50, 70);
+    run_case("downlink 4 KB crossings N=8 L=3 G=2 partial group");
+
+    // symbol read error, started without reset after the previous job
+    random_dl_cfg(32, 8, MODE_READ_ERR);
+    cfg.g = 2;
+    cfg.s = 3;
+    dl_span(7);
+    begin
+      int rb;
+      rb = cfg.first + cfg.g;
+      add_error(cfg.y + addr_t'(cfg.lay_stride) + addr_t'(4 * layer_slots() * 12 * rb) + 64,
+                AXI_RESP_SLVERR);
+    end
+    knobs(100, 70);
+    keep_reset_high = 1;
+    run_case("downlink symbol read SLVERR, next job without reset");
+    keep_reset_high = 0;
+
+    // z write error on plane 2 of group 1, under backpressure
+    random_dl_cfg(64, int'($urandom_range(16, 1)), MODE_WRITE_ERR);
+    cfg.g = 1;
+    cfg.s = 2;
+    dl_span(6);
+    begin
+      int rb;
+      rb = cfg.first + 1;
+      add_error(cfg.out + addr_t'(2 * cfg.plane_stride) + addr_t'(4 * 16 * 12 * rb) + 128,
+                AXI_RESP_DECERR);
+    end
+    knobs(150, 50);
+    run_case($sformatf("downlink z write DECERR N=64 L=%0d", cfg.l));
+
+    // termination while a symbol fetch is partly landed
+    random_dl_cfg(16, 16, MODE_ABORT_FETCH);
+    cfg.g = 2;
+    cfg.s = 4;
+    dl_span(12);
+    knobs(200, 60);
+    run_case("downlink termination mid-fetch N=16 L=16 G=2");
+
+    // back to the uplink without reset
+    random_cfg(64, MODE_NORMAL);
+    knobs(int'($urandom_range(200, 20)), int'($urandom_range(90, 40)));
+    keep_reset_high = 1;
+    run_case("uplink after downlink without reset");
+    keep_reset_high = 0;
 
     $display("max outstanding per manager: %0d reads, %0d writes", max_rd, max_wr);
     if (max_rd > 32 || max_wr > 16) begin
