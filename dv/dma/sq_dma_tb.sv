@@ -1283,6 +1283,7 @@ module sq_dma_tb;
     cfg.y = cfg.h + (addr_t'(16) << 20) + addr_t'(64 * $urandom_range(4095));
     cfg.plane_stride = 64 * (273 * 12 * 64 / 64 + int'($urandom_range(63)));
     cfg.sym_stride = cfg.plane_stride * 4 + 64 * int'($urandom_range(63));
+    // derived, not drawn, so that the uplink cases keep the stimulus of earlier runs
     cfg.lay_stride = cfg.plane_stride + 128;
     cfg.dl = 0;
     cfg.out = cfg.y + (addr_t'(64) << 20) + addr_t'(64 * $urandom_range(4095));
@@ -1316,14 +1317,14 @@ module sq_dma_tb;
   function automatic int dl_antennas(int l);
     int c[$];
     foreach (antenna_counts[i]) if (antenna_counts[i] >= l) c.push_back(antenna_counts[i]);
-    return c[$urandom_range(c.size() - 1)];
+    return c[$urandom_range(c.size()-1)];
   endfunction
 
   // span of the job in resource blocks, with a partial last group when g > 1
   function automatic void dl_span(int span);
     if (cfg.g > 1 && span % cfg.g == 0) span++;
     cfg.first = int'($urandom_range(273 - span));
-    cfg.last = cfg.first + span - 1;
+    cfg.last  = cfg.first + span - 1;
   endfunction
 
   function automatic void add_error(addr_t a, logic [1:0] resp);
@@ -1359,7 +1360,8 @@ module sq_dma_tb;
   bit trace;
   initial trace = 0;
   always @(posedge clk)
-    if ($test$plusargs("trace") && (cfg.mode == MODE_ABORT || cfg.mode == MODE_ABORT_FETCH)) trace = 1;
+    if ($test$plusargs("trace") && (cfg.mode == MODE_ABORT || cfg.mode == MODE_ABORT_FETCH))
+      trace = 1;
     else trace = 0;
   always @(posedge clk) begin
     if (trace && rst_n) begin
