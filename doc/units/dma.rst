@@ -290,12 +290,16 @@ requests at a random point and sends every remaining record at once), and an arr
 every landed word back
 through the buffer's read ports and adds random reads that collide with landing writes, at
 times aimed for a few hundred cycles at the bank being landed. The filter store is written at
-random while both read ports read either slot.
+random while both read ports read either slot. In a downlink job the packer model writes ``z``
+as one request per plane and symbol of a group, whole lines with every strobe set. The expected
+source of every buffer word and the address of every ``z`` request are computed in the testbench
+from the layouts of the interface chapter.
 
 The checks cover every landed word and its address, landing after completion, completion order
 per kind, every written byte against its strobe, acknowledgement order and timing against the B
-responses, error channels and addresses, the outstanding limits, ID reuse, 4 KB crossings and
-ready or valid in reset.
+responses, error channels and addresses, the outstanding limits, ID reuse, 4 KB crossings,
+reads on both managers in every case of 32 read bursts or more, reads during termination (at
+most the AR held in each manager) and ready or valid in reset.
 
 .. list-table::
    :header-rows: 1
@@ -328,9 +332,26 @@ ready or valid in reset.
    * - reset
      - Reset in mid-traffic with the models reset alongside, then the job from the first cycle
        after reset.
+   * - downlink
+     - L = 1, 2, 4, 8 and 16 (Ls = 4, 4, 4, 8 and 16), each with G = 1, 2 and 4 and a partial
+       last group when G > 1, N drawn from the counts not below L, S from 1 to 4, random
+       latency and backpressure. The first case follows the uplink reset case without reset.
+   * - downlink random L
+     - L from 1 to 16, so that Lp differs from L.
+   * - downlink 4 KB crossings
+     - N = 64, L = 16, G = 4 and N = 8, L = 3, G = 2, symbol runs and ``z`` writes across page
+       boundaries, partial last group.
+   * - downlink errors
+     - SLVERR on a symbol beat (next job without reset), DECERR on a ``z`` write of plane 2
+       under backpressure.
+   * - downlink termination
+     - ``i_term`` raised while a symbol fetch of group 1 or later is partly landed.
+   * - uplink after downlink
+     - Uplink traffic started without reset after the downlink cases.
 
 ``bash dv/dma/run.sh`` builds into ``$BUILD/dma`` (``build/mem/dma`` when ``BUILD`` is not set)
-and runs the seeds listed in ``SEEDS`` (default 1 to 5), printing the cases passed and failed. Each seed runs 22 cases, and a seed that
+with ``JOBS`` compile jobs (all cores when not set) and runs the seeds listed in ``SEEDS``
+(default 1 to 5), printing the cases passed and failed. Each seed runs 44 cases, and a seed that
 ends without its closing line counts as a failure.
 
 In the read bandwidth case the two managers together return 1.53 to 1.70 read beats per cycle
@@ -359,7 +380,10 @@ of one symbol of one group, and sample writes carry the precoded antenna samples
      - sample word ``(smp_base + b) mod 768``
 
 ``Ls = max(Lp, 4)``, so every run starts on a 64-byte boundary and is a whole number of beats, and
-the tag stride is 0. A downlink ``z`` write is a ``WR_SAMPLES`` request of whole lines with every
+the tag stride is 0. The direction is taken from ``i_job.dir``, and fetch and write requests have
+the same fields in both directions. In both directions a sample run has ``3 * 2^k`` beats per
+resource block, where ``k`` is 2 or 1 for 16 or 8 antennas per plane and ``log2(Ls / 4)`` for the
+layer symbols. A downlink ``z`` write is a ``WR_SAMPLES`` request of whole lines with every
 strobe set, split and acknowledged as in the uplink. Error channels are those of the uplink:
 symbol reads report ``CH_SMP_READ`` and ``z`` writes ``CH_SMP_WRITE``.
 
@@ -367,3 +391,10 @@ At N = 64 and L = 16 the job reads one beat per resource element and writes four
 and 1 write beat per cycle. Write bursts are as long as a symbol run of one plane allows (12 lines
 at G = 1), so the 32 write bursts outstanding on both managers hold about 250 beats, which covers
 200 cycles of write-response latency.
+
+The smallest symbol fetches can be bound by the fetch table rather than by the bus. At N = 8
+and G = 1 precoding consumes two elements per cycle, which is 0.5 read beats per cycle at
+Ls = 4 and 1 beat at Ls = 8. A symbol fetch is then 3 or 6 beats, so the 32 sample entries of
+the fetch table hold at most 96 or 192 beats, which covers 200 cycles of read latency only up to
+0.48 or 0.96 beats per cycle. These figures are computed from the sizes above and were not
+measured.
