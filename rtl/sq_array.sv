@@ -77,7 +77,7 @@ module sq_array
   logic [3:0][Q-1:0][Q-1:0][CPLX_ACC_W-1:0] shadow;
   logic [Q-1:0][CPLX16_W-1:0] coef_col;
   logic shift_slot;
-  logic signed [Q-1:0][SHIFT_W-1:0] shift;
+  logic signed [MAX_ROWS-1:0][SHIFT_W-1:0] shift;
   logic coef_release;
   logic coef_release_slot;
 
@@ -168,6 +168,7 @@ module sq_array
       .i_coef(i_coef),
       .o_coef_ready(o_coef_ready),
       .i_rd_slot(op_cell.group[0]),
+      .i_rd_row(op_cell.row_base),
       .i_rd_col(MAT_IDX_W'(op_cell.index)),
       .o_col(coef_col),
       .i_shift_slot(shift_slot),

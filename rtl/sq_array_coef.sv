@@ -11,14 +11,15 @@ module sq_array_coef
     input  coef_t i_coef,
     output logic  o_coef_ready,
 
-    // column of B'q for the filter operands
+    // column of B'q for the filter operands, rows from i_rd_row on
     input logic i_rd_slot,
+    input logic [LAYER_W-1:0] i_rd_row,
     input logic [MAT_IDX_W-1:0] i_rd_col,
     output logic [D/2-1:0][CPLX16_W-1:0] o_col,
 
     // row shifts for the filter drain
     input logic i_shift_slot,
-    output logic signed [D/2-1:0][SHIFT_W-1:0] o_shift,
+    output logic signed [sq_array_pkg::MAX_ROWS-1:0][SHIFT_W-1:0] o_shift,
 
     // end of a filter command
     input logic i_release,
@@ -26,10 +27,11 @@ module sq_array_coef
 );
 
   localparam int unsigned Q = D / 2;
-  localparam int unsigned IDX_W = (Q > 1) ? $clog2(Q) : 1;
+  localparam int unsigned ROWS = sq_array_pkg::MAX_ROWS;
+  localparam int unsigned IDX_W = $clog2(ROWS);
 
-  logic [CPLX16_W-1:0] value_r[FLT_SLOTS][Q][Q];
-  logic signed [SHIFT_W-1:0] shift_r[FLT_SLOTS][Q];
+  logic [CPLX16_W-1:0] value_r[FLT_SLOTS][ROWS][ROWS];
+  logic signed [SHIFT_W-1:0] shift_r[FLT_SLOTS][ROWS];
   logic [FLT_SLOTS-1:0] full_r;
   logic [FLT_SLOTS-1:0] full_nxt;
   logic slot;
@@ -48,7 +50,7 @@ module sq_array_coef
 
   // coefficient slots
   always_ff @(posedge i_clk) begin
-    if (write && 32'(i_coef.row) < Q && 32'(i_coef.col) < Q) begin
+    if (write && 32'(i_coef.row) < ROWS && 32'(i_coef.col) < ROWS) begin
       value_r[slot][row][col] <= i_coef.value;
       shift_r[slot][row] <= i_coef.row_shift;
     end
@@ -78,7 +80,12 @@ module sq_array_coef
   // read ports
   always_comb begin
     for (int k = 0; k < int'(Q); k++) begin
-      o_col[k]   = (32'(i_rd_col) < Q) ? value_r[i_rd_slot][k][rd_col] : '0;
+      o_col[k] = '0;
+      if (32'(i_rd_col) < ROWS && 32'(i_rd_row) + 32'(k) < ROWS) begin
+        o_col[k] = value_r[i_rd_slot][IDX_W'(32'(i_rd_row)+32'(k))][rd_col];
+      end
+    end
+    for (int k = 0; k < int'(ROWS); k++) begin
       o_shift[k] = shift_r[i_shift_slot][k];
     end
   end

@@ -11,7 +11,7 @@ module sq_array_drain
     input logic [3:0][D/2-1:0][D/2-1:0][CPLX_ACC_W-1:0] i_shadow,
 
     output logic o_shift_slot,
-    input logic signed [D/2-1:0][SHIFT_W-1:0] i_shift,
+    input logic signed [MAX_ROWS-1:0][SHIFT_W-1:0] i_shift,
     output logic o_coef_release,
     output logic o_coef_release_slot,
 
@@ -31,11 +31,11 @@ module sq_array_drain
 
   localparam int unsigned Q = D / 2;
   localparam int unsigned Q_SHIFT = $clog2(Q);
-  localparam int unsigned D_SHIFT = $clog2(D);
-  localparam int unsigned D_MASK = D - 1;
   localparam int unsigned Q_MASK = Q - 1;
   localparam int unsigned PRE_W = ACC_W + 17;
-  localparam int unsigned BEAT_W = 5;
+  localparam int unsigned FOLD_ANT = 4 * Q;
+  localparam bit COL_SPLIT = PLANE_ANT > FOLD_ANT;
+  localparam int unsigned HOLD_LANES = COL_SPLIT ? FOLD_ANT : 1;
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [PRE_W-1:0] pre_t;
@@ -48,7 +48,7 @@ module sq_array_drain
   // the drain keeps the whole operand word of its pass, some fields only steer the cells
   arr_op_t job_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [Q-1:0][SHIFT_W-1:0] shift_r;
+  logic signed [MAX_ROWS-1:0][SHIFT_W-1:0] shift_r;
   logic beat_last;
 
   // gram stage
@@ -61,32 +61,36 @@ module sq_array_drain
   logic gram_last_r;
   logic [Q-1:0][CPLX_ACC_W-1:0] pair01_r;
   logic [Q-1:0][CPLX_ACC_W-1:0] pair23_r;
+  logic [1:0][Q-1:0][CPLX_ACC_W-1:0] gram_hi_r;
+  logic gram_tiled_r;
 
   // filter stage
   logic flt_sel_v_r;
+  logic flt_sel_write_r;
+  logic flt_sel_col_r;
+  logic [BEAT_W-1:0] flt_sel_row_r;
   logic flt_sel_slot_r;
   logic [FLT_WORD_W-1:0] flt_sel_word_r;
   acc_t flt_sel_re_r[PLANE_ANT];
   acc_t flt_sel_im_r[PLANE_ANT];
   logic signed [SHIFT_W-1:0] flt_sel_shift_r;
   logic flt_v_r;
+  logic flt_write_r;
+  logic flt_col_r;
+  logic [BEAT_W-1:0] flt_row_r;
   logic flt_slot_r;
   logic [FLT_WORD_W-1:0] flt_word_r;
   pre_t flt_pre_re_r[PLANE_ANT];
   pre_t flt_pre_im_r[PLANE_ANT];
   logic [PLANE_ANT-1:0] flt_inc_r;
+  logic [Q-1:0][HOLD_LANES-1:0][CPLX16_W-1:0] flt_hold_r;
 
   assign start = i_op.valid && i_op.last;
   assign o_shift_slot = i_op.group[0];
   assign o_coef_release = start && i_op.phase == PH_FILTER && i_op.cmd_last;
   assign o_coef_release_slot = i_op.group[0];
 
-  always_comb begin
-    unique case (job_r.phase)
-      PH_DETECT: beats = BEAT_W'(D);
-      default:   beats = BEAT_W'(job_r.layers);
-    endcase
-  end
+  assign beats = job_r.beats;
 
   assign beat_last = beat_r == beats - 1;
 
@@ -162,59 +166,89 @@ module sq_array_drain
       o_det_valid <= active_r && job_r.phase == PH_DETECT;
     end
 
-    // gram rows, quadrant pairs summed
+    // gram rows, quadrant pairs summed, or one column tile per quadrant on a folded pass
     for (int j = 0; j < int'(Q); j++) begin
       if (row < int'(Q)) begin
-        pair01_r[j] <= cadd(i_shadow[0][row][j], i_shadow[1][row][j]);
-        pair23_r[j] <= cadd(i_shadow[2][row][j], i_shadow[3][row][j]);
+        if (Q < MAX_ROWS && job_r.tiled) begin
+          pair01_r[j] <= i_shadow[0][row][j];
+          pair23_r[j] <= i_shadow[1][row][j];
+        end else begin
+          pair01_r[j] <= cadd(i_shadow[0][row][j], i_shadow[1][row][j]);
+          pair23_r[j] <= cadd(i_shadow[2][row][j], i_shadow[3][row][j]);
+        end
       end
     end
+    if (Q < MAX_ROWS) begin
+      for (int j = 0; j < int'(Q); j++) begin
+        if (row < int'(Q)) begin
+          gram_hi_r[0][j] <= i_shadow[2][row][j];
+          gram_hi_r[1][j] <= i_shadow[3][row][j];
+        end
+      end
+    end
+    gram_tiled_r <= Q < MAX_ROWS && job_r.tiled;
     gram_epoch_r <= job_r.epoch;
     gram_retry_r <= job_r.retry;
     gram_group_r <= job_r.group;
     gram_mat_slot_r <= job_r.mat_slot;
-    gram_row_r <= MAT_IDX_W'(beat_r);
-    gram_last_r <= beat_last;
+    gram_row_r <= MAT_IDX_W'(job_r.row_base) + MAT_IDX_W'(beat_r);
+    gram_last_r <= beat_last && job_r.fold_last;
 
-    // filter row k, antenna a of the plane
+    // filter row k, antenna a of the plane, from the column fold that holds it
     for (int a = 0; a < int'(PLANE_ANT); a++) begin
       int   q;
       int   c;
+      int   local_ant;
       acc_t re;
       acc_t im;
-      q  = ((a >> D_SHIFT) << 1) + ((a & int'(D_MASK)) >> Q_SHIFT);
-      c  = a & int'(Q_MASK);
+      local_ant = a - int'(job_r.col_fold) * int'(FOLD_ANT);
+      q = local_ant >> Q_SHIFT;
+      c = local_ant & int'(Q_MASK);
       re = '0;
       im = '0;
-      if (a < 2 * int'(D) && (!job_r.n8 || a < PLANE_ANT / 2) && row < int'(Q)) begin
+      if (local_ant >= 0 && local_ant < int'(FOLD_ANT) && (!job_r.n8 || a < PLANE_ANT / 2) &&
+          row < int'(Q)) begin
         re = i_shadow[q][row][c][ACC_W-1:0];
         im = i_shadow[q][row][c][CPLX_ACC_W-1:ACC_W];
       end
       flt_sel_re_r[a] <= re;
       flt_sel_im_r[a] <= im;
     end
-    if (row < int'(Q)) begin
-      flt_sel_shift_r <= shift_r[row];
+    if (int'(job_r.row_base) + row < int'(MAX_ROWS)) begin
+      flt_sel_shift_r <= shift_r[int'(job_r.row_base)+row];
     end
-    flt_sel_slot_r <= job_r.group[0];
-    flt_sel_word_r <= job_r.flt_base + FLT_WORD_W'(beat_r);
+    flt_sel_write_r <= job_r.flt_write;
+    flt_sel_col_r   <= job_r.col_fold;
+    flt_sel_row_r   <= beat_r;
+    flt_sel_slot_r  <= job_r.group[0];
+    flt_sel_word_r  <= job_r.flt_base + FLT_WORD_W'(beat_r);
 
-    // detection, two elements of one quadrant
+    // detection, two elements of one quadrant slot and every layer tile of them
     begin
-      int e;
-      int q;
+      int tiles;
+      int group_slot;
+      int slot;
+      int quad;
       int c;
-      e = 2 * pair;
-      q = e >> Q_SHIFT;
-      c = e & (int'(Q) - 1);
+      int e;
+      tiles = 1 << job_r.tile_shift;
+      group_slot = (2 * pair) >> Q_SHIFT;
+      c = (2 * pair) & int'(Q_MASK);
+      slot = (int'(job_r.fold) << (2 - int'(job_r.tile_shift))) + group_slot;
+      e = slot * int'(Q) + c;
       o_det.values <= '0;
-      if (pair < int'(D)) begin
-        for (int k = 0; k < int'(Q); k++) begin
-          o_det.values[k] <= i_shadow[q][k][c];
-          o_det.values[MAX_UL_LAYERS+k] <= i_shadow[q][k][c+1];
+      if (pair < int'(D) && slot < 4) begin
+        for (int t = 0; t < 4; t++) begin
+          quad = (group_slot << job_r.tile_shift) + t;
+          for (int k = 0; k < int'(Q); k++) begin
+            if (t < tiles && quad < 4 && t * int'(Q) + k < int'(MAX_UL_LAYERS)) begin
+              o_det.values[t*Q+k] <= i_shadow[quad][k][c];
+              o_det.values[MAX_UL_LAYERS+t*Q+k] <= i_shadow[quad][k][c+1];
+            end
+          end
         end
         o_det.elem_valid <= {job_r.elem_valid[e+1], job_r.elem_valid[e]};
-        if (q < int'(job_r.quad_next)) begin
+        if (slot < int'(job_r.quad_next)) begin
           o_det.group <= job_r.group;
           o_det.elem  <= job_r.elem_first + ELEM_W'(e);
         end else begin
@@ -223,7 +257,7 @@ module sq_array_drain
         end
       end
       o_det.epoch <= job_r.epoch;
-      o_det.pass_last <= beat_last;
+      o_det.pass_last <= beat_last && job_r.fold_last;
     end
   end
 
@@ -239,8 +273,11 @@ module sq_array_drain
       flt_pre_im_r[a] <= round_pre(flt_sel_im_r[a], flt_sel_shift_r);
       flt_inc_r[a] <= flt_sel_shift_r > 0 && flt_sel_shift_r < SHIFT_W'(48);
     end
-    flt_slot_r <= flt_sel_slot_r;
-    flt_word_r <= flt_sel_word_r;
+    flt_write_r <= flt_sel_write_r;
+    flt_col_r   <= flt_sel_col_r;
+    flt_row_r   <= flt_sel_row_r;
+    flt_slot_r  <= flt_sel_slot_r;
+    flt_word_r  <= flt_sel_word_r;
   end
 
   // gram sum and filter rounding
@@ -250,7 +287,7 @@ module sq_array_drain
       o_flt_wr_en  <= 1'b0;
     end else begin
       o_gram_valid <= gram_v_r;
-      o_flt_wr_en  <= flt_v_r;
+      o_flt_wr_en  <= flt_v_r && flt_write_r;
     end
     o_gram.epoch <= gram_epoch_r;
     o_gram.retry <= gram_retry_r;
@@ -260,7 +297,19 @@ module sq_array_drain
     o_gram.last <= gram_last_r;
     o_gram.values <= '0;
     for (int j = 0; j < int'(Q); j++) begin
-      o_gram.values[j] <= cadd(pair01_r[j], pair23_r[j]);
+      if (!gram_tiled_r) begin
+        o_gram.values[j] <= cadd(pair01_r[j], pair23_r[j]);
+      end
+    end
+    if (gram_tiled_r) begin
+      for (int quad = 0; quad < 4; quad++) begin
+        for (int j = 0; j < int'(Q); j++) begin
+          if (quad * int'(Q) + j < int'(MAX_LAYERS)) begin
+            o_gram.values[quad*int'(Q)+j] <= (quad == 0) ? pair01_r[j] :
+                (quad == 1) ? pair23_r[j] : gram_hi_r[quad-2][j];
+          end
+        end
+      end
     end
     o_flt_wr_slot <= flt_slot_r;
     o_flt_wr_word <= flt_word_r;
@@ -268,6 +317,21 @@ module sq_array_drain
       o_flt_wr_data[a*CPLX16_W+:CPLX16_W] <= {
         round_sat(flt_pre_im_r[a], flt_inc_r[a]), round_sat(flt_pre_re_r[a], flt_inc_r[a])
       };
+      if (COL_SPLIT && flt_col_r && a < int'(HOLD_LANES) && int'(flt_row_r) < int'(Q)) begin
+        o_flt_wr_data[a*CPLX16_W+:CPLX16_W] <= flt_hold_r[flt_row_r][a];
+      end
+    end
+  end
+
+  // The first column fold of a row tile is held here and written with the second, because the
+  // filter store has no write mask.
+  always_ff @(posedge i_clk) begin
+    if (COL_SPLIT && flt_v_r && !flt_col_r && int'(flt_row_r) < int'(Q)) begin
+      for (int a = 0; a < int'(HOLD_LANES); a++) begin
+        flt_hold_r[flt_row_r][a] <= {
+          round_sat(flt_pre_im_r[a], flt_inc_r[a]), round_sat(flt_pre_re_r[a], flt_inc_r[a])
+        };
+      end
     end
   end
 

@@ -13,6 +13,9 @@ package sq_array_pkg;
   localparam int unsigned FLT_DRAIN_LAT = 3;
 
   localparam int unsigned MAX_PASS_ELEMS = 32;
+  localparam int unsigned MAX_ROWS = MAX_UL_LAYERS;
+  localparam int unsigned FOLD_W = 4;
+  localparam int unsigned BEAT_W = 5;
   localparam int unsigned SLOT_CNT_W = 7;
   localparam int unsigned INDEX_W = 4;
   localparam int unsigned QUAD_W = 3;
@@ -60,6 +63,14 @@ package sq_array_pkg;
     logic [FLT_WORD_W-1:0] flt_base;
     logic n8;
     logic [LAYER_W-1:0] layers;
+    logic [FOLD_W-1:0] fold;
+    logic fold_last;
+    logic tiled;
+    logic [1:0] tile_shift;
+    logic [LAYER_W-1:0] row_base;
+    logic col_fold;
+    logic flt_write;
+    logic [BEAT_W-1:0] beats;
   } arr_op_t;
 
 endpackage

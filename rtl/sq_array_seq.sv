@@ -28,8 +28,14 @@ module sq_array_seq
   localparam int unsigned PAIRS = D;
   localparam int unsigned CNT_W = SLOT_CNT_W + 1;
   localparam int unsigned FLT_TAIL = OP_TAP + CELL_STAGES + FLT_DRAIN_LAT + 2;
+  localparam bit COL_SPLIT = PLANE_ANT > 4 * Q;
+
+  if (FLT_TAIL != ARRAY_FLT_TAIL) begin : g_tail_check
+    $error("ARRAY_FLT_TAIL of sq_pkg does not match the array pipeline");
+  end
 
   typedef struct packed {
+    logic [FOLD_W-1:0] fold;
     logic [PLANE_W:0] plane;
     logic [SLOT_CNT_W-1:0] step;
   } pos_t;
@@ -38,22 +44,60 @@ module sq_array_seq
   logic n8;
   logic [PLANE_W:0] planes;
   logic [LAYER_W-1:0] layers;
+  logic [LAYER_W-1:0] plane_ants;
+  logic tiled;
+  logic col_split;
+  logic [1:0] tile_shift;
+  logic [FOLD_W-1:0] row_tiles;
+  logic [FOLD_W-1:0] gram_folds;
+  logic [FOLD_W-1:0] flt_folds;
+  logic [FOLD_W-1:0] det_folds;
   logic [LAYER_W-1:0] gram_plane_len;
   logic [LAYER_W-1:0] gram_words;
   logic [LAYER_W-1:0] gram_red;
+  logic [LAYER_W-1:0] gram_late;
   logic [CNT_W-1:0] gram_len;
   logic [CNT_W-1:0] det_copy;
+  logic [CNT_W-1:0] flt_plane_len;
   logic [CNT_W-1:0] flt_window;
 
+  // rows of one row tile of Q layers
+  function automatic logic [BEAT_W-1:0] tile_rows(input logic [FOLD_W-1:0] tile);
+    int rest;
+    rest = int'(layers) - (int'(tile) << Q_SHIFT);
+    return BEAT_W'((rest > int'(Q)) ? int'(Q) : rest);
+  endfunction
+
+  // Above D / 2 layers the quadrants split the output into row and column tiles of D / 2 and the
+  // pass runs once per row tile (a fold), instead of splitting the reduction four ways.
   assign n8 = i_job.antennas == ANT_W'(8);
   assign planes = i_job.planes;
   assign layers = i_job.layers;
-  assign gram_plane_len = (layers > LAYER_W'(4)) ? layers : LAYER_W'(4);
+  assign plane_ants = n8 ? LAYER_W'(PLANE_ANT / 2) : LAYER_W'(PLANE_ANT);
+  assign tiled = layers > LAYER_W'(Q);
+  assign col_split = COL_SPLIT && !n8;
+  assign tile_shift = (layers <= LAYER_W'(Q)) ? 2'd0 : (layers <= LAYER_W'(2 * Q)) ? 2'd1 : 2'd2;
+  assign row_tiles = FOLD_W'((layers + LAYER_W'(Q - 1)) >> Q_SHIFT);
+  assign gram_folds = tiled ? row_tiles : FOLD_W'(1);
+  assign flt_folds = row_tiles << col_split;
+  assign det_folds = FOLD_W'(1) << tile_shift;
   assign gram_words = n8 ? (layers + LAYER_W'(1)) >> 1 : layers;
-  assign gram_red = n8 ? LAYER_W'(2) : LAYER_W'(4);
+  assign gram_red = tiled ? plane_ants : n8 ? LAYER_W'(2) : LAYER_W'(4);
+  assign gram_late = (gram_words > LAYER_W'(GRAM_LEAD)) ? gram_words - LAYER_W'(GRAM_LEAD) : '0;
+
+  // a plane window reads L words and reduces in its last slots, after the last word has landed
+  always_comb begin
+    gram_plane_len = (layers > LAYER_W'(4)) ? layers : LAYER_W'(4);
+    if (gram_red + gram_late > gram_plane_len) begin
+      gram_plane_len = gram_red + gram_late;
+    end
+  end
+
   assign gram_len = CNT_W'(gram_plane_len) * CNT_W'(planes);
   assign det_copy = CNT_W'(DET_PLANE_SLOTS) * (CNT_W'(planes) - 1) + (n8 ? CNT_W'(7) : CNT_W'(15));
-  assign flt_window = (CNT_W'(planes) - 1) * CNT_W'(layers);
+  assign flt_plane_len = CNT_W'(flt_folds) * CNT_W'(layers);
+  assign flt_window = (CNT_W'(planes) - 1) * ((flt_plane_len < CNT_W'(DET_PLANE_SLOTS)) ?
+      flt_plane_len : CNT_W'(DET_PLANE_SLOTS));
 
   // pending and active commands
   logic queued_v_r;
@@ -144,17 +188,17 @@ module sq_array_seq
       PH_GRAM: begin
         at_start   = pos.plane == '0 && pos.step == '0;
         slot_copy  = gram_len - 1;
-        slot_drain = CNT_W'(layers);
+        slot_drain = CNT_W'(tile_rows(pos.fold));
       end
       PH_FILTER: begin
         at_start   = pos.step == '0;
         slot_copy  = CNT_W'(layers) - 1;
-        slot_drain = CNT_W'(layers);
+        slot_drain = CNT_W'(tile_rows(pos.fold >> col_split));
       end
       PH_DETECT: begin
         at_start   = pos.plane == '0 && pos.step == '0;
         slot_copy  = det_copy;
-        slot_drain = CNT_W'(D);
+        slot_drain = CNT_W'(D >> tile_shift);
       end
       default: begin
       end
@@ -176,12 +220,19 @@ module sq_array_seq
   always_comb begin
     logic [PLANE_W:0] last_plane;
     logic plane_end;
+    logic last_fold;
+    logic bank_flip;
+    logic [FOLD_W-1:0] flt_tile;
     logic [SLOT_CNT_W-1:0] red_first;
     int pair;
     int elem;
     int rel;
     logic [SMP_ADDR_W:0] addr;
     last_plane = planes - 1;
+    last_fold = 1'b0;
+    flt_tile = '0;
+    // plane windows alternate between the two staging banks, also across folds of one plane
+    bank_flip = pos.plane[0] ^ (pos.fold[0] && planes == (PLANE_W + 1)'(1));
     red_first = '0;
     pair = 0;
     elem = 0;
@@ -208,30 +259,38 @@ module sq_array_seq
     op.layers = layers;
     op.index = INDEX_W'(pos.step);
     op.flt_base = FLT_WORD_W'(pos.plane * layers);
+    op.fold = pos.fold;
+    op.tiled = tiled;
+    op.tile_shift = tile_shift;
 
     unique case (slot_cmd.phase)
       PH_GRAM: begin
         red_first = SLOT_CNT_W'(gram_plane_len - gram_red);
         plane_end = pos.step == SLOT_CNT_W'(gram_plane_len - 1);
+        last_fold = pos.fold == gram_folds - 1;
         pass_end = plane_end && pos.plane == last_plane;
-        cmd_end = pass_end;
+        cmd_end = pass_end && last_fold;
         ch_rd.en = pos.step < SLOT_CNT_W'(gram_words);
         ch_rd.gram = 1'b1;
         ch_rd.slot = slot_cmd.ch_slot;
         ch_rd.word = n8 ? CH_WORD_W'(pos.step) : CH_WORD_W'(pos.plane * layers + pos.step);
-        ch_rd.bank = gram_bank_r ^ pos.plane[0];
+        ch_rd.bank = gram_bank_r ^ bank_flip;
         ch_rd.index = INDEX_W'(pos.step);
         ch_rd.n8 = n8;
         op.acc = pos.step >= red_first;
         op.index = INDEX_W'(pos.step - red_first);
         op.first = pos.plane == '0 && pos.step == red_first;
         op.last = pass_end;
-        op.bank = gram_bank_r ^ pos.plane[0];
+        op.bank = gram_bank_r ^ bank_flip;
+        op.row_base = LAYER_W'(pos.fold) << Q_SHIFT;
+        op.beats = tiled ? tile_rows(pos.fold) : BEAT_W'(layers);
       end
       PH_FILTER: begin
+        flt_tile = pos.fold >> col_split;
         plane_end = pos.step == SLOT_CNT_W'(layers - 1);
+        last_fold = pos.fold == flt_folds - 1;
         pass_end = plane_end;
-        cmd_end = plane_end && pos.plane == last_plane;
+        cmd_end = plane_end && pos.plane == last_plane && last_fold;
         ch_rd.en = 1'b1;
         ch_rd.slot = slot_cmd.ch_slot;
         ch_rd.word = n8 ? CH_WORD_W'(pos.step >> 1) : CH_WORD_W'(pos.plane * layers + pos.step);
@@ -240,13 +299,19 @@ module sq_array_seq
         op.acc = 1'b1;
         op.first = pos.step == '0;
         op.last = plane_end;
+        op.row_base = LAYER_W'(flt_tile) << Q_SHIFT;
+        op.col_fold = col_split && pos.fold[0];
+        op.flt_write = !col_split || pos.fold[0];
+        op.flt_base = FLT_WORD_W'(pos.plane * layers) + (FLT_WORD_W'(flt_tile) << Q_SHIFT);
+        op.beats = tile_rows(flt_tile);
       end
       PH_DETECT: begin
         pair = int'(pos.step);
         plane_end = pos.step == SLOT_CNT_W'(DET_PLANE_SLOTS - 1);
+        last_fold = pos.fold == det_folds - 1;
         pass_end = plane_end && pos.plane == last_plane;
-        cmd_end = pass_end;
-        det_rd.bank = det_bank_r ^ pos.plane[0];
+        cmd_end = pass_end && last_fold;
+        det_rd.bank = det_bank_r ^ bank_flip;
         det_rd.index = INDEX_W'(pos.step);
         det_rd.n8 = n8;
         if (pair < int'(PAIRS)) begin
@@ -281,7 +346,8 @@ module sq_array_seq
         op.acc = pos.step < (n8 ? SLOT_CNT_W'(8) : SLOT_CNT_W'(16));
         op.first = pos.plane == '0 && pos.step == '0;
         op.last = pos.plane == last_plane && pos.step == (n8 ? SLOT_CNT_W'(7) : SLOT_CNT_W'(15));
-        op.bank = det_bank_r ^ pos.plane[0];
+        op.bank = det_bank_r ^ bank_flip;
+        op.beats = BEAT_W'(D >> tile_shift);
       end
       default: begin
       end
@@ -289,13 +355,20 @@ module sq_array_seq
 
     op.valid = 1'b1;
     op.cmd_last = cmd_end;
+    op.fold_last = last_fold;
 
+    // folds run inside a plane for the filter and around all planes otherwise
     pos_nxt = pos;
-    if (plane_end) begin
-      pos_nxt.step  = '0;
-      pos_nxt.plane = pos.plane + 1;
-    end else begin
+    if (!plane_end) begin
       pos_nxt.step = pos.step + 1;
+    end else if (slot_cmd.phase == PH_FILTER) begin
+      pos_nxt.step  = '0;
+      pos_nxt.fold  = last_fold ? '0 : pos.fold + 1;
+      pos_nxt.plane = last_fold ? pos.plane + 1 : pos.plane;
+    end else begin
+      pos_nxt.step  = '0;
+      pos_nxt.plane = (pos.plane == last_plane) ? '0 : pos.plane + 1;
+      pos_nxt.fold  = (pos.plane == last_plane) ? pos.fold + 1 : pos.fold;
     end
   end
 
@@ -344,13 +417,11 @@ module sq_array_seq
       end else if (gap_r != '0) begin
         gap_r <= gap_r - 1;
       end
-      if (emit && pass_end && planes == (PLANE_W + 1)'(1)) begin
-        if (slot_cmd.phase == PH_GRAM) begin
-          gram_bank_r <= !gram_bank_r;
-        end
-        if (slot_cmd.phase == PH_DETECT) begin
-          det_bank_r <= !det_bank_r;
-        end
+      if (emit && cmd_end && slot_cmd.phase == PH_GRAM) begin
+        gram_bank_r <= !op.bank;
+      end
+      if (emit && cmd_end && slot_cmd.phase == PH_DETECT) begin
+        det_bank_r <= !op.bank;
       end
       for (int s = 0; s < int'(FLT_SLOTS); s++) begin
         if (emit && cmd_end && slot_cmd.phase == PH_FILTER && slot_cmd.group[0] == 1'(s)) begin
@@ -400,7 +471,7 @@ module sq_array_seq
 
   shape_supported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid |-> 32'(i_job.layers) <= Q && (D >= 16 || i_job.antennas == ANT_W'(8)))
+      i_cmd_valid |-> 32'(i_job.layers) <= 4 * Q && 32'(i_job.layers) <= MAX_ROWS)
   else $error("job shape not supported at this array size");
 `endif
 

@@ -32,22 +32,19 @@ module sq_array_stage
 
   localparam int unsigned Q = D / 2;
   localparam int unsigned ELEMS = 2 * D;
-  localparam int unsigned LANES = (D >= 8) ? PLANE_ANT : PLANE_ANT / 2;
+  localparam int unsigned LANES = PLANE_ANT;
   localparam int unsigned HALF_LANES = PLANE_ANT / 2;
 
   typedef logic [LANES-1:0][CPLX16_W-1:0] lanes_t;
 
   lanes_t smp_r[2][ELEMS];
-  lanes_t flt_r[2][2][Q];
-  lanes_t gram_r[2][Q];
+  lanes_t flt_r[2][2][MAX_ROWS];
+  lanes_t gram_r[2][MAX_ROWS];
   logic [FLT_DELAY-1:0][SMP_DATA_W-1:0] flt_delay_r;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // the small build stages only the lower half of a word
   function automatic lanes_t low_lanes(input logic [SMP_DATA_W-1:0] word);
     return word[LANES*CPLX16_W-1:0];
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   function automatic lanes_t high_lanes(input logic [SMP_DATA_W-1:0] word);
     lanes_t out;
@@ -72,7 +69,7 @@ module sq_array_stage
       smp_r[i_det_land.bank][2*pair+1] <= low_lanes(i_smp_data[1]);
     end
     for (int port = 0; port < 2; port++) begin
-      if (i_det_land.flt_en[port] && pair < int'(Q)) begin
+      if (i_det_land.flt_en[port] && pair < int'(MAX_ROWS)) begin
         flt_r[port][i_det_land.bank][pair] <= low_lanes(i_flt_data[port]);
       end
     end
@@ -84,13 +81,13 @@ module sq_array_stage
     layer = int'(i_ch_land.index);
     if (i_ch_land.en && i_ch_land.gram) begin
       if (i_ch_land.n8) begin
-        if (2 * layer < int'(Q)) begin
+        if (2 * layer < int'(MAX_ROWS)) begin
           gram_r[i_ch_land.bank][2*layer] <= low_lanes(i_ch_data);
         end
-        if (2 * layer + 1 < int'(Q)) begin
+        if (2 * layer + 1 < int'(MAX_ROWS)) begin
           gram_r[i_ch_land.bank][2*layer+1] <= high_lanes(i_ch_data);
         end
-      end else if (layer < int'(Q)) begin
+      end else if (layer < int'(MAX_ROWS)) begin
         gram_r[i_ch_land.bank][layer] <= low_lanes(i_ch_data);
       end
     end
@@ -109,36 +106,56 @@ module sq_array_stage
     int   index;
     int   layers;
     int   ants;
+    int   row_base;
     int   gram_ant;
     int   flt_ant;
     int   flt_lane;
+    int   tiles;
+    int   tile;
+    int   quad_elem;
     logic det_port;
     gram_ant = 0;
     flt_ant = 0;
     flt_lane = 0;
+    tile = 0;
+    quad_elem = 0;
     det_port = 1'b0;
     index = int'(i_op.index);
     layers = int'(i_op.layers);
+    row_base = int'(i_op.row_base);
+    tiles = 1 << i_op.tile_shift;
     ants = i_op.n8 ? HALF_LANES : PLANE_ANT;
     o_row = '0;
     o_col = '0;
     for (int q = 0; q < 4; q++) begin
       unique case (i_op.phase)
         PH_GRAM: begin
-          gram_ant = i_op.n8 ? 2 * q + index : 4 * q + index;
-          for (int k = 0; k < int'(Q); k++) begin
-            if (k < layers && gram_ant < int'(LANES)) begin
-              o_row[q][k] = gram_r[i_op.bank][k][gram_ant];
-              o_col[q][k] = gram_r[i_op.bank][k][gram_ant];
+          if (Q < MAX_ROWS && i_op.tiled) begin
+            // quadrant q holds columns q * Q on, the fold holds rows row_base on
+            for (int k = 0; k < int'(Q); k++) begin
+              if (row_base + k < layers && row_base + k < int'(MAX_ROWS)) begin
+                o_row[q][k] = gram_r[i_op.bank][row_base+k][index];
+              end
+              if (q * int'(Q) + k < layers && q * int'(Q) + k < int'(MAX_ROWS)) begin
+                o_col[q][k] = gram_r[i_op.bank][q*Q+k][index];
+              end
+            end
+          end else begin
+            gram_ant = i_op.n8 ? 2 * q + index : 4 * q + index;
+            for (int k = 0; k < int'(Q); k++) begin
+              if (k < layers && gram_ant < int'(LANES)) begin
+                o_row[q][k] = gram_r[i_op.bank][k][gram_ant];
+                o_col[q][k] = gram_r[i_op.bank][k][gram_ant];
+              end
             end
           end
         end
         PH_FILTER: begin
           for (int k = 0; k < int'(Q); k++) begin
-            if (k < layers) begin
+            if (row_base + k < layers) begin
               o_row[q][k] = i_coef_col[k];
             end
-            flt_ant  = (q >> 1) * int'(D) + (q & 1) * int'(Q) + k;
+            flt_ant  = int'(i_op.col_fold) * 4 * int'(Q) + q * int'(Q) + k;
             flt_lane = (i_op.n8 && i_op.index[0]) ? flt_ant + HALF_LANES : flt_ant;
             if (flt_ant < ants) begin
               o_col[q][k] = flt_delay_r[FLT_DELAY-1][flt_lane*CPLX16_W+:CPLX16_W];
@@ -146,13 +163,17 @@ module sq_array_stage
           end
         end
         PH_DETECT: begin
-          det_port = q >= int'(i_op.quad_next);
+          // quadrant q takes layer tile q mod tiles of the elements of quadrant slot quad_elem
+          tile = q & (tiles - 1);
+          quad_elem = (int'(i_op.fold) << (2 - int'(i_op.tile_shift))) + (q >> i_op.tile_shift);
+          det_port = quad_elem >= int'(i_op.quad_next);
           for (int k = 0; k < int'(Q); k++) begin
-            if (k < layers && index < int'(LANES)) begin
-              o_row[q][k] = flt_r[det_port][i_op.bank][k][index];
+            if (tile * int'(Q) + k < layers && tile * int'(Q) + k < int'(MAX_ROWS) &&
+                index < int'(LANES)) begin
+              o_row[q][k] = flt_r[det_port][i_op.bank][tile*Q+k][index];
             end
-            if (i_op.elem_valid[q*Q+k] && index < int'(LANES)) begin
-              o_col[q][k] = smp_r[i_op.bank][q*Q+k][index];
+            if (quad_elem < 4 && i_op.elem_valid[quad_elem*Q+k] && index < int'(LANES)) begin
+              o_col[q][k] = smp_r[i_op.bank][quad_elem*Q+k][index];
             end
           end
         end
@@ -177,7 +198,7 @@ module sq_array_stage
 
   filter_landing_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (|i_det_land.flt_en) |-> 32'(i_det_land.index) < Q)
+      (|i_det_land.flt_en) |-> 32'(i_det_land.index) < MAX_ROWS)
   else $error("filter word landing outside the transpose");
 
   operand_lane_in_range :

@@ -60,6 +60,8 @@ package sq_pkg;
   localparam int unsigned FLT_WORD_W = 6;
   localparam int unsigned HBUF_RD_LAT = 2;
   localparam int unsigned OUT_CREDITS = 4;
+  // cycles from the last slot of a filter command to its last filter store write
+  localparam int unsigned ARRAY_FLT_TAIL = HBUF_RD_LAT + 25;
 
   // gauss-jordan
   localparam int unsigned MAT_SLOTS = 8;

@@ -396,7 +396,7 @@ module tb_array;
           if (g >= sh.groups || e >= elems[g]) begin
             ok = 1'b0;
           end else begin
-            for (int k = 0; k < int'(Q); k++) begin
+            for (int k = 0; k < int'(MAX_UL_LAYERS); k++) begin
               longint re, im;
               re = 0;
               im = 0;
@@ -630,14 +630,40 @@ module tb_array;
     // pass lengths, exact where the command stream never waits on a gate
     gram_cycles = cycles_phase[PH_GRAM] - base_phase[PH_GRAM];
     det_cycles  = cycles_phase[PH_DETECT] - base_phase[PH_DETECT];
-    check(gram_cycles >= gram_cmds * planes * ((s.layers > 4) ? s.layers : 4),
-          "gram pass length at least P*max(L,4)");
-    check(det_cycles >= det_passes * 16 * planes, "detection pass length at least 16*P");
+    check(gram_cycles >= gram_cmds * gram_len(s), $sformatf(
+          "gram pass length at least %0d", gram_len(s)));
+    check(det_cycles >= det_passes * det_len(s), $sformatf(
+          "detection pass length at least %0d", det_len(s)));
     if (s.exact) begin
-      check(gram_cycles == gram_cmds * planes * s.layers, "gram pass length is P*L");
-      check(det_cycles == det_passes * 16 * planes, "detection pass length is 16*P");
+      check(gram_cycles == gram_cmds * gram_len(s), $sformatf("gram pass length is %0d", gram_len(s)
+            ));
+      check(det_cycles == det_passes * det_len(s), $sformatf(
+            "detection pass length is %0d", det_len(s)));
     end
   endtask
+
+  // stall-free pass lengths of the array chapter
+  function automatic int gram_len(shape_t s);
+    int ants;
+    int words;
+    int reduce;
+    int window;
+    int folds;
+    ants   = (s.ants == 8) ? 8 : 16;
+    words  = (s.ants == 8) ? (s.layers + 1) / 2 : s.layers;
+    reduce = (s.layers > int'(Q)) ? ants : ants / 4;
+    window = (s.layers > 4) ? s.layers : 4;
+    if (reduce + ((words > 4) ? words - 4 : 0) > window)
+      window = reduce + ((words > 4) ? words - 4 : 0);
+    folds = (s.layers > int'(Q)) ? (s.layers + int'(Q) - 1) / int'(Q) : 1;
+    return folds * planes * window;
+  endfunction
+
+  function automatic int det_len(shape_t s);
+    int folds;
+    folds = (s.layers <= int'(Q)) ? 1 : (s.layers <= 2 * int'(Q)) ? 2 : 4;
+    return folds * 16 * planes;
+  endfunction
 
   function automatic shape_t make_shape(string name, int ants, int layers, int gsize, int symbols,
                                         int groups, int last_gsize, int smp_start, bit random_valid,
@@ -684,6 +710,14 @@ module tb_array;
       run_shape(make_shape("n8_l2", 8, 2, 1, 2, 5, 1, 750, 1'b0));
       run_shape(make_shape("n8_l1", 8, 1, 2, 1, 4, 1, 10, 1'b1));
       run_shape(make_shape("n8_l2_s3", 8, 2, 1, 3, 3, 1, 300, 1'b1));
+      run_shape(make_shape("n64_l8", 64, 8, 1, 2, 3, 1, 700, 1'b0));
+      run_shape(make_shape("n64_l5", 64, 5, 1, 1, 3, 1, 100, 1'b1));
+      run_shape(make_shape("n32_l3_partial", 32, 3, 2, 1, 3, 1, 760, 1'b1));
+      run_shape(make_shape("n16_l4", 16, 4, 2, 2, 3, 2, 0, 1'b0));
+      run_shape(make_shape("n16_l7", 16, 7, 1, 1, 3, 1, 500, 1'b1));
+      run_shape(make_shape("n8_l8", 8, 8, 1, 3, 3, 1, 740, 1'b0, 1'b1));
+      run_shape(make_shape("n32_l1", 32, 1, 4, 1, 2, 1, 3, 1'b1));
+      run_shape(make_shape("n64_l8_s7", 64, 8, 1, 7, 2, 1, 40, 1'b0, 1'b1));
     end
 
     $display("%0d passed, %0d failed", passed, failed);
