@@ -1,6 +1,8 @@
 module sq_jobq_cost
   import sq_pkg::*;
-(
+#(
+    parameter int unsigned D = 16
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -25,56 +27,142 @@ module sq_jobq_cost
   localparam int unsigned GS_W = 6;
   localparam int unsigned TRI_W = 8;
   localparam int unsigned APPLY_W = 16;
-  localparam int unsigned GF_W = 9;
-  localparam int unsigned UL_FILTER_GAP = 8;
+  localparam int unsigned GF_W = 12;
+  localparam int unsigned CHUNK_CYC_W = 10;
+  localparam int unsigned SHAPES = 2 * 4 * NUM_L;
+  localparam int unsigned Q = D / 2;
+  // a UL chunk is one detection pass of 2D elements, a DL chunk is 8 elements
+  localparam int unsigned UL_CHUNK_SHIFT = $clog2(D / 2);
+  localparam int unsigned DL_CHUNK_SHIFT = 1;
+  localparam int unsigned DL_SCALE = (16 / D) * (16 / D);
 
   typedef logic [NUM_L-1:0][INV_CYC_W-1:0] inv_table_t;
+  typedef logic [SHAPES-1:0][GF_W-1:0] fixed_table_t;
+  typedef logic [SHAPES-1:0][CHUNK_CYC_W-1:0] chunk_table_t;
 
-  // inversion cycles per group, the batch interval of the engine for L layers
+  function automatic int max2(input int a, input int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int min2(input int a, input int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Gram, filter and gate cycles of one group, the same for every group of a job. Entry
+  // dir * 128 + log2(N / 8) * 32 + L, and the UL terms follow the pass lengths of the array.
+  function automatic fixed_table_t fixed_table();
+    fixed_table_t table_value;
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int ant_class = 0; ant_class < 4; ant_class++) begin
+        for (int l = 0; l < int'(NUM_L); l++) begin
+          int n;
+          int ants;
+          int planes;
+          int row_tiles;
+          int gram_folds;
+          int flt_folds;
+          int reduce;
+          int words;
+          int window;
+          int layer_tiles;
+          int drain_left;
+          int flt_window;
+          int cycles;
+          n = 8 << ant_class;
+          ants = min2(n, int'(PLANE_ANT));
+          planes = n / ants;
+          if (dir == 0) begin
+            row_tiles = max2((l + int'(Q) - 1) / int'(Q), 1);
+            gram_folds = (l > int'(Q)) ? row_tiles : 1;
+            flt_folds = (n > 8 && int'(PLANE_ANT) > 2 * int'(D)) ?
+                row_tiles * int'(PLANE_ANT) / (2 * int'(D)) : row_tiles;
+            reduce = (l > int'(Q)) ? ants : ants / 4;
+            words = (n == 8) ? (l + 1) / 2 : l;
+            window = max2(max2(l, 4), reduce + max2(words - 4, 0));
+            layer_tiles = (l <= int'(Q)) ? 1 : (l <= 2 * int'(Q)) ? 2 : 4;
+            drain_left = max2(min2(l, int'(Q)) - 1, int'(D) / layer_tiles - 1 - (16 - ants));
+            flt_window = (planes - 1) * min2(flt_folds * l, 16);
+            cycles = gram_folds * planes * window + max2(0, drain_left + 1 - planes * window);
+            cycles += flt_folds * planes * l + max2(0, drain_left + 1 - l);
+            cycles += 2 * max2(0, int'(ARRAY_FLT_TAIL) - flt_window);
+          end else begin
+            cycles = (n + planes * l) * int'(DL_SCALE);
+          end
+          table_value[dir*4*NUM_L+ant_class*NUM_L+l] = GF_W'(min2(cycles, (1 << GF_W) - 1));
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  // cycles of one chunk of elements
+  function automatic chunk_table_t chunk_table();
+    chunk_table_t table_value;
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int ant_class = 0; ant_class < 4; ant_class++) begin
+        for (int l = 0; l < int'(NUM_L); l++) begin
+          int n;
+          int planes;
+          int cycles;
+          n = 8 << ant_class;
+          planes = max2(n / int'(PLANE_ANT), 1);
+          if (dir == 0) begin
+            cycles = ((l <= int'(Q)) ? 1 : (l <= 2 * int'(Q)) ? 2 : 4) * 16 * planes;
+          end else begin
+            cycles = planes * max2(l, int'(MAX_DL_LAYERS)) / 2 * int'(DL_SCALE);
+          end
+          table_value[dir*4*NUM_L+ant_class*NUM_L+l] =
+              CHUNK_CYC_W'(min2(cycles, (1 << CHUNK_CYC_W) - 1));
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  // Inversion cycles per group, at least the batch interval of the engine for L layers. Up to
+  // eight layers the interleaved pipeline latency bounds it, above eight the lane beats per row.
   function automatic inv_table_t inv_table();
     inv_table_t table_value;
     for (int l = 0; l < NUM_L; l++) begin
       if (l <= int'(MAX_UL_LAYERS)) begin
-        table_value[l] = INV_CYC_W'((5 * l * l * l + 15) / 16);
+        table_value[l] = INV_CYC_W'(20 * l);
       end else begin
-        table_value[l] = INV_CYC_W'((75 * l * l * l + 255) / 256);
+        table_value[l] = INV_CYC_W'((75 * l * l * ((l + 3) / 4) + 63) / 64);
       end
     end
     return table_value;
   endfunction
 
   localparam inv_table_t INV_CYCLES = inv_table();
+  localparam fixed_table_t FIXED_CYCLES = fixed_table();
+  localparam chunk_table_t CHUNK_CYCLES = chunk_table();
 
   logic [STAGES-1:0] stage_valid_r;
 
-  // stage 1: shapes
+  // stage 1: shapes and table entries
   logic [1:0] group_shift;
-  logic [1:0] plane_shift;
+  logic [1:0] ant_class;
   logic [2:0] last_group_prb;
   logic [1:0] prb_span_low;
-  logic s1_dir_r;
-  logic [ANT_W-1:0] s1_antennas_r;
-  logic [1:0] s1_plane_shift_r;
-  logic [2:0] s1_ul_shift_r;
-  logic [LAYER_W-1:0] s1_dl_layers_r;
+  logic [$clog2(SHAPES)-1:0] shape;
+  logic [1:0] s1_chunk_shift_r;
   logic [GROUP_W-1:0] s1_groups_r;
   logic [GS_W-1:0] s1_gs_full_r;
   logic [GS_W-1:0] s1_gs_last_r;
-  logic [7:0] s1_plane_layers_r;
+  logic [GF_W-1:0] s1_fixed_r;
+  logic [CHUNK_CYC_W-1:0] s1_chunk_cycles_r;
   logic [INV_CYC_W-1:0] s1_inv_group_r;
   logic [SLOT_ID_W-1:0] s1_slot_r;
 
-  // stage 2: element chunks, gram and filter, inversion total
+  // stage 2: element chunks, inversion total
   logic [TRI_W-1:0] tri_full;
   logic [TRI_W-1:0] tri_last;
-  logic s2_dir_r;
-  logic [1:0] s2_plane_shift_r;
-  logic [2:0] s2_ul_shift_r;
-  logic [LAYER_W-1:0] s2_dl_layers_r;
+  logic [TRI_W-1:0] chunk_round;
   logic [GROUP_W-1:0] s2_groups_r;
   logic [TRI_W-1:0] s2_chunks_full_r;
   logic [TRI_W-1:0] s2_chunks_last_r;
-  logic [GF_W-1:0] s2_gram_filter_r;
+  logic [CHUNK_CYC_W-1:0] s2_chunk_cycles_r;
+  logic [GF_W-1:0] s2_fixed_r;
   logic [COST_W-1:0] s2_inv_total_r;
 
   // stage 3: apply cycles
@@ -125,7 +213,7 @@ module sq_jobq_cost
   logic sums_within_limit;
 
   logic unused;
-  assign unused = ^{i_job.epoch, i_job.mode, i_job.layers_pad, i_job.prb_first[PRB_W-1:2],
+  assign unused = ^{i_job.epoch, i_job.mode, i_job.planes, i_job.layers_pad, i_job.prb_first[PRB_W-1:2],
       i_job.prb_last[PRB_W-1:2], i_job.noise, i_job.tag, i_job.desc_addr, i_job.h_addr,
       i_job.in_addr, i_job.out_addr, i_job.rec_addr, i_job.ant_sym_stride,
       i_job.ant_plane_stride, i_job.lay_sym_stride};
@@ -155,65 +243,49 @@ module sq_jobq_cost
       3'd4: group_shift = 2'd2;
       default: group_shift = 2'd0;
     endcase
-    unique case (i_job.planes)
-      3'd2: plane_shift = 2'd1;
-      3'd4: plane_shift = 2'd2;
-      default: plane_shift = 2'd0;
+    unique case (i_job.antennas)
+      ANT_W'(16): ant_class = 2'd1;
+      ANT_W'(32): ant_class = 2'd2;
+      ANT_W'(64): ant_class = 2'd3;
+      default: ant_class = 2'd0;
     endcase
   end
 
   // the last group keeps (last - first) mod G + 1 resource blocks
-  assign prb_span_low   = i_job.prb_last[1:0] - i_job.prb_first[1:0];
+  assign prb_span_low = i_job.prb_last[1:0] - i_job.prb_first[1:0];
   assign last_group_prb = 3'(prb_span_low & (2'(i_job.group_prb) - 2'd1)) + 3'd1;
+  assign shape = {i_job.dir, ant_class, i_job.layers};
 
   always_ff @(posedge i_clk) begin
-    s1_dir_r <= i_job.dir;
-    s1_antennas_r <= i_job.antennas;
-    s1_plane_shift_r <= plane_shift;
-    s1_ul_shift_r <= 3'(plane_shift) + 3'd2;
-    s1_dl_layers_r <= (i_job.layers > LAYER_W'(MAX_LAYERS)) ? i_job.layers : LAYER_W'(MAX_LAYERS);
+    s1_chunk_shift_r <= (i_job.dir == DIR_UL) ? 2'(UL_CHUNK_SHIFT) : 2'(DL_CHUNK_SHIFT);
     s1_groups_r <= i_job.groups;
     s1_gs_full_r <= GS_W'(i_job.symbols) << group_shift;
     s1_gs_last_r <= GS_W'(i_job.symbols) * GS_W'(last_group_prb);
-    s1_plane_layers_r <= 8'(i_job.layers) << plane_shift;
+    s1_fixed_r <= FIXED_CYCLES[shape];
+    s1_chunk_cycles_r <= CHUNK_CYCLES[shape];
     s1_inv_group_r <= INV_CYCLES[i_job.layers];
     s1_slot_r <= i_job.slot;
   end
 
-  // stage 2: E = 12 G S, so ceil(E / 8) = ceil(3 G S / 2)
+  // stage 2: E = 12 G S, so a chunk of 4 << shift elements is ceil(3 G S >> shift)
   assign tri_full = TRI_W'(s1_gs_full_r) + (TRI_W'(s1_gs_full_r) << 1);
   assign tri_last = TRI_W'(s1_gs_last_r) + (TRI_W'(s1_gs_last_r) << 1);
+  assign chunk_round = (TRI_W'(1) << s1_chunk_shift_r) - TRI_W'(1);
 
   always_ff @(posedge i_clk) begin
-    s2_dir_r <= s1_dir_r;
-    s2_plane_shift_r <= s1_plane_shift_r;
-    s2_ul_shift_r <= s1_ul_shift_r;
-    s2_dl_layers_r <= s1_dl_layers_r;
     s2_groups_r <= s1_groups_r;
-    if (s1_dir_r == DIR_UL) begin
-      s2_chunks_full_r <= (tri_full + TRI_W'(1)) >> 1;
-      s2_chunks_last_r <= (tri_last + TRI_W'(1)) >> 1;
-      s2_gram_filter_r <= (GF_W'(s1_plane_layers_r) << 1) + GF_W'(UL_FILTER_GAP);
-    end else begin
-      s2_chunks_full_r <= (tri_full + TRI_W'(1)) >> 1;
-      s2_chunks_last_r <= (tri_last + TRI_W'(1)) >> 1;
-      s2_gram_filter_r <= GF_W'(s1_antennas_r) + GF_W'(s1_plane_layers_r);
-    end
+    s2_chunks_full_r <= (tri_full + chunk_round) >> s1_chunk_shift_r;
+    s2_chunks_last_r <= (tri_last + chunk_round) >> s1_chunk_shift_r;
+    s2_chunk_cycles_r <= s1_chunk_cycles_r;
+    s2_fixed_r <= s1_fixed_r;
     s2_inv_total_r <= COST_W'(s1_groups_r) * COST_W'(s1_inv_group_r);
   end
 
-  // stage 3: UL apply is chunks * max(N, 16) / 4, DL apply is chunks * P * max(L, 16) / 2
+  // stage 3
   always_ff @(posedge i_clk) begin
-    if (s2_dir_r == DIR_UL) begin
-      s3_apply_full_r <= APPLY_W'(s2_chunks_full_r) << s2_ul_shift_r;
-      s3_apply_last_r <= APPLY_W'(s2_chunks_last_r) << s2_ul_shift_r;
-    end else begin
-      s3_apply_full_r <= ((APPLY_W'(s2_chunks_full_r) * APPLY_W'(s2_dl_layers_r))
-                          << s2_plane_shift_r) >> 1;
-      s3_apply_last_r <= ((APPLY_W'(s2_chunks_last_r) * APPLY_W'(s2_dl_layers_r))
-                          << s2_plane_shift_r) >> 1;
-    end
-    s3_gram_filter_r <= s2_gram_filter_r;
+    s3_apply_full_r <= APPLY_W'(s2_chunks_full_r) * APPLY_W'(s2_chunk_cycles_r);
+    s3_apply_last_r <= APPLY_W'(s2_chunks_last_r) * APPLY_W'(s2_chunk_cycles_r);
+    s3_gram_filter_r <= s2_fixed_r;
     s3_groups_r <= s2_groups_r;
     s3_inv_total_r <= s2_inv_total_r;
   end

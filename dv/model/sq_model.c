@@ -79,15 +79,65 @@ static uint64_t ceil_div(uint64_t a, uint64_t b)
 
 /* admission cost */
 
+static int array_dim = 16;
+
+void sq_model_set_array_dim(int dim)
+{
+  array_dim = dim;
+}
+
+static uint64_t max_u64(uint64_t a, uint64_t b)
+{
+  return a > b ? a : b;
+}
+
+static uint64_t min_u64(uint64_t a, uint64_t b)
+{
+  return a < b ? a : b;
+}
+
+/* Gram, filter and gate cycles of one uplink group, as the array's pass lengths bound them */
+static uint64_t ul_fixed_cycles(uint64_t n, uint64_t l)
+{
+  uint64_t q = (uint64_t)array_dim / 2, ants = min_u64(n, 16), planes = n / ants;
+  uint64_t row_tiles = l > q ? ceil_div(l, q) : 1;
+  uint64_t gram_folds = l > q ? row_tiles : 1;
+  uint64_t flt_folds = n > 8 && 16 > 4 * q ? row_tiles * 16 / (4 * q) : row_tiles;
+  uint64_t reduce = l > q ? ants : ants / 4;
+  uint64_t words = n == 8 ? (l + 1) / 2 : l;
+  uint64_t window = max_u64(max_u64(l, 4), reduce + (words > 4 ? words - 4 : 0));
+  uint64_t layer_tiles = l <= q ? 1 : l <= 2 * q ? 2 : 4;
+  uint64_t det_beats = (uint64_t)array_dim / layer_tiles;
+  uint64_t drain_left = min_u64(l, q) - 1;
+  uint64_t flt_window = (planes - 1) * min_u64(flt_folds * l, 16);
+  uint64_t cycles;
+
+  if (l == 0)
+    return 0;
+  if (det_beats + ants > 17 && det_beats + ants - 17 > drain_left)
+    drain_left = det_beats + ants - 17;
+  cycles = gram_folds * planes * window;
+  if (drain_left + 1 > planes * window)
+    cycles += drain_left + 1 - planes * window;
+  cycles += flt_folds * planes * l;
+  if (drain_left + 1 > l)
+    cycles += drain_left + 1 - l;
+  if (flt_window < 27)
+    cycles += 2 * (27 - flt_window);
+  return cycles;
+}
+
 void sq_model_cost(int dir, int antennas, int layers, int first, int last, int group_size,
                    int symbols, uint64_t *array_cycles, uint64_t *inv_cycles)
 {
-  uint64_t planes, groups, g, blocks, elements, n3, array = 0, inv = 0;
-  uint64_t ant = (uint64_t)antennas, lay = (uint64_t)layers;
+  uint64_t planes, groups, g, blocks, elements, array = 0, inv = 0, fixed, pass, scale;
+  uint64_t ant = (uint64_t)antennas, lay = (uint64_t)layers, dim = (uint64_t)array_dim;
 
   planes = (antennas > 16 ? ant : 16) / 16;
   groups = ceil_div((uint64_t)(last - first + 1), (uint64_t)group_size);
-  n3 = lay * lay * lay;
+  scale = (16 / dim) * (16 / dim);
+  fixed = dir == 0 ? ul_fixed_cycles(ant, lay) : (ant + planes * lay) * scale;
+  pass = (lay <= dim / 2 ? 1 : lay <= dim ? 2 : 4) * 16 * planes;
 
   for (g = 0; g < groups; g++) {
     blocks = (uint64_t)(last - first + 1) - g * (uint64_t)group_size;
@@ -95,11 +145,12 @@ void sq_model_cost(int dir, int antennas, int layers, int first, int last, int g
       blocks = (uint64_t)group_size;
     elements = 12 * blocks * (uint64_t)symbols;
 
+    /* uplink: one detection pass per 2D elements of the group; downlink: per 8 elements */
     if (dir == 0)
-      array += planes * lay + planes * lay + 8 + ceil_div(elements, 8) * (ant > 16 ? ant : 16) / 4;
+      array += fixed + ceil_div(elements, 2 * dim) * pass;
     else
-      array += ant + planes * lay + ceil_div(elements, 8) * planes * (lay > 16 ? lay : 16) / 2;
-    inv += layers <= 8 ? ceil_div(5 * n3, 16) : ceil_div(75 * n3, 256);
+      array += fixed + ceil_div(elements, 8) * planes * (lay > 16 ? lay : 16) / 2 * scale;
+    inv += layers <= 8 ? 20 * lay : ceil_div(75 * lay * lay * ceil_div(lay, 4), 64);
   }
 
   *array_cycles = array;

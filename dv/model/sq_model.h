@@ -108,6 +108,9 @@ void sq_model_stub_record(uint32_t group_index, uint32_t status, uint32_t tag, u
 void sq_model_cost(int dir, int antennas, int layers, int first, int last, int group_size,
                    int symbols, uint64_t *array_cycles, uint64_t *inv_cycles);
 
+/* array dimension D of the build that admission costs for, 16 (the default) or 4 */
+void sq_model_set_array_dim(int dim);
+
 #ifdef __cplusplus
 }
 #endif

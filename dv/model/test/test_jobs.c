@@ -221,7 +221,9 @@ static void test_cost(void)
   uint64_t array, inv;
 
   sq_model_cost(0, 64, 8, 0, 272, 1, 12, &array, &inv);
-  expect(array == 98280 && inv == 43680, "cost uplink 64x8 273 PRB G1 S12");
+  expect(array == 273 * (32 + 40 + 5 * 64 + 2 * 3) && inv == 43680,
+         "cost uplink 64x8 273 PRB G1 S12");
+  expect(10 * array < 9 * SQ_SLOT_LEN_RESET, "cost uplink reference job under 90% of the slot");
   sq_model_cost(1, 64, 16, 0, 272, 1, 9, &array, &inv);
   expect(inv == 327600, "cost downlink 64x16 G1 inversion");
   sq_model_cost(1, 64, 16, 0, 272, 2, 11, &array, &inv);
@@ -231,11 +233,20 @@ static void test_cost(void)
   sq_model_cost(1, 64, 16, 0, 272, 4, 12, &array, &inv);
   expect(array == 166080, "cost downlink 64x16 G4 S12");
   sq_model_cost(0, 8, 8, 0, 0, 1, 1, &array, &inv);
-  expect(array == 8 + 16 + ((12 + 7) / 8) * 16 / 4 && inv == 160, "cost uplink 8x8 one element row");
+  expect(array == 8 + 8 + 2 * 27 + 16 && inv == 160, "cost uplink 8x8 one element row");
   sq_model_cost(0, 32, 3, 10, 14, 2, 3, &array, &inv);
-  expect(array == 2 * (6 + 14 + 9 * 8) + (6 + 14 + 5 * 8) && inv == 3 * 9, "cost uplink partial group");
+  expect(array == 2 * (16 + 19 + 2 * 24 + 3 * 32) + (16 + 19 + 2 * 24 + 2 * 32) && inv == 3 * 60,
+         "cost uplink partial group");
   sq_model_cost(1, 16, 9, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 9 + 1 * 16 && inv == (75 * 729 + 255) / 256, "cost downlink 16x9");
+  expect(array == 16 + 9 + 2 * 8 && inv == 285, "cost downlink 16x9");
+
+  /* layout size: four row tiles of the Gram, eight filter folds, four detection folds */
+  sq_model_set_array_dim(4);
+  sq_model_cost(0, 64, 8, 0, 0, 1, 12, &array, &inv);
+  expect(array == 320 + 256 + 18 * 256 && inv == 160, "cost uplink 64x8 at D = 4");
+  sq_model_cost(0, 8, 2, 0, 0, 1, 1, &array, &inv);
+  expect(array == 4 + 2 + 2 * 27 + 2 * 16 && inv == 40, "cost uplink 8x2 at D = 4");
+  sq_model_set_array_dim(16);
 }
 
 static uint32_t status_code(const job_t *job, sq_model_result_t *res, int *rc)
@@ -496,7 +507,7 @@ static void test_full_slot(void)
   sq_model_reset();
   rc = sq_model_run_job(&reset_regs, &full, DESC_ADDR, &res);
   expect(rc == 0 && (res.status_word & 0xff) == SQ_STATUS_DONE && res.groups == 273 &&
-             res.array_cycles == 98280 && res.inv_cycles == 43680,
+             res.array_cycles == 108654 && res.inv_cycles == 43680,
          "full uplink slot 64x8 273 groups 12 symbols");
   expect(hashed.writes == 12ull * 273 * 12 * 8 * 4 + 273 * 128 + 4 && hashed.outside == 0,
          "full uplink slot write count");
