@@ -88,6 +88,7 @@ if [ "$sweep" -eq 0 ]; then
   accuracy "$cases/accuracy.txt" "$build/accuracy_inverses.txt"
   run batch8 "$cases/batch8.txt" +repeat=4
   run batch16 "$cases/batch16.txt" +repeat=10
+  run batch_every_n "$cases/accuracy.txt"
   run singular "$cases/singular.txt" +retry_delay=5
   run directed "$cases/directed.txt"
   run directed_reversed "$cases/directed.txt" +reverse_rows=1

@@ -8,6 +8,7 @@ module tb_gj #(
   localparam int unsigned MAX_WORDS = 2 * 16 * 16;
 
   localparam int unsigned IDLE_LIMIT = 40000;
+  localparam int unsigned BATCH_EVERY_N = 64;
 
   import "DPI-C" function int sq_model_gj(
     input int n,
@@ -214,9 +215,17 @@ module tb_gj #(
     end
   endtask
 
-  // a job may cycle through the set several times
+  // a job may cycle through the set several times, or through the cases of one size only
+  int span_first;
+  int span_count;
+
   function automatic int case_of(input int m);
-    return m % count;
+    return (span_count != 0) ? span_first + m % span_count : m % count;
+  endfunction
+
+  // inversion cycles that admission charges a group of L layers
+  function automatic int admitted_inv_cycles(input int layers);
+    return (layers <= 8) ? 20 * layers : (75 * layers * layers * ((layers + 3) / 4) + 63) / 64;
   endfunction
 
   function automatic int chance(input int pct);
@@ -477,7 +486,7 @@ module tb_gj #(
     busy = real'(free_lane_sum[last] - free_lane_sum[first]) /
         (real'(LANES) * real'(free_cycle[last] - free_cycle[first]));
     $display("%s: n=%0d interval %0.1f cycles per inverse (target %0d), lane busy %0.1f%%, %0s",
-             test_name, dim[0], interval, target, 100.0 * busy,
+             test_name, dim[case_of(first)], interval, target, 100.0 * busy,
              (interval <= real'(target)) ? "met" : "MISSED");
     $display("%s: %0.1f lane operations per inverse over the run", test_name,
              real'(lane_sum) / real'(retired));
@@ -590,6 +599,8 @@ module tb_gj #(
     elem_gap_pct = 0;
     retry_delay_max = 0;
     seed = 1;
+    span_first = 0;
+    span_count = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "accuracy";
     if (!$value$plusargs("cases=%s", cases)) cases = "dv/tests/cases/gj/accuracy.txt";
     void'($value$plusargs("seed=%d", seed));
@@ -616,6 +627,26 @@ module tb_gj #(
       "term": run_interrupted(1'b0, 1'b0);
       "term_at_free": run_interrupted(1'b0, 1'b1);
       "reset": run_interrupted(1'b1, 1'b0);
+      // one batch per size, each against the admission's inversion cycles for that size
+      "batch_every_n": begin
+        for (int n = 1; n <= 16; n++) begin
+          span_first = 0;
+          span_count = 0;
+          for (int c = count - 1; c >= 0; c--) begin
+            if (dim[c] == n) begin
+              span_first = c;
+              span_count++;
+            end
+          end
+          if (span_count == 0) begin
+            check(1'b0, $sformatf("no case of size %0d", n));
+            continue;
+          end
+          run_job(0, BATCH_EVERY_N - 1);
+          score_job(0, BATCH_EVERY_N - 1);
+          report_interval(admitted_inv_cycles(n));
+        end
+      end
       default: begin
         run_job(0, count * repeat_count - 1);
         score_job(0, count * repeat_count - 1);
