@@ -10,25 +10,29 @@ while [ $# -gt 0 ]; do
   esac
 done
 mkdir -p "$build"
+build=$(cd "$build" && pwd)
 
 rtl=(
   rtl/sq_pkg.sv rtl/sq_array_pkg.sv rtl/sq_array_delay.sv rtl/sq_array_cell.sv
   rtl/sq_array_quad.sv rtl/sq_array_stage.sv rtl/sq_array_coef.sv rtl/sq_array_seq.sv
-  rtl/sq_array_drain.sv rtl/sq_array.sv rtl/sq_sched.sv
+  rtl/sq_array_drain.sv rtl/sq_array.sv rtl/sq_sched.sv rtl/sq_jobq_cost.sv
 )
 
 # array alone against the integer reference, then scheduler and array against behavioural
-# neighbours, each at the product size and the layout size
+# neighbours, then the admission cost against the reference model, each at the product size and
+# the layout size
+make -s -C "$root/dv/model" lib BUILD="$build/model"
 cd "$root"
 passed=0
 failed=0
 for d in 16 4; do
-  for top in tb_array tb_core; do
+  for top in tb_array tb_core tb_cost; do
     obj="$build/${top}_d$d"
     log="$build/${top}_d$d.log"
-    if ! verilator --binary --timing --assert -j "$(nproc)" -Wno-fatal -Wno-lint -Wno-style \
+    if ! verilator --binary --timing --assert -j "${JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique -Irtl --top-module "$top" -GD=$d -Mdir "$obj" \
-        -o "$top" "${rtl[@]}" "dv/array/$top.sv" > "$build/verilate_${top}_d$d.log" 2>&1; then
+        -o "$top" "${rtl[@]}" dv/tb/sq_tb_cost_mon.sv "dv/array/$top.sv" \
+        "$build/model/libsq_model.a" > "$build/verilate_${top}_d$d.log" 2>&1; then
       tail -20 "$build/verilate_${top}_d$d.log"
       echo "$top D=$d: build failed"
       failed=$((failed + 1))
@@ -40,7 +44,7 @@ for d in 16 4; do
     else
       failed=$((failed + 1))
     fi
-    grep -E "^(job|shape|retry|FAIL)|passed, " "$log" | sed "s/^/$top D=$d: /"
+    grep -E "^(job|shape|retry|FAIL|cost monitor: [0-9]|cost D)|passed, " "$log" | sed "s/^/$top D=$d: /"
   done
 done
 echo "$passed passed, $failed failed"

@@ -161,6 +161,41 @@ module tb_core;
       .o_idle(array_idle)
   );
 
+  // admitted cost of each job and the array cycles of each group against it
+  logic cost_valid;
+  logic cost_refuse;
+  logic [23:0] cost_array;
+  logic [23:0] cost_inv;
+
+  sq_jobq_cost #(
+      .D(D)
+  ) u_cost (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_start(job_start),
+      .i_job(job),
+      .i_slot_len(32'hffff_ffff),
+      .i_flush(1'b0),
+      .i_commit(cost_valid && !cost_refuse),
+      .o_valid(cost_valid),
+      .o_refuse(cost_refuse),
+      .o_array_cycles(cost_array),
+      .o_inv_cycles(cost_inv)
+  );
+
+  sq_tb_cost_mon #(
+      .D(D)
+  ) u_cost_mon (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_job(job),
+      .i_job_start(job_start),
+      .i_slot_valid(u_array.u_seq.slot_v),
+      .i_slot_cmd(u_array.u_seq.slot_cmd),
+      .i_cost_valid(cost_valid),
+      .i_cost_cycles(cost_array)
+  );
+
   // buffers with the fixed read latency
   logic [SMP_DATA_W-1:0] ch_mem[CH_SLOTS][CH_SLOT_WORDS];
   logic [SMP_DATA_W-1:0] smp_mem[SMP_WORDS];
@@ -689,6 +724,39 @@ module tb_core;
     job_active = 1'b0;
   endtask
 
+  // random uplink shapes, every group checked against its admitted bound by the cost monitor
+  task automatic random_jobs(int count);
+    static int ant_choice [4] = '{8, 16, 32, 64};
+    static int size_choice[3] = '{1, 2, 4};
+    for (int j = 0; j < count; j++) begin
+      int n;
+      int l;
+      int g;
+      int s;
+      int first;
+      int prbs_run;
+      int over_before;
+      n = ant_choice[$urandom%4];
+      l = 1 + $urandom % 8;
+      g = size_choice[$urandom%3];
+      s = 1 + $urandom % 14;
+      first = $urandom % 200;
+      prbs_run = 1 + $urandom % ((D >= 16) ? 24 : 6);
+      over_before = u_cost_mon.over;
+      run_job($sformatf(
+              "random %0dx%0d g%0d s%0d prb %0d-%0d", n, l, g, s, first, first + prbs_run - 1), n,
+              l, g, s, first, first + prbs_run - 1, ($urandom % 3 == 0) ? 0 : -1, 2000000);
+      check(u_cost_mon.over == over_before, $sformatf(
+            "random job %0d: every group within its admitted array cycles", j));
+      check(u_cost_mon.rtl_seen && u_cost_mon.rtl_total == u_cost_mon.job_total, $sformatf(
+            "random job %0d: admitted cost %0d equals the sum of group bounds %0d",
+            j,
+            u_cost_mon.rtl_total,
+            u_cost_mon.job_total
+            ));
+    end
+  endtask
+
   task automatic abort_job(string name, int n, int l, int g, int s, int first, int last, int after);
     longint start;
     int pulses;
@@ -751,12 +819,18 @@ module tb_core;
       abort_job("abort mid job", 64, 8, 1, 12, 0, 272, 6000);
       reset_job("reset mid job", 64, 8, 1, 12, 0, 272, 3000);
       run_job("after abort 64x2", 64, 2, 2, 4, 10, 60, 5, 20000);
+      random_jobs(8);
     end else begin
       run_job("8x2 g1 s2", 8, 2, 1, 2, 0, 20, 4, 20000);
       abort_job("abort mid job", 8, 2, 1, 2, 0, 40, 700);
       reset_job("reset mid job", 8, 2, 1, 2, 0, 40, 500);
       run_job("after abort 8x1", 8, 1, 2, 3, 0, 11, -1, 20000);
+      run_job("64x8 g1 s12", 64, 8, 1, 12, 0, 3, 1, 400000);
+      run_job("16x5 g2 s3 partial", 16, 5, 2, 3, 5, 12, -1, 200000);
+      abort_job("abort 32x8", 32, 8, 4, 7, 0, 20, 9000);
+      random_jobs(8);
     end
+    check(u_cost_mon.over == 0, "no group over its admitted array cycles");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "core test failed");

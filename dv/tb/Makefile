@@ -19,7 +19,7 @@ RTL_ARGS := $(RTL_SV)
 RTL_DEPS := $(RTL_SV)
 endif
 
-TB_SV := $(TB_DIR)/sq_tb_apb.sv $(TB_DIR)/sq_tb_axi_mem.sv $(TB_DIR)/sq_tb_watchdog.sv $(TB_DIR)/sq_tb_top.sv
+TB_SV := $(TB_DIR)/sq_tb_apb.sv $(TB_DIR)/sq_tb_axi_mem.sv $(TB_DIR)/sq_tb_watchdog.sv $(TB_DIR)/sq_tb_cost_mon.sv $(TB_DIR)/sq_tb_top.sv
 TB_C := $(wildcard $(TB_DIR)/*.c)
 MODEL_C := $(wildcard $(MODEL_DIR)/*.c)
 VERILATOR_ROOT ?= $(shell verilator --getenv VERILATOR_ROOT)

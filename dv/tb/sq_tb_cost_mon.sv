@@ -1,0 +1,157 @@
+module sq_tb_cost_mon
+  import sq_pkg::*;
+#(
+    parameter int unsigned D = 16,
+    parameter bit SET_MODEL_DIM = 1'b0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input job_t i_job,
+    input logic i_job_start,
+
+    // array command that owns the issue slot, taken from the array sequencer
+    input logic i_slot_valid,
+    input array_cmd_t i_slot_cmd,
+
+    // admitted array cycles of the running job, sampled while valid
+    input logic i_cost_valid,
+    input logic [23:0] i_cost_cycles
+);
+
+  localparam int unsigned MAX_GROUPS = 1 << GROUP_W;
+  localparam int unsigned Q = D / 2;
+
+  longint owned[MAX_GROUPS];
+  longint admitted[MAX_GROUPS];
+  longint retry_cycles;
+  longint job_total;
+  longint rtl_total;
+  bit rtl_seen;
+  bit job_open;
+  int groups;
+  int jobs;
+  int over;
+  real worst_use;
+
+  // the reference model costs admission for the array size of this build
+  if (SET_MODEL_DIM) begin : g_model_dim
+    import "DPI-C" function void sq_model_set_array_dim(input int dim);
+    initial sq_model_set_array_dim(int'(D));
+  end
+
+  function automatic int max2(input int a, input int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int min2(input int a, input int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // upper bound of the array cycles of one uplink group, as the array chapter gives it
+  function automatic longint group_bound(input job_t job, input int group);
+    int n;
+    int l;
+    int ants;
+    int planes;
+    int prbs;
+    int elems;
+    int row_tiles;
+    int gram_folds;
+    int flt_folds;
+    int reduce;
+    int words;
+    int window;
+    int layer_tiles;
+    int drain_left;
+    int flt_window;
+    longint cycles;
+    n = int'(job.antennas);
+    l = int'(job.layers);
+    ants = min2(n, 16);
+    planes = n / ants;
+    prbs = int'(job.prb_last) - int'(job.prb_first) + 1;
+    prbs = min2(int'(job.group_prb), prbs - group * int'(job.group_prb));
+    elems = 12 * prbs * int'(job.symbols);
+    row_tiles = (l + int'(Q) - 1) / int'(Q);
+    gram_folds = (l > int'(Q)) ? row_tiles : 1;
+    flt_folds = (n > 8 && 16 > 2 * int'(D)) ? row_tiles * 16 / (2 * int'(D)) : row_tiles;
+    reduce = (l > int'(Q)) ? ants : ants / 4;
+    words = (n == 8) ? (l + 1) / 2 : l;
+    window = max2(max2(l, 4), reduce + max2(words - 4, 0));
+    layer_tiles = (l <= int'(Q)) ? 1 : (l <= int'(D)) ? 2 : 4;
+    drain_left = max2(min2(l, int'(Q)) - 1, int'(D) / layer_tiles - 17 + ants);
+    flt_window = (planes - 1) * min2(flt_folds * l, 16);
+    cycles = gram_folds * planes * window + max2(0, drain_left + 1 - planes * window);
+    cycles += flt_folds * planes * l + max2(0, drain_left + 1 - l);
+    cycles += 2 * max2(0, int'(ARRAY_FLT_TAIL) - flt_window);
+    cycles += longint'((elems + 2 * int'(D) - 1) / (2 * int'(D))) * layer_tiles * 16 * planes;
+    return cycles;
+  endfunction
+
+  // totals of the job that ended
+  task automatic close_job();
+    if (!job_open) return;
+    if (rtl_seen && rtl_total != job_total) begin
+      $error("cost monitor: admitted array cycles %0d, sum of the group bounds %0d", rtl_total,
+             job_total);
+    end
+    $display(
+        "cost monitor: job %0d, %0d groups, highest use of a group bound %0.1f%%, %0d retry cycles",
+        jobs, groups, 100.0 * worst_use, retry_cycles);
+    job_open = 1'b0;
+  endtask
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_open = 1'b0;
+    end else begin
+      if (i_job_start) begin
+        close_job();
+        jobs++;
+        groups = int'(i_job.groups);
+        job_total = 0;
+        rtl_seen = 1'b0;
+        retry_cycles = 0;
+        worst_use = 0.0;
+        for (int g = 0; g < int'(MAX_GROUPS); g++) begin
+          owned[g] = 0;
+          admitted[g] = 0;
+          if (i_job.dir == DIR_UL && g < groups) begin
+            admitted[g] = group_bound(i_job, g);
+            job_total += admitted[g];
+          end
+        end
+        job_open = i_job.dir == DIR_UL;
+      end
+      if (i_cost_valid && job_open) begin
+        rtl_total = longint'(i_cost_cycles);
+        rtl_seen  = 1'b1;
+      end
+
+      // every owned cycle goes to the group of its command, a retry Gram to no group
+      if (i_slot_valid && job_open) begin
+        if (i_slot_cmd.retry) begin
+          retry_cycles++;
+        end else begin
+          int g;
+          g = int'(i_slot_cmd.group);
+          owned[g]++;
+          if (owned[g] > admitted[g]) begin
+            $error("cost monitor: group %0d owns the array for %0d cycles, admitted %0d (%s)", g,
+                   owned[g], admitted[g], i_slot_cmd.phase.name());
+            over++;
+          end
+          if (admitted[g] != 0 && real'(owned[g]) / real'(admitted[g]) > worst_use) begin
+            worst_use = real'(owned[g]) / real'(admitted[g]);
+          end
+        end
+      end
+    end
+  end
+
+  final begin
+    close_job();
+    $display("cost monitor: %0d jobs, %0d groups over their bound", jobs, over);
+  end
+
+endmodule
