@@ -461,8 +461,32 @@ and advances the ring. Status bits 15:8 hold one bit per failed check:
 Admission
 ~~~~~~~~~
 
-A descriptor that passes the field checks is costed before it starts. With ``E_g = 12 * G_g * S``
-resource elements in group ``g``, ``P`` planes and ``L`` layers, the array cycles of a group are:
+A descriptor that passes the field checks is costed before it starts. Group ``g`` holds
+``E_g = 12 * G_g * S`` resource elements. With ``A = min(N, 16)`` antennas per plane, ``P = N / A``
+planes and ``Q = D / 2``, where D is the array dimension of the build (16 in the product, 4 in the
+layout build), the terms of an uplink group are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Term
+     - Value
+   * - Gram folds ``F_G``
+     - ``ceil(L / Q)`` if ``L > Q``, else 1
+   * - Filter folds ``F_F``
+     - ``ceil(L / Q)``, doubled when ``N >= 16`` and ``2D < 16``
+   * - Detection folds ``F_D``
+     - 1 if ``L <= Q``, 2 if ``L <= 2Q``, else 4
+   * - Gram window ``W``
+     - ``max(L, 4, R + max(w - 4, 0))``, with ``R = A`` if ``L > Q`` else ``A / 4``, and
+       ``w = ceil(L / 2)`` at N = 8, else ``w = L``
+   * - Drain left ``B``
+     - ``max(min(L, Q) - 1, D / F_D - 17 + A)``
+   * - Gate window ``V``
+     - ``(P - 1) * min(F_F * L, 16)``
+
+The array cycles of a group are:
 
 .. list-table::
    :header-rows: 1
@@ -472,21 +496,55 @@ resource elements in group ``g``, ``P`` planes and ``L`` layers, the array cycle
      - Filter
      - Apply
    * - UL
-     - ``P * L``
-     - ``P * L + 8``
-     - ``ceil(E_g / 8) * max(N, 16) / 4``
+     - ``F_G * P * W + max(0, B + 1 - P * W)``
+     - ``F_F * P * L + max(0, B + 1 - L)``
+     - ``ceil(E_g / 2D) * F_D * 16 * P + 2 * max(0, 27 - V)``
    * - DL
-     - ``N``
-     - ``P * L``
-     - ``ceil(E_g / 8) * P * max(L, 16) / 2``
+     - ``N * K``
+     - ``P * L * K``
+     - ``ceil(E_g / 8) * P * max(L, 16) / 2 * K``
 
-The inversion cycles of a group are ``ceil(5 * L^3 / 16)`` for ``L <= 8`` and ``ceil(75 * L^3 /
-256)`` for ``L > 8`` (160 for 8 x 8 and 1,200 for 16 x 16). The job's array cycles and inversion
-cycles are the sums over its groups. Consecutive accepted jobs with the same slot number share a
-slot: their costs add up. A job with a different slot number than the previous accepted job starts
-a new sum, and so does the first job after reset. A job is refused (status REFUSED, no records)
-when either sum including the job would exceed ``9 * SLOT_LEN / 10``, that is when ``10 * sum >
-9 * SLOT_LEN``. A refused job does not add to the sums. An INVALID job leaves the sums unchanged.
+The uplink terms are an upper bound of the array cycles that the group's own passes occupy,
+including the cycles in which a pass waits on a gate (array chapter, Passes). A retry adds one
+Gram pass and one inversion to its group, which the cost does not include. The downlink passes are
+not built yet, so their terms are the planned figures at D = 16, and ``K = (16 / D)^2`` scales them
+by the cell count (``K = 1`` in the product, 16 at D = 4).
+
+The inversion cycles of a group are ``20 * L`` for ``L <= 8`` and
+``ceil(75 * L^2 * ceil(L / 4) / 64)`` for ``L > 8`` (160 for 8 x 8 and 1,200 for 16 x 16). For
+every L this is at least the batch interval that the Gauss-Jordan engine reaches.
+
+The job's array cycles and inversion cycles are the sums over its groups. Consecutive accepted
+jobs with the same slot number share a slot: their costs add up. A job with a different slot
+number than the previous accepted job starts a new sum, and so does the first job after reset. A
+job is refused (status REFUSED, no records) when either sum including the job would exceed
+``9 * SLOT_LEN / 10``, that is when ``10 * sum > 9 * SLOT_LEN``. A refused job does not add to the
+sums. An INVALID job leaves the sums unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 10 22 22
+
+   * - Job, 273 resource blocks
+     - D
+     - Array cycles
+     - Inversion cycles
+   * - UL 64 x 8, G = 1, S = 12
+     - 16
+     - 108,654
+     - 43,680
+   * - UL 64 x 8, G = 1, S = 12
+     - 4
+     - 1,415,232
+     - 43,680
+   * - DL 64 x 16, G = 2, S = 11
+     - 16
+     - 161,696
+     - 164,400
+   * - DL 64 x 16, G = 4, S = 12
+     - 16
+     - 166,080
+     - 82,800
 
 Status codes
 ~~~~~~~~~~~~

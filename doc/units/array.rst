@@ -10,8 +10,11 @@ are copied into shadow registers, and the drain reads the shadows while the next
 The drain sends Gram rows to ``sq_cvt``, filter words to the filter store in ``sq_hbuf`` and
 detection results to ``sq_post``.
 
-The product uses D = 16. The layout build uses D = 4, which supports N = 8 with L of 1 or 2
-only. The downlink phases are not implemented.
+The product uses D = 16 and the layout build D = 4. Both builds run every uplink shape with the
+same results bit for bit. When a job has more layers than a quadrant has rows (L > D/2, which only
+happens at D = 4), a pass is folded: it runs several times over the same operands, each run (a
+fold) computing one tile of the output with its own shadow copy and drain. The downlink phases
+are not implemented.
 
 Structure
 ---------
@@ -183,74 +186,109 @@ channel read tap.
 Passes
 ------
 
+Let ``A`` be the antennas of a plane (16, or 8 at N = 8), ``P`` the plane count and ``Q = D / 2``
+the rows of a quadrant. A pass of each phase runs ``F`` folds.
+
 .. list-table::
    :header-rows: 1
-   :widths: 12 22 22 24 20
+   :widths: 12 22 24 18 10 14
 
    * - Phase
-     - Issue slots
+     - Folds ``F``
+     - Issue slots per fold
      - Operand slots
      - Shadow copy
-     - Drain beats
+     - Drain beats per fold
    * - Gram
-     - ``P * M``, ``M = max(L, 4)``
-     - the last ``A / 4`` slots of each plane window of ``M`` slots
+     - ``ceil(L / Q)`` if ``L > Q``, else 1
+     - ``P * W``
+     - the last ``R`` slots of each plane window of ``W`` slots
      - last slot
-     - L rows
+     - ``min(Q, L - f * Q)`` rows, L if not folded
    * - Filter
-     - L per plane
+     - ``ceil(L / Q) * C`` per plane
+     - L
      - every slot (layer ``l = slot``)
-     - last slot of the plane
-     - L words
+     - last slot
+     - ``min(Q, L - r * Q)`` words
    * - Detection
+     - 1, 2 or 4 for ``L <= Q``, ``L <= 2Q`` and above
      - ``16 * P``
      - ``16 * p + a`` for antennas ``a < A``
      - slot ``16 * (P - 1) + A - 1``
-     - D beats
+     - ``D / F``
 
-``A`` is 16 for N of 16 and more and 8 for N = 8. Two gates can hold the start of a pass (or of a
-filter plane) and so lengthen it:
+A Gram plane window reduces ``R`` antennas, ``R = A`` on a folded pass and ``A / 4`` otherwise. It
+is ``W = max(L, 4, R + max(w - 4, 0))`` slots long, where ``w`` is the number of channel words of
+a plane (L, or ``ceil(L / 2)`` at N = 8), so that the last word has landed before the first
+reduction slot. A filter plane is split into ``C`` column halves when it is wider than the ``2D``
+antennas of the four quadrants (``C = 2`` at D = 4 and N >= 16, else ``C = 1``). Fold ``f`` of a
+Gram pass and row tile ``r`` of a filter plane cover output rows ``f * Q`` and ``r * Q`` on.
 
-* Drain gate. The shadow copy of a pass must not come before the last shadow read of the previous
-  drain. A pass starts only when its copy slot is no earlier than the end of the previous drain.
+Two gates can hold the start of a fold (or of a filter plane) and so lengthen it:
+
+* Drain gate. The shadow copy of a fold must not come before the last shadow read of the previous
+  drain. A fold starts only when its copy slot is no earlier than the end of the previous drain.
   The assertion ``shadow_not_overwritten`` checks it at the drain.
 * Filter-store gate. A detection pass reads a group's filter 16 slots ahead of its operands. It
-  starts only when the last filter write to the slots it reads is at most ``(P - 1) * L`` cycles
-  away, which is never the case at P = 4 on the reference schedule.
+  starts only when the last filter write to the slots it reads is at most
+  ``V = (P - 1) * min(F_filter * L, 16)`` cycles away. The last write of a filter command comes
+  27 cycles after its last issue slot, so the gate holds a pass for at most ``max(0, 27 - V)``
+  cycles.
 
-On a stall-free stream the pass lengths therefore are:
+The folds of one command never wait for each other, so only the first fold of a command can wait
+on the drain of the command before it. After its last issue slot a command leaves at most
+``B = max(min(L, Q) - 1, D / F_detect - 17 + A)`` drain beats for the next one to wait on.
+
+The array cycles of one group of ``E`` resource elements are then:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 16 38 46
 
-   * - Case
-     - Array cycles
-     - Admission cost
-   * - Gram, ``L >= 4``
-     - ``P * L``
-     - ``P * L``
-   * - Gram, ``L < 4``
-     - ``P * 4``
-     - ``P * L``
-   * - Gram right after a detection pass
-     - ``max(P * max(L, 4), 16)``, at N = 8 ``max(L, 8)``
-     - ``P * L``
-   * - Filter, first plane after a detection pass
-     - ``max(L, 16)``, at N = 8 ``max(L, 8)``
-     - ``L + 8``
-   * - Filter, other planes
-     - L
-     - L
-   * - Detection pass
-     - ``16 * P``
-     - ``4 * P`` per quadrant of eight elements
+   * - Pass
+     - Without a gate
+     - Upper bound
+   * - Gram
+     - ``F * P * W``
+     - ``F * P * W + max(0, B + 1 - P * W)``
+   * - Filter
+     - ``F * P * L``
+     - ``F * P * L + max(0, B + 1 - L)``
+   * - Detection
+     - ``F * 16 * P`` per pass
+     - ``ceil(E / 2D) * F * 16 * P + 2 * max(0, 27 - V)``
 
-The figures agree for the reference job (N = 64, L = 8) and differ elsewhere. A Gram plane needs
-``A / 4`` reduction slots whatever L is, and a pass that follows a detection pass waits for its D
-drain beats, so the longer cases cannot be shortened. Padding the shorter ones to the formula would
-only lose array cycles. The last detection pass of a job costs ``16 * P`` even when only some of
-its quadrants carry elements.
+A pass counts for the group in its command. A detection pass that straddles two groups counts for
+the first, and it still takes ``min(2D, rest)`` elements of that group, so a group has at most
+``ceil(E / 2D)`` passes of its own. At most two of them wait on the filter-store gate: the first,
+for the group's own filter, and the last, for the filter of the next group it straddles into.
+Admission charges exactly the upper bound (interface chapter, Admission).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Group of N = 64, L = 8, G = 1, S = 12
+     - Gram
+     - Filter
+     - Detection
+   * - D = 16, without a gate
+     - 32
+     - 32
+     - 5 x 64
+   * - D = 16, upper bound
+     - 32
+     - 40
+     - 326
+   * - D = 4, without a gate
+     - 320
+     - 256
+     - 18 x 256
+   * - D = 4, upper bound
+     - 320
+     - 256
+     - 4,608
 
 Mapping
 -------
@@ -258,20 +296,27 @@ Mapping
 Gram. Quadrant ``q`` accumulates antennas ``q * A / 4`` to ``q * A / 4 + A / 4 - 1`` of every
 plane, one antenna per cycle. Its row and column operands are the same layer vector of that
 antenna, and the row is conjugated, so cell ``(i, j)`` forms ``conj(h[a][i]) * h[a][j]``. The
-channel words of a plane land in one bank of the Gram transpose (bank per plane, alternating), so
-a plane can be read while the previous one is reduced. The drain sums the four quadrants.
+channel words of a plane land in one bank of the Gram transpose (bank per plane window,
+alternating also across folds), so a plane can be read while the previous one is reduced. The
+drain sums the four quadrants. On a folded pass every quadrant reduces all antennas of the plane
+instead: fold ``f`` puts layers ``f * Q + i`` on the rows, quadrant ``q`` puts layers ``q * Q + j``
+on the columns, and the drain sends the quadrants side by side as one row.
 
 Filter. Rows are layers ``k``, columns are the antennas of one plane, and the reduction runs over
 layers ``l``. The row operand is column ``l`` of B'q (layers ``k >= L`` are zero). The column
-operand is the channel word of layer ``l`` of the plane. Antenna ``a`` of the plane sits in
-quadrant ``2 * (a / D) + (a mod D) / (D / 2)``, column ``a mod (D / 2)``, so at D = 16 only the
-upper two quadrants are used. The cell forms ``conj(conj(B'q) * h)``, which is B'q times
-``conj(h)``, with the output conjugate folded into the accumulate as a subtract.
+operand is the channel word of layer ``l`` of the plane. Antenna ``a`` of column half ``c`` sits
+in quadrant ``(a - 2D * c) / Q``, column ``a mod Q``, so at D = 16 only the upper two quadrants are
+used. Row tile ``r`` takes rows ``r * Q`` to ``r * Q + Q - 1`` of B'q. The cell forms
+``conj(conj(B'q) * h)``, which is B'q times ``conj(h)``, with the output conjugate folded into the
+accumulate as a subtract.
 
 Detection. Rows are layers and columns are eight elements per quadrant (D / 2 in general), so a
-pass holds 2D elements. Quadrants before the first quadrant of ``group_next`` use filter port 0,
-the others port 1. The sample transpose has two banks of 2D element words. A word is written when
-it lands and read one antenna per cycle one plane later.
+pass holds 2D elements in four element slots of Q elements. With ``F`` folds, fold ``f`` takes
+element slots ``f * 4 / F`` to ``(f + 1) * 4 / F - 1``, and quadrant ``q`` takes layer tile
+``q mod F`` of element slot ``f * 4 / F + q / F``. Slots before the first slot of ``group_next``
+use filter port 0, the others port 1. The sample transpose has two banks of 2D element words. A
+word is written when it lands and read one antenna per cycle one plane later. Every fold reads the
+sample and filter words again.
 
 Buffer layouts
 --------------
@@ -310,7 +355,7 @@ Drain and rounding
    * - Gram
      - ``o_gram``, one row ``i`` per cycle, rows 0 to L-1, ``last`` on row L-1
      - None. ``values[j]`` is ``acc_ij`` for ``j < L`` and 0 above, exact in 48 bits (sum of
-       the four quadrant partial sums).
+       the four quadrant partial sums, or one quadrant on a folded pass).
    * - Filter
      - ``o_flt_wr_*``, word ``p * L + k`` in the group's slot
      - Each part rounded half up by the row shift ``sh_k`` of the coefficient beat and saturated
@@ -322,8 +367,10 @@ Drain and rounding
        ``elem + 1``, exact in 48 bits. Layers ``k >= L`` are 0.
 
 A 96-bit value holds I in bits 47:0 and Q in bits 95:48, both two's complement. Every detection
-pass drains exactly D beats (16 in the product), including beats whose elements are not valid,
-and ``pass_last`` marks beat D-1. ``group`` and ``elem`` of a beat are those of the quadrant that
+pass drains exactly D beats (16 in the product), ``D / F`` after each fold, including beats whose
+elements are not valid, and ``pass_last`` marks the last beat of the last fold. At D = 4 and
+N >= 16 the filter words of the first column half are held in the drain (512 bits) and written
+together with the second half, because the filter store has no write mask. ``group`` and ``elem`` of a beat are those of the quadrant that
 holds it. ``elem_valid`` is never 2'b10.
 
 Coefficient store
@@ -357,7 +404,7 @@ Assertions
    * - ``cmd_phase_known``, ``det_pass_fits``
      - Only uplink phases, and detection counts within the pass size.
    * - ``shape_supported``
-     - L <= D / 2, and N = 8 at D = 4.
+     - L <= 2D and L <= 8.
    * - ``shadow_not_overwritten``
      - No shadow copy before the previous drain has read its last beat.
    * - ``coef_handshake_stable``, ``coef_no_overwrite``
@@ -371,11 +418,15 @@ Verification
 ------------
 
 ``dv/array/tb_array.sv`` drives the array alone with behavioural buffers and an integer reference
-(Gram, rounded filter, detection) for eight job shapes at D = 16 and three at D = 4. The shapes
-cover every N, L of 1, 3, 4, 5 and 8, partial last groups, straddling passes, ring wrap, random
-coefficient stalls, extreme row shifts and a full-scale negative channel coefficient.
+(Gram, rounded filter, detection) for eight job shapes at D = 16 and eleven at D = 4. The shapes
+cover every N, L of 1 to 5, 7 and 8 (every fold count at D = 4), partial last groups, straddling
+passes, ring wrap, random coefficient stalls, extreme row shifts and a full-scale negative channel
+coefficient. Where a shape never waits on a gate, the Gram and detection cycles must equal the
+pass lengths above.
 ``dv/array/tb_core.sv`` runs the scheduler and the array against behavioural DMA, inversion and
-output models. ``make -C dv/array`` runs both at D = 16 and D = 4.
+output models, with the cost monitor described in the scheduler chapter. ``dv/array/tb_cost.sv``
+compares the cost of ``sq_jobq_cost`` with the reference model for every uplink and downlink shape
+and 300 random uplink ranges. ``make -C dv/array`` runs all three at D = 16 and D = 4.
 
 .. list-table::
    :header-rows: 1
@@ -386,21 +437,28 @@ output models. ``make -C dv/array`` runs both at D = 16 and D = 4.
    * - Array shapes, D = 16
      - 1,435 checks passed
    * - Array shapes, D = 4
-     - 218 checks passed
-   * - Scheduler and array, D = 16, seven jobs, an abort and a reset
-     - 7,351 checks passed
-   * - Scheduler and array, D = 4, two jobs, an abort and a reset
-     - 101 checks passed
+     - 1,044 checks passed
+   * - Scheduler and array, D = 16, seven jobs, an abort, a reset and eight random jobs
+     - 7,623 checks passed, no group over its admitted array cycles
+   * - Scheduler and array, D = 4, four jobs (up to N = 64, L = 8), two aborts, a reset and
+       eight random jobs
+     - 380 checks passed, no group over its admitted array cycles
+   * - Admission cost against the reference model, D = 16 and D = 4
+     - 564 descriptors equal at each size
    * - Reference job, N = 64, L = 8, 273 groups, G = 1, S = 12, one retry
      - 97,757 cycles to the last detection beat (target 110,592)
 
 Limitations
 -----------
 
-* The downlink Gram, filter and precoding passes are not implemented.
+* The downlink Gram, filter and precoding passes are not implemented. Their 16 layers need the
+  staging and coefficient rows (``MAX_ROWS``) raised to 16 and, at D = 4, eight row tiles, which
+  the fold counters and the drain tiles already take.
 * The staging is in flip-flops: about 62 Kbit at D = 16 (sample transpose 32 Kbit, filter
-  transpose 16 Kbit, Gram transpose 8 Kbit, channel delay 2 Kbit, coefficients 4 Kbit).
-* The pass lengths differ from the admission cost in the cases listed under Passes.
+  transpose 16 Kbit, Gram transpose 8 Kbit, channel delay 2 Kbit, coefficients 4 Kbit) and about
+  39 Kbit at D = 4, where the sample transpose holds 8 Kbit and the filter hold 0.5 Kbit.
+* A retry Gram is not part of the admission cost, so a job with retries can use more array
+  cycles than admitted.
 * The array has been mapped at D = 4 with Yosys and ABC, but not placed. Without buffering its
   select nets have fanouts above 800, so the timing report of that netlist says nothing. The
   longest logic path found runs from the drain beat counter through the shadow row select into

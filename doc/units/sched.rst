@@ -236,11 +236,19 @@ of one symbol (48 words) takes 245 cycles on average from request to completion,
 sample ring runs only about 1.3 groups ahead of detection. The passes that still end a group short
 are those whose next-group samples land after the array queue has drained. The filter cycles
 include the 2,128 cycles in which a filter plane waits for the drain of the preceding detection
-pass, which is the ``+ 8`` of the admission cost.
+pass, which the admission cost bounds by its drain term (8 cycles per group at this shape).
 
 With 70 % ready and valid on every AXI channel as well (``ul_full_backpressure``) the job takes
 125,754 cycles. The two read ports then carry at most 1.4 beats per cycle, while the job reads
 about 166,000 beats (608 per group), so read bandwidth alone bounds it near 119,000 cycles.
+
+The same testbench checks the admission bound group by group. It also runs eight uplink jobs of
+random shape (N, L from 1 to 8, G, S, first resource block and a retry in one job of three) at
+each size, and ``dv/tb/sq_tb_cost_mon.sv`` counts every cycle in which the array issue slot is
+owned for the group of the owning command. A retry Gram is counted apart. The monitor fails when a
+group owns more cycles than its admitted bound (interface chapter, Admission) or when the bounds of
+a job do not add up to the cost computed by ``sq_jobq_cost``. The top-level testbench instantiates
+the same monitor.
 
 ``sq_sched`` alone was mapped with Yosys and ABC to the ASAP7 slow-corner library. Its worst
 register-to-register path is 2.04 ns before placement, against the 2.71 ns cycle.
