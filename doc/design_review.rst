@@ -98,8 +98,8 @@ test exercises the case today; the case is then in the test plan of the verifica
        its inversion cycles alone exceed the limit.
      - Budget corrected. No requirement changes.
      - Job-queue unit test ``admission`` and model self-check ``test_jobs`` at the boundaries (G = 1
-       with S = 9 refused, G = 2 and G = 4 with S = 11 accepted and S = 12 refused, a job at exactly
-       90% of the slot).
+       with S = 9 refused, G = 2 with S = 10 accepted and S = 11 refused, G = 4 with S = 11
+       accepted and S = 12 refused, a job at exactly 90% of the slot).
    * - R10
      - medium
      - Slot storage with one macro per slot collided lane write-backs with lane reads and
@@ -177,7 +177,8 @@ test exercises the case today; the case is then in the test plan of the verifica
      - None. The alternative, a per-layer scale of ``s`` at the staging, needs 32 multipliers and
        still a second look at every column. G = 1 stays bound by inversion and G = 4 keeps S =
        11.
-     - Not covered yet. The admission tests of R9 move to the new G = 2 boundary.
+     - Job-queue unit test ``admission`` at the new G = 2 boundary (S = 10 accepted, S = 11
+       refused).
    * - D3
      - high
      - A precoding command covering all four planes of a window needs four output credits, while
@@ -249,10 +250,9 @@ test exercises the case today; the case is then in the test plan of the verifica
      - The model costs both filter passes. The boundaries are G = 1 with 138 groups accepted and
        139 refused, G = 2 with S = 10 accepted and S = 11 refused, G = 4 with S = 11 accepted and
        S = 12 refused.
-     - Model self-checks ``test_jobs`` and ``test_dl_jobs`` at these boundaries. The job-queue unit
-       test ``admission`` fails against the model's cost (it starts the job at G = 2 and S = 11, and
-       expects it to be accepted), so the job queue's downlink cost and that test must follow the
-       downlink cost table.
+     - Model self-checks ``test_jobs`` and ``test_dl_jobs`` and the job-queue unit test
+       ``admission`` at these boundaries, with the job queue costing the downlink by the same
+       table.
    * - S8
      - high
      - RZF 16 x 2 with both user columns equal to one Rayleigh draw at 2^-3 and ``rho`` =

@@ -1,6 +1,8 @@
 module sq_jobq
   import sq_pkg::*;
-(
+#(
+    parameter int unsigned D = 16
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -214,7 +216,9 @@ module sq_jobq
       .o_cause(check_cause)
   );
 
-  sq_jobq_cost u_cost (
+  sq_jobq_cost #(
+      .D(D)
+  ) u_cost (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_start(check_valid),

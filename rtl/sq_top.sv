@@ -261,7 +261,9 @@ module sq_top
       .o_irq(o_irq)
   );
 
-  sq_jobq u_jobq (
+  sq_jobq #(
+      .D(D)
+  ) u_jobq (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .o_dm_awid(o_dm_awid),

@@ -304,9 +304,9 @@ static void test_cost(void)
   sq_model_cost(1, 64, 16, 0, 272, 1, 12, &array, &inv);
   expect(array == 273ull * 768 && inv == 273ull * 1200, "cost 64x16 G1 S12 is 768 and 1200 per group");
   sq_model_cost(1, 64, 4, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 2 * (3 * 4 + 16) + 2 * 4 * 8 && inv == 20, "cost 64x4 one block one symbol");
+  expect(array == 16 + 2 * (3 * 4 + 16) + 2 * 4 * 8 && inv == 80, "cost 64x4 one block one symbol");
   sq_model_cost(1, 64, 1, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 2 * (3 + 16) + 2 * 4 * 8 && inv == 1, "cost 64x1 one block one symbol");
+  expect(array == 16 + 2 * (3 + 16) + 2 * 4 * 8 && inv == 20, "cost 64x1 one block one symbol");
   sq_model_cost(1, 64, 8, 0, 0, 1, 1, &array, &inv);
   expect(array == 32 + 2 * (24 + 16) + 2 * 4 * 8 && inv == 160, "cost 64x8 Gram above the drain");
   sq_model_cost(1, 32, 12, 0, 0, 1, 1, &array, &inv);
