@@ -98,13 +98,16 @@ of a loop over groups. With ``G`` and ``P`` powers of two, the divisions reduce 
    * - Stage
      - Content
    * - 1
-     - Shifts for ``G`` and ``P``, ``G * S`` for a full and for the last group, ``P * L``, the
-       inversion cycles of one group from a 32-entry constant table indexed by ``L``.
+     - Shift for ``G``, ``G * S`` for a full and for the last group, and three values from
+       constant tables built for the array size ``D`` and indexed by direction, N and L: the
+       Gram, filter and gate cycles of a group, the cycles of one chunk of elements, and the
+       inversion cycles of one group.
    * - 2
-     - Element chunks ``ceil(3 G S / 2)``, Gram plus filter
-       cycles, inversion cycles times the group count.
+     - Element chunks ``ceil(3 G S / 2^k)``, with ``k = log2(D / 2)`` for the uplink (one
+       detection pass of 2D elements) and ``k = 1`` for the downlink (eight elements), and the
+       inversion cycles times the group count.
    * - 3
-     - Apply cycles of a full and of the last group.
+     - Apply cycles of a full and of the last group, chunks times chunk cycles.
    * - 4
      - Cycles per full group and for the last group.
    * - 5, 6
