@@ -31,6 +31,12 @@ module sq_cvt_load
   localparam int unsigned MAT_WORDS = MAT_SLOTS * MAX_LAYERS;
   localparam int unsigned MAT_ADDR_W = MAT_SLOT_W + MAT_IDX_W;
   localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned PAIR_BANKS = MAX_LAYERS / 2;
+  localparam int unsigned PAIR_W = 2 * CPLX_ACC_W;
+  localparam int unsigned FOLD_WORDS = MAX_LAYERS / 2;
+  localparam int unsigned FOLD_W = $clog2(FOLD_WORDS);
+  localparam int unsigned STORE_WORDS = MAT_SLOTS * FOLD_WORDS;
+  localparam int unsigned STORE_ADDR_W = MAT_SLOT_W + FOLD_W;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 2);
 
   typedef struct packed {
@@ -58,6 +64,13 @@ module sq_cvt_load
     logic diag;
     logic [FP_W-1:0] loaded;
   } elem_meta_t;
+
+  // where a gram row lands in the folded store
+  typedef struct packed {
+    logic reversed;
+    logic [FOLD_W-1:0] word;
+    logic [PAIR_BANKS-1:0] banks;
+  } row_place_t;
 
   typedef enum logic [3:0] {
     HDR_IDLE,
@@ -113,39 +126,71 @@ module sq_cvt_load
     end
   endfunction
 
+  // Rows of the upper half sit in word r from column r on. Rows of the lower half are stored
+  // reversed (column c at position 15 - c) in the banks an upper row leaves free. An even row keeps
+  // its raw diagonal and an odd row starts right of it, so every row writes whole bank pairs and
+  // never overwrites its partner.
+  function automatic row_place_t row_place(input logic [MAT_IDX_W-1:0] row);
+    row_place_t  place;
+    int unsigned r;
+    r = 32'(row);
+    place = '{reversed: r >= FOLD_WORDS, word: '0, banks: '0};
+    if (r < FOLD_WORDS) begin
+      place.word = FOLD_W'(r);
+    end else if (r == FOLD_WORDS) begin
+      place.word = FOLD_W'(FOLD_WORDS - 1);
+    end else if (r < MAX_LAYERS - 1) begin
+      place.word = FOLD_W'(r % 2 == 1 ? MAX_LAYERS - 2 - r : MAX_LAYERS - r);
+    end
+    for (int unsigned bank = 0; bank < PAIR_BANKS; bank++) begin
+      if (r < FOLD_WORDS) begin
+        place.banks[bank] = 2 * bank >= r;
+      end else begin
+        place.banks[bank] = 2 * bank + r + 2 + r % 2 <= MAX_LAYERS;
+      end
+    end
+    return place;
+  endfunction
+
+  if (MAX_LAYERS % 2 != 0) begin : g_fold_check
+    $error("sq_cvt_load: the folded gram store needs an even MAX_LAYERS");
+  end
+
   // gram rows of the running job
   logic gram_take;
 
   assign gram_take = i_gram_valid && !i_term && i_gram.epoch == i_job.epoch;
 
-  // raw accumulator banks, one per column, upper triangle only
-  logic [MAX_LAYERS-1:0] bank_re;
-  logic [MAT_ADDR_W-1:0] bank_raddr;
-  logic [MAX_LAYERS-1:0][CPLX_ACC_W-1:0] bank_rdata;
-  logic [MAT_ADDR_W-1:0] gram_addr;
+  // raw accumulator banks, strict upper triangle folded into half the rows
+  logic [PAIR_BANKS-1:0] bank_re;
+  logic [STORE_ADDR_W-1:0] bank_raddr;
+  logic [PAIR_BANKS-1:0][PAIR_W-1:0] bank_rdata;
+  logic [STORE_ADDR_W-1:0] gram_addr;
+  row_place_t gram_place;
 
-  assign gram_addr = {i_gram.mat_slot, i_gram.row};
+  assign gram_place = row_place(i_gram.row);
+  assign gram_addr  = {i_gram.mat_slot, gram_place.word};
 
-  for (genvar col = 0; col < MAX_LAYERS; col++) begin : g_bank
+  for (genvar bank = 0; bank < PAIR_BANKS; bank++) begin : g_bank
     logic bank_we;
+    logic [PAIR_W-1:0] bank_wdata;
 
-    if (col == MAX_LAYERS - 1) begin : g_last
-      assign bank_we = gram_take;
-    end else begin : g_upper
-      assign bank_we = gram_take && i_gram.row <= MAT_IDX_W'(col);
-    end
+    assign bank_we = gram_take && gram_place.banks[bank];
+    assign bank_wdata = gram_place.reversed
+        ? {i_gram.values[MAX_LAYERS-2-2*bank], i_gram.values[MAX_LAYERS-1-2*bank]}
+        : {i_gram.values[2*bank+1], i_gram.values[2*bank]};
 
     sq_ram_1r1w #(
-        .WORDS(MAT_WORDS),
-        .WIDTH(CPLX_ACC_W)
+        .WORDS(STORE_WORDS),
+        .WIDTH(PAIR_W)
     ) u_bank (
         .i_clk(i_clk),
-        .i_re(bank_re[col]),
+        .i_re(bank_re[bank]),
         .i_raddr(bank_raddr),
-        .o_rdata(bank_rdata[col]),
+        .o_rdata(bank_rdata[bank]),
         .i_we(bank_we),
         .i_waddr(gram_addr),
-        .i_wdata(i_gram.values[col])
+        .i_wdata(bank_wdata)
     );
   end
 
@@ -475,26 +520,36 @@ module sq_cvt_load
 
   // lower triangle reads the mirrored upper element
   logic stream_lower;
-  logic [MAT_IDX_W-1:0] read_bank;
+  logic [MAT_IDX_W-1:0] upper_row;
+  logic [MAT_IDX_W-1:0] upper_col;
+  // the read side needs only the word and the direction
+  /* verilator lint_off UNUSEDSIGNAL */
+  row_place_t read_place;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MAT_IDX_W-1:0] read_pos;
 
   assign stream_lower = stream_col_r < stream_row_r;
-  assign read_bank = stream_lower ? stream_row_r : stream_col_r;
-  assign bank_raddr = {stream_mat_r.mat_slot, stream_lower ? stream_col_r : stream_row_r};
+  assign upper_row = stream_lower ? stream_col_r : stream_row_r;
+  assign upper_col = stream_lower ? stream_row_r : stream_col_r;
+  assign read_place = row_place(upper_row);
+  assign read_pos = read_place.reversed ? MAT_IDX_W'(MAX_LAYERS - 1) - upper_col : upper_col;
+  assign bank_raddr = {stream_mat_r.mat_slot, read_place.word};
   assign load_re = stream_issue;
   assign load_raddr = {stream_mat_r.mat_slot, stream_row_r};
 
   always_comb begin
     bank_re = '0;
-    bank_re[read_bank] = stream_issue;
+    bank_re[read_pos[MAT_IDX_W-1:1]] = stream_issue;
   end
 
   // read stage
   logic read_valid_r;
-  logic [MAT_IDX_W-1:0] read_bank_r;
+  logic [MAT_IDX_W-1:0] read_pos_r;
   logic [MAT_IDX_W-1:0] read_row_r;
   logic [MAT_IDX_W-1:0] read_col_r;
   logic read_last_r;
   logic read_lower_r;
+  logic [PAIR_W-1:0] read_pair;
   logic [CPLX_ACC_W-1:0] read_value;
   elem_meta_t read_meta;
 
@@ -507,14 +562,15 @@ module sq_cvt_load
   end
 
   always_ff @(posedge i_clk) begin
-    read_bank_r  <= read_bank;
+    read_pos_r   <= read_pos;
     read_row_r   <= stream_row_r;
     read_col_r   <= stream_col_r;
     read_last_r  <= stream_last;
     read_lower_r <= stream_lower;
   end
 
-  assign read_value = bank_rdata[read_bank_r];
+  assign read_pair = bank_rdata[read_pos_r[MAT_IDX_W-1:1]];
+  assign read_value = read_pos_r[0] ? read_pair[PAIR_W-1:CPLX_ACC_W] : read_pair[CPLX_ACC_W-1:0];
   assign read_meta = '{
           row: read_row_r,
           col: read_col_r,
@@ -606,18 +662,18 @@ module sq_cvt_load
 
   assign out_pop = o_elem_valid && i_elem_ready;
 
-  // idle
-  logic diag_busy_r;
+  // idle, with the two converter stages ahead of diag_valid
+  logic [1:0] diag_busy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      diag_busy_r <= 1'b0;
+      diag_busy_r <= '0;
     end else begin
-      diag_busy_r <= gram_take;
+      diag_busy_r <= {diag_busy_r[0], gram_take};
     end
   end
 
-  assign o_idle = !gram_take && !diag_busy_r && !diag_valid && mat_count == '0
+  assign o_idle = !gram_take && diag_busy_r == '0 && !diag_valid && mat_count == '0
       && hdr_state_r == HDR_IDLE && stream_state_r == STREAM_IDLE && !read_valid_r
       && inflight_r == '0 && out_count == '0 && outstanding_r == '0;
 

@@ -82,10 +82,39 @@ Loading path
 Raw storage
 ~~~~~~~~~~~
 
-A Gram row is written unconverted into 16 column banks (``sq_ram_1r1w``, 128 words of 96 bits).
-The word address is the matrix slot and the row, so a matrix stays in place until it has been
-streamed out. Row ``i`` writes only the banks ``j >= i``, which holds the upper triangle. Because
-the scheduler issues a Gram only into a free matrix slot, the storage can never overflow and the
+A Gram row is written unconverted into eight bank pairs (``sq_ram_1r1w``, 64 words of 192 bits,
+two 96-bit elements per word). Only the strict upper triangle is read back, because the diagonal
+is converted on arrival. The rows are folded so that a 16 x 16 matrix takes eight words:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Row ``r``
+     - Word
+     - Columns written
+   * - 0 to 7
+     - ``r``
+     - From ``r`` (even ``r``) or ``r + 1`` (odd ``r``) to 15, column ``c`` at position ``c``
+   * - 9, 11, 13
+     - ``14 - r``
+     - From ``r + 1`` to 15, column ``c`` at position ``15 - c``
+   * - 8, 10, 12, 14
+     - 7, 6, 4, 2
+     - From ``r`` to 15, column ``c`` at position ``15 - c``
+   * - 15
+     - none
+     - none
+
+Positions ``2k`` and ``2k + 1`` form bank pair ``k``. Every row writes whole bank pairs, and the
+two rows that share a word use disjoint pairs, so a write never overwrites the other row's
+elements. The raw diagonal that an even row carries is never read. The word address is the matrix
+slot and the folded row, so a matrix stays in place until it has been streamed out.
+
+The store holds a matrix for each of the eight matrix slots. The scheduler issues a Gram as soon
+as a matrix slot is free and the group's channel has landed, so up to eight matrices can wait for
+the streamer, which needs ``L * L`` cycles for each while a Gram pass at N = 8 lasts ``L``
+cycles. Because a Gram is only issued into a free slot, the storage can never overflow and the
 drain needs no ready.
 
 The diagonal element of each row is converted on arrival by its own ``fix2f``. The result goes
@@ -137,12 +166,12 @@ Element streamer
 ~~~~~~~~~~~~~~~~
 
 The streamer presents the header and, once it is taken, reads one element per cycle. An element
-below the diagonal reads its mirror above the diagonal. The real and imaginary accumulators go
-through two ``fix2f`` converters. The imaginary part of a mirrored element has its sign bit
-inverted, so a zero imaginary part becomes -0 below the diagonal. A diagonal element is replaced
-by the loaded diagonal with an imaginary part of +0. Results enter an eight-entry output queue,
-and a read is issued only when the queue has room for every read in flight. The next header is
-presented after the last element of the current matrix has been taken.
+below the diagonal reads its mirror above the diagonal, at the word and position of the fold. The
+real and imaginary accumulators go through two ``fix2f`` converters. The imaginary part of a
+mirrored element has its sign bit inverted, so a zero imaginary part becomes -0 below the diagonal.
+A diagonal element is replaced by the loaded diagonal with an imaginary part of +0. Results enter an
+eight-entry output queue, and a read is issued only when the queue has room for every read in
+flight. The next header is presented after the last element of the current matrix has been taken.
 
 A group at the reference floor is still streamed in full, so ``sq_gj`` sees the same sequence for
 every matrix.
@@ -233,11 +262,12 @@ random backpressure, while the other client of the operator port issues random r
 coefficient side uses random inverses with zeros and subnormals, zero
 and infinite factors, singular groups and filter exponents from -64 to 63. Layer counts 1, 2, 3,
 4, 5, 8 and 16, two terminations in mid-run and two resets in mid-traffic, each followed by a run
-that starts in the first cycle after the reset, are covered. Run it with ``dv/cvt/run.sh``.
+that starts in the first cycle after the reset, are covered. In every run the testbench checks
+that ``o_idle`` stays low from the first Gram row of a matrix until its last element has been
+taken, and two runs of isolated matrices with L = 1 and 2, without coefficient traffic, expose the
+cycles right after a row. Run it with ``dv/cvt/run.sh``.
 
 Known limitations
 -----------------
 
-The raw storage holds 96 bits per element for all eight slots (196,608 bits), which is more than
-the inversion engine's own slot storage. Packing the upper triangle would save about half.
 Downlink column scaling and the precoding side are not built.

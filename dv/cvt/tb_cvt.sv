@@ -181,6 +181,19 @@ module tb_cvt;
   int tail_min;
   int tail_max;
 
+  // the unit must not report idle from the first row of a matrix until its last element is taken
+  bit idle_watch;
+  int mats_started;
+
+  always @(posedge clk) begin
+    if (!rst_n || term) begin
+      idle_watch = 1'b0;
+    end else if (idle_watch) begin
+      if (gram_valid && gram.epoch == job.epoch && gram.row == '0) mats_started++;
+      if (mats_started > mats_done) check(!idle, "idle while a matrix is in flight");
+    end
+  end
+
   task automatic build_gram(input int n, input int group, input int slot, input bit retry,
                             input int kind, output gram_case_t gc);
     int unsigned g_re[MAX_N][MAX_N];
@@ -543,12 +556,14 @@ module tb_cvt;
     job.layers = LAYER_W'(n);
     job.noise = noise;
     reset_dut();
-    mats_out   = 0;
-    mats_done  = 0;
+    mats_out = 0;
+    mats_done = 0;
+    mats_started = 0;
+    idle_watch = 1'b1;
     header_min = 1 << 30;
     header_max = 0;
-    tail_min   = 1 << 30;
-    tail_max   = 0;
+    tail_min = 1 << 30;
+    tail_max = 0;
     expect_q.delete();
     coef_cases.delete();
     for (int g = 0; g < count; g++) begin
@@ -570,6 +585,28 @@ module tb_cvt;
     $display(
         "  header %0d to %0d cycles after the last gram row, coefficients %0d to %0d cycles after the last read-out",
         header_min, header_max, tail_min, tail_max);
+  endtask
+
+  // isolated matrices without coefficient traffic, so the idle flag is seen between them
+  task automatic run_grams_alone(input int n, input int count);
+    job = '0;
+    job.epoch = 4'd9;
+    job.mode = MODE_MMSE;
+    job.layers = LAYER_W'(n);
+    job.noise = 32'h3a83_126f;
+    reset_dut();
+    mats_out = 0;
+    mats_done = 0;
+    mats_started = 0;
+    idle_watch = 1'b1;
+    expect_q.delete();
+    fork
+      drive_grams(count, n, 0);
+      sink_grams(count, 0);
+    join
+    repeat (20) @(posedge clk);
+    check(idle, "idle after isolated matrices");
+    $display("isolated matrices n=%0d done at cycle %0d", n, cycle);
   endtask
 
   // termination in mid-run empties the unit
@@ -651,6 +688,8 @@ module tb_cvt;
     run_config(16, MODE_MMSE, 32'h3800_0000, 12, 0, 0);
     cfg.ref_floor = 32'h3f00_0000;
     run_config(4, MODE_ZF, 32'h0, 30, 20, 1);
+    run_grams_alone(1, 12);
+    run_grams_alone(2, 12);
     run_term(8);
     run_term(3);
     run_reset_in_traffic(8, 300);
