@@ -292,7 +292,8 @@ and every record word. Jobs cover layer counts 1, 2, 3, 4, 5 and 8, MMSE and ZF,
 and 4 with partial last groups, 1 to 14 symbols, all-zero, duplicated-column and weak channels,
 empty drain beats (some of them ending a pass), error responses to records, four terminations
 (one before any record, three at random points) with both termination statuses, and two resets in
-the middle of a job, each followed by a clean job.
+the middle of a job, each followed by a clean job. In a terminated job no termination record may
+be requested before ``i_flush_done``, which the testbench holds back until the unit is idle.
 
 Five more jobs drive the drain as the array shapes it: 16 beats per pass in quadrants of eight
 elements, the rest of a group from the first quadrant and, in some passes, the first elements of

@@ -497,7 +497,16 @@ module tb_post;
     wr_req_t req;
     int beats_left;
     int beat_index;
+    bit after_flush;
   } burst_t;
+
+  // termination records may only be requested once the flush has ended
+  bit flush_seen;
+
+  always @(posedge clk) begin
+    if (job_start) flush_seen = 1'b0;
+    else if (flush_done) flush_seen = 1'b1;
+  end
 
   burst_t burst_q[$];
   int ack_delay_q[$];
@@ -518,6 +527,7 @@ module tb_post;
         b.req = wr_req;
         b.beats_left = int'(wr_req.len) + 1;
         b.beat_index = 0;
+        b.after_flush = flush_seen;
         check(wr_req.addr[5:0] == 0, "write address aligned");
         check(int'(wr_req.len) < MAX_BURST_BEATS, "burst length");
         // a record may straddle a page, the write path splits it into two bursts
@@ -572,7 +582,7 @@ module tb_post;
           if (b.beats_left == 0) begin
             void'(burst_q.pop_front());
             if (b.req.kind == WR_RECORD) begin
-              check_record(int'(b.req.group), rec_data);
+              check_record(int'(b.req.group), rec_data, b.after_flush);
               // an error response to a record changes nothing here, the record is never reissued
               ack_q.push_back('{valid: 1'b1, kind: WR_RECORD, group: b.req.group,
                               resp: $urandom_range(0, 7) == 0 ? AXI_RESP_DECERR : AXI_RESP_OKAY});
@@ -606,7 +616,7 @@ module tb_post;
 
   int term_from;
 
-  task automatic check_record(input int g, input logic [511:0] data[2]);
+  task automatic check_record(input int g, input logic [511:0] data[2], input bit after_flush);
     int unsigned want;
     int unsigned got;
     bit aborted;
@@ -614,6 +624,7 @@ module tb_post;
     if (aborted) begin
       if (term_from < 0) term_from = g;
       check(g >= term_from, "done record after a termination record");
+      check(after_flush, $sformatf("termination record %0d requested before the flush ended", g));
     end
     for (int word = 0; word < 32; word++) begin
       got = data[word/16][32*(word%16)+:32];
