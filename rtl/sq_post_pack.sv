@@ -50,13 +50,25 @@ module sq_post_pack
   localparam int unsigned WORD_BYTES = CPLX16_W / 8;
   localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_DEPTH + 2);
   localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 2);
+  localparam int unsigned LEN_W = $clog2(MAX_BURST_BEATS);
 
+  // the bytes of a beat are always one contiguous range, so it is kept as its two ends
   typedef struct packed {
     logic [SMP_DATA_W-1:0] data;
-    logic [SMP_STRB_W-1:0] strb;
+    logic [OFFSET_W-1:0] first;
+    logic [OFFSET_W-1:0] last;
     logic pass_end;
     logic phantom;
   } beat_entry_t;
+
+  // Bursts leave in group order, so the group is counted at the output instead of stored. The
+  // entry is padded to 64 bits because the wrapper keeps arrays below 4,096 bits in flops.
+  typedef struct packed {
+    logic pad;
+    logic [LINE_W-1:0] line;
+    logic [LEN_W-1:0] len;
+    logic group_last;
+  } req_entry_t;
 
   // layout of the job
   logic [1:0] group_shift;
@@ -195,12 +207,12 @@ module sq_post_pack
 
   // stage b: compact the layers and move the piece to its place in the line
   logic [SMP_DATA_W-1:0] piece;
-  logic [SMP_STRB_W-1:0] piece_strb;
   logic b_valid_r;
   logic b_empty_r;
   logic [LINE_W-1:0] b_line_r;
   logic [SMP_DATA_W-1:0] b_data_r;
-  logic [SMP_STRB_W-1:0] b_strb_r;
+  logic [OFFSET_W-1:0] b_first_r;
+  logic [OFFSET_W-1:0] b_last_r;
   logic b_full_r;
   logic [GROUP_W-1:0] b_group_r;
   logic b_run_end_r;
@@ -216,7 +228,6 @@ module sq_post_pack
         end
       end
     end
-    piece_strb = SMP_STRB_W'((65'(1) << a_bytes_r) - 1'b1);
   end
 
   always_ff @(posedge i_clk) begin
@@ -231,7 +242,8 @@ module sq_post_pack
     b_empty_r <= a_empty_r;
     b_line_r <= a_line_r;
     b_data_r <= piece << {a_offset_r, 3'b000};
-    b_strb_r <= piece_strb << a_offset_r;
+    b_first_r <= a_offset_r;
+    b_last_r <= OFFSET_W'(BYTES_W'(a_offset_r) + a_bytes_r - 1'b1);
     b_full_r <= BYTES_W'(a_offset_r) + a_bytes_r == BYTES_W'(BEAT_BYTES);
     b_group_r <= a_group_r;
     b_run_end_r <= a_run_end_r;
@@ -244,9 +256,10 @@ module sq_post_pack
   logic [LINE_W-1:0] open_line_r;
   logic [GROUP_W-1:0] open_group_r;
   logic [SMP_DATA_W-1:0] open_data_r;
-  logic [SMP_STRB_W-1:0] open_strb_r;
+  logic [OFFSET_W-1:0] open_first_r;
+  logic [OFFSET_W-1:0] open_last_r;
   logic [SMP_DATA_W-1:0] merged_data;
-  logic [SMP_STRB_W-1:0] merged_strb;
+  logic [OFFSET_W-1:0] merged_first;
   logic piece_in;
   logic close_beat;
   logic flush_open;
@@ -258,7 +271,7 @@ module sq_post_pack
 
   assign piece_in = b_valid_r && !b_empty_r && !i_term;
   assign merged_data = open_valid_r ? open_data_r | b_data_r : b_data_r;
-  assign merged_strb = open_valid_r ? open_strb_r | b_strb_r : b_strb_r;
+  assign merged_first = open_valid_r ? open_first_r : b_first_r;
   assign close_beat = b_full_r || b_run_end_r || b_pass_last_r;
   assign flush_open = b_valid_r && b_empty_r && b_pass_last_r && open_valid_r && !i_term;
   assign phantom_push = b_valid_r && b_empty_r && b_pass_last_r && !open_valid_r && !i_term;
@@ -268,16 +281,23 @@ module sq_post_pack
 
   always_comb begin
     if (phantom_push) begin
-      beat_entry = '{data: '0, strb: '0, pass_end: 1'b1, phantom: 1'b1};
+      beat_entry = '{data: '0, first: '0, last: '0, pass_end: 1'b1, phantom: 1'b1};
     end else if (piece_in) begin
       beat_entry = '{
           data: merged_data,
-          strb: merged_strb,
+          first: merged_first,
+          last: b_last_r,
           pass_end: b_pass_last_r,
           phantom: 1'b0
       };
     end else begin
-      beat_entry = '{data: open_data_r, strb: open_strb_r, pass_end: 1'b1, phantom: 1'b0};
+      beat_entry = '{
+          data: open_data_r,
+          first: open_first_r,
+          last: open_last_r,
+          pass_end: 1'b1,
+          phantom: 1'b0
+      };
     end
   end
 
@@ -296,7 +316,8 @@ module sq_post_pack
       open_line_r  <= b_line_r;
       open_group_r <= b_group_r;
       open_data_r  <= merged_data;
-      open_strb_r  <= merged_strb;
+      open_first_r <= merged_first;
+      open_last_r  <= b_last_r;
     end
   end
 
@@ -310,7 +331,11 @@ module sq_post_pack
   logic close_burst;
   logic close_empty;
   logic req_push;
+  // the queue holds sample bursts only, so the kind is not stored
+  /* verilator lint_off UNUSEDSIGNAL */
   wr_req_t req_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  req_entry_t req_stored;
 
   assign burst_start = burst_open_r ? burst_line_r : push_line;
   assign burst_beats = burst_open_r ? burst_beats_r + 1'b1 : BURST_W'(1);
@@ -361,6 +386,17 @@ module sq_post_pack
   logic [BEAT_COUNT_W-1:0] beat_count;
   logic [REQ_COUNT_W-1:0] req_count;
   beat_entry_t beat_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_entry_t req_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [GROUP_W-1:0] out_group_r;
+
+  assign req_stored = '{
+          pad: 1'b0,
+          line: req_entry.addr[ADDR_W-1:OFFSET_W],
+          len: LEN_W'(req_entry.len),
+          group_last: req_entry.group_last
+      };
 
   sq_cvt_fifo #(
       .DEPTH(BEAT_DEPTH),
@@ -379,21 +415,43 @@ module sq_post_pack
 
   sq_cvt_fifo #(
       .DEPTH(REQ_DEPTH),
-      .WIDTH($bits(wr_req_t))
+      .WIDTH($bits(req_entry_t))
   ) u_req_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_term),
       .i_push (req_push),
-      .i_data (req_entry),
+      .i_data (req_stored),
       .i_pop  (i_req_pop),
       .o_valid(o_req_valid),
-      .o_data (o_req),
+      .o_data (req_head),
       .o_count(req_count)
   );
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_job_start) begin
+      out_group_r <= '0;
+    end else if (i_req_pop && req_head.group_last) begin
+      out_group_r <= out_group_r + 1'b1;
+    end
+  end
+
+  assign o_req = '{
+          kind: WR_SAMPLES,
+          group: out_group_r,
+          group_last: req_head.group_last,
+          addr: {req_head.line, OFFSET_W'(0)},
+          len: AXI_LEN_W'(req_head.len)
+      };
+
+  always_comb begin
+    for (int byte_index = 0; byte_index < SMP_STRB_W; byte_index++) begin
+      o_beat_strb[byte_index] = !beat_head.phantom && OFFSET_W'(byte_index) >= beat_head.first
+          && OFFSET_W'(byte_index) <= beat_head.last;
+    end
+  end
+
   assign o_beat_data = beat_head.data;
-  assign o_beat_strb = beat_head.strb;
   assign o_beat_pass_end = beat_head.pass_end;
   assign o_beat_phantom = beat_head.phantom;
   assign o_idle = !a_valid_r && !b_valid_r && !open_valid_r && !burst_open_r && beat_count == '0
@@ -413,10 +471,25 @@ module sq_post_pack
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       take |-> i_elem_valid[0] && (i_elem_valid != 2'b01 || run_end))
   else $error("sq_post_pack: unexpected element pattern");
+  logic [GROUP_W-1:0] in_group_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_job_start) begin
+      in_group_r <= '0;
+    end else if (req_push && req_entry.group_last) begin
+      in_group_r <= in_group_r + 1'b1;
+    end
+  end
+
   open_beat_same_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      piece_in && open_valid_r |-> b_line_r == open_line_r && (open_strb_r & b_strb_r) == '0)
-  else $error("sq_post_pack: piece outside the open beat");
+      piece_in && open_valid_r |-> b_line_r == open_line_r
+      && 32'(b_first_r) == 32'(open_last_r) + 1)
+  else $error("sq_post_pack: piece outside the open beat or not next to it");
+  bursts_in_group_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      req_push |-> req_entry.group == in_group_r && req_entry.len < AXI_LEN_W'(MAX_BURST_BEATS))
+  else $error("sq_post_pack: burst out of group order");
   burst_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       beat_push && burst_open_r |-> push_line == burst_line_r + LINE_W'(burst_beats_r))

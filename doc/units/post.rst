@@ -209,6 +209,34 @@ leaves a marker in the beat queue. The marker is never written and only returns 
 credit once every earlier beat has gone. Record beats do not come from the beat queue, so a marker
 can leave it while a record is being sent, but never between two beats of a sample burst.
 
+The bytes of a closed beat always form one range, because only consecutive pieces of one run merge
+into a beat. A beat entry therefore keeps the first and the last byte of the range instead of 64
+strobes, and the strobes are rebuilt at the queue output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Queue entry
+     - Bits
+     - Fields
+   * - Beat
+     - 526
+     - Data (512), first and last byte (6 each), pass end, marker
+   * - Request
+     - 64
+     - Line address (58), ``len`` (4), ``group_last``, one pad bit
+
+A request entry carries no group. Bursts leave in group order and the last burst of every group
+has ``group_last`` set, so a counter at the queue output, cleared at the job start, supplies the
+group. The assertion ``bursts_in_group_order`` checks this at the input. The pad bit brings the
+queue to 4,096 bits, the smallest array that the RAM wrapper maps to a macro.
+
+A pass closes at most eight bursts: its 32 elements touch at most four runs (a run has at least 12
+elements), and the part of a run inside one pass (at most 1,024 bytes) crosses at most one 4 KB
+page. Four passes therefore need 32 request entries. The queue keeps 64, because a 32-entry queue
+would stay in flops and take more area than the single register-file macro.
+
 Record sequencer and write port
 -------------------------------
 
@@ -268,8 +296,11 @@ Assertions
    * - ``output_in_region``
      - Every sample burst starts inside the job's output region.
    * - ``burst_contiguous``, ``open_beat_same_line``, ``beat_queue_space``
-     - Bursts are contiguous, a piece merges only into its own line, and the output buffer never
-       overruns.
+     - Bursts are contiguous, a piece merges only into its own line right after the bytes already
+       there, and the output buffer never overruns.
+   * - ``bursts_in_group_order``
+     - A burst entering the request queue belongs to the group counted from the ``group_last``
+       flags before it.
    * - ``phantom_between_bursts``
      - A pass marker leaves the beat queue only while no sample burst is partly sent.
    * - ``table_entry_free``, ``det_group_known``, ``ack_for_busy_group``
