@@ -176,6 +176,188 @@ This gives 151 macros. Every shape has a mapping, but the 128 x 32, 64 x 83 and 
 leave a third to a half of their macros unused and would map exactly at 64 or 128 bits wide. The
 remaining wrappers (queues of 8 to 32 words and the DMA address stores) stay in flops.
 
+RAMs
+----
+
+Every array of 4,096 bits or more sits behind ``sq_ram_sp`` or ``sq_ram_1r1w`` and is built from
+the platform's macros when ``SQ_ASAP7_MACROS`` is defined, except the array unit's operand staging,
+which is written as registers. The tables give each array's shape per wrapper, the macros that the
+tiling rule of the wrappers selects, and the area. A macro's area is the product of the ``SIZE``
+line of its LEF view: ``fakeram7_64x256`` 1,556.1 um2, ``fakeregfile_128x64`` 280.9 um2 and
+``fakeregfile_64x64`` 234.1 um2. The macro counts were taken by elaborating ``sq_top`` at D = 16 in
+Yosys with ``SQ_ASAP7_MACROS`` defined and black-box views of the macros. No make target runs this
+count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 8 10 7 15 8 35
+
+   * - RAM
+     - Unit
+     - Words x bits
+     - Wrappers
+     - Macros
+     - Area (um2)
+     - Reason for the size
+   * - Channel slots (``u_hbuf.g_ch``)
+     - ``sq_hbuf``
+     - 64 x 256
+     - 32
+     - 32 ``fakeram7_64x256``
+     - 49,795
+     - Sixteen slots of 64 words of 512 bits, one per group from its channel fetch until its
+       filter is formed. A slot holds ``P * L`` words, 32 in uplink at 64 x 8 and 64 in downlink
+       at 64 x 16. Each slot has its own macros, so a DMA write and an array read of one cycle
+       never meet.
+   * - Sample buffer (``u_hbuf.g_smp``)
+     - ``sq_hbuf``
+     - 64 x 256
+     - 24
+     - 24 ``fakeram7_64x256``
+     - 37,346
+     - A ring of 768 words in twelve banks, so that two DMA beat writes and the array's staged
+       read of one cycle land in different macros. A reference group takes 576 words, and the
+       ring runs about 1.3 groups ahead of detection.
+   * - Filter copies (``u_hbuf.g_flt``)
+     - ``sq_hbuf``
+     - 128 x 512
+     - 2
+     - 16 ``fakeregfile_128x64``
+     - 4,494
+     - Two filter slots of 64 words, enough for the downlink filter at 64 x 16 (the uplink filter
+       at 64 x 8 takes 32). The two copies hold the same data and serve the two reads of a pass
+       that straddles two groups.
+   * - Matrix slots (``u_gj.u_store``)
+     - ``sq_gj``
+     - 64 x 64
+     - 32
+     - 32 ``fakeregfile_64x64``
+     - 7,491
+     - Eight slots of a 16 x 16 binary32 matrix, four banks per slot for the four lanes.
+   * - Gram store (``u_cvt.u_load.g_bank``)
+     - ``sq_cvt``
+     - 64 x 192
+     - 8
+     - 24 ``fakeregfile_64x64``
+     - 5,618
+     - The strict upper triangle of a raw Gram matrix (96-bit elements) for each of the eight
+       matrix slots, folded into eight words. The scheduler issues a Gram whenever a matrix slot
+       is free, so all eight can wait for the streamer. A whole row is written in one cycle,
+       which sets the eight bank pairs.
+   * - Diagonal store (``u_cvt.u_load.u_diag_ram``)
+     - ``sq_cvt``
+     - 128 x 32
+     - 1
+     - 1 ``fakeregfile_128x64``
+     - 281
+     - The converted diagonal of every row of every matrix slot, read by the header engine.
+   * - Loaded diagonal (``u_cvt.u_load.u_load_ram``)
+     - ``sq_cvt``
+     - 128 x 32
+     - 1
+     - 1 ``fakeregfile_128x64``
+     - 281
+     - Indexed like the diagonal store. Only two matrices are live at a time, but a store of two
+       matrices (1,024 bits) would stay in flops and take more area than the macro.
+   * - SINR store (``u_post.u_sinr_ram``)
+     - ``sq_post``
+     - 128 x 32
+     - 1
+     - 1 ``fakeregfile_128x64``
+     - 281
+     - Eight layers for each of the 16 group-table entries. A group holds its entry from the
+       first read-out of its inverse until its record is issued, and a full table stalls the
+       read-out. The downlink column scale will need 16 values per entry.
+   * - Beat queue (``u_post.u_pack.u_beat_queue``)
+     - ``sq_post``
+     - 64 x 526
+     - 1
+     - 9 ``fakeregfile_64x64``
+     - 2,107
+     - Four output credits of one detection pass each, and a pass closes at most 16 beats.
+   * - Request queue (``u_post.u_pack.u_req_queue``)
+     - ``sq_post``
+     - 64 x 64
+     - 1
+     - 1 ``fakeregfile_64x64``
+     - 234
+     - Four passes of at most eight bursts need 32 entries. At 64 bits, 64 entries is the
+       smallest depth that maps to a macro.
+
+The 141 macros take 107,928 um2, of which the two buffers of ``sq_hbuf`` built from
+``fakeram7_64x256`` take 87,141 um2.
+
+The operand staging of the array unit is written as register arrays. Their area below counts
+only the storage flops (``DFFHQNx1_ASAP7_75t_R``, 0.2916 um2), without write enables and read
+multiplexers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 16 12 32
+
+   * - Register array
+     - Unit
+     - Banks x bits
+     - Area (um2)
+     - Content
+   * - ``u_array.u_stage.smp_r``
+     - ``sq_array``
+     - 2 x 16,384
+     - 9,555
+     - Sample transpose, 32 elements of 16 antennas per bank
+   * - ``u_array.u_stage.flt_r``
+     - ``sq_array``
+     - 2 x 8,192
+     - 4,778
+     - Filter transpose
+   * - ``u_array.u_stage.gram_r``
+     - ``sq_array``
+     - 2 x 4,096
+     - 2,389
+     - Gram transpose
+   * - ``u_array.u_coef.value_r``
+     - ``sq_array``
+     - 2 x 2,048
+     - 1,194
+     - Filter coefficients
+
+Wrappers below 4,096 bits stay in flops. The queues of the conversion unit are sized as
+follows, with their storage flops counted as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 14 12 42
+
+   * - Queue
+     - Words x bits
+     - Area (um2)
+     - Reason for the size
+   * - ``u_cvt.u_coef.u_elem_queue``
+     - 32 x 83
+     - 774
+     - Two rows of up to 16 scaled elements, because a row is converted only once its last
+       element is known.
+   * - ``u_cvt.u_coef.u_fac_queue``
+     - 32 x 54
+     - 504
+     - Factors of two 16-layer groups.
+   * - ``u_cvt.u_coef.u_row_queue``
+     - 32 x 18
+     - 168
+     - One entry for each row in the element queue.
+   * - ``u_cvt.u_load.u_out_queue``, ``u_cvt.u_coef.u_out_queue``
+     - 8 x 76, 8 x 58
+     - 177, 135
+     - Converter results in flight when the inversion engine or the array stops taking them.
+   * - ``u_cvt.u_load.u_mat_queue``
+     - 8 x 49
+     - 114
+     - One entry per matrix slot.
+
+The address stores of ``sq_dma`` (32 x 64 per read manager, 16 x 64 per write manager) also stay
+in flops. Note that at 0.29 um2 per bit an array in flops takes more area than one
+``fakeregfile_64x64`` from about 800 bits on.
+
 Results
 -------
 
