@@ -486,6 +486,11 @@ module sq_post_pack
       piece_in && open_valid_r |-> b_line_r == open_line_r
       && 32'(b_first_r) == 32'(open_last_r) + 1)
   else $error("sq_post_pack: piece outside the open beat or not next to it");
+  // a pass closes at most eight bursts
+  request_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      32'(req_count) <= 8 * OUT_CREDITS)
+  else $error("sq_post_pack: more bursts queued than four passes can close");
   bursts_in_group_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       req_push |-> req_entry.group == in_group_r && req_entry.len < AXI_LEN_W'(MAX_BURST_BEATS))

@@ -298,9 +298,9 @@ Assertions
    * - ``burst_contiguous``, ``open_beat_same_line``, ``beat_queue_space``
      - Bursts are contiguous, a piece merges only into its own line right after the bytes already
        there, and the output buffer never overruns.
-   * - ``bursts_in_group_order``
+   * - ``bursts_in_group_order``, ``request_queue_bound``
      - A burst entering the request queue belongs to the group counted from the ``group_last``
-       flags before it.
+       flags before it, and no more than 32 bursts are queued.
    * - ``phantom_between_bursts``
      - A pass marker leaves the beat queue only while no sample burst is partly sent.
    * - ``table_entry_free``, ``det_group_known``, ``ack_for_busy_group``
