@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
 set -euo pipefail
 root="$(cd "$(dirname "$0")/../.." && pwd)"
-build="${BUILD:-$root/build}/dv_cvt"
+# a relative BUILD is taken from the calling folder, as the model library is made elsewhere
+mkdir -p "${BUILD:-$root/build}"
+build="$(cd "${BUILD:-$root/build}" && pwd)/dv_cvt"
 mkdir -p "$build"
 make -s -C "$root/dv/model" lib BUILD="$build/model"
 rtl="${RTL_DIR:-$root/rtl}"
