@@ -23,6 +23,7 @@ module sq_sched
 
     output logic o_cmd_valid,
     output array_cmd_t o_cmd,
+    output array_dl_cmd_t o_cmd_dl,
     input logic i_cmd_ready,
     // verilator lint_off UNUSEDSIGNAL
     // completions are matched in issue order, so their group and count fields are not needed
@@ -66,12 +67,15 @@ module sq_sched
   typedef struct packed {
     logic [WORDS_W-1:0] words;
     logic [1:0] groups_ended;
+    logic write_pass;
   } pass_rec_t;
 
   run_e run_r;
 
   // job shape, fixed at job start
+  logic dl_r;
   logic n8_r;
+  logic [1:0] ls_shift_r;
   logic [PLANE_W:0] planes_r;
   logic [GROUP_W-1:0] groups_r;
   logic [GSIZE_W-1:0] gsize_r;
@@ -85,6 +89,9 @@ module sq_sched
   logic [GROUP_W-1:0] ch_landed_g_r;
   logic [GROUP_W-1:0] gram_g_r;
   logic [GROUP_W-1:0] coef_g_r;
+  logic [GROUP_W-1:0] norm_coef_g_r;
+  logic [GROUP_W-1:0] norm_g_r;
+  logic coef_half_r;
   logic [GROUP_W-1:0] flt_g_r;
   logic [GROUP_W-1:0] flt_done_g_r;
   logic [GROUP_W-1:0] det_g_r;
@@ -107,6 +114,7 @@ module sq_sched
   // issue registers
   logic cmd_v_r;
   array_cmd_t cmd_r;
+  array_dl_cmd_t cmd_dl_r;
   logic fetch_v_r;
   fetch_req_t fetch_r;
   logic flush_done_r;
@@ -117,6 +125,13 @@ module sq_sched
   logic [PASS_PTR_W:0] pass_wr_r;
   logic [PASS_PTR_W:0] pass_rd_r;
   logic [PASS_PTR_W:0] pass_count;
+  logic pass_room;
+
+  // downlink window, planes 1 to P-1 issued from the copy taken at plane 0
+  logic [PLANE_W-1:0] win_plane_r;
+  array_cmd_t win_cmd_r;
+  logic [WORDS_W-1:0] win_words_r;
+  logic [1:0] win_ends_r;
 
   function automatic logic [SMP_ADDR_W-1:0] ring(input logic [WORDS_W-1:0] addr);
     logic [SMP_ADDR_W-1:0] wrapped;
@@ -132,8 +147,11 @@ module sq_sched
     return (group == groups_r - 1) ? gsize_last_r : gsize_r;
   endfunction
 
-  // sample words of a run of elements
+  // sample words of a run of elements, Ls / 16 words per element in the downlink
   function automatic logic [WORDS_W-1:0] elem_words(input logic [ELEM_W-1:0] elems);
+    if (dl_r) begin
+      return WORDS_W'(((ELEM_W + 2)'(elems) << ls_shift_r) >> 2);
+    end
     return n8_r ? WORDS_W'(elems >> 1) : WORDS_W'(elems) * WORDS_W'(planes_r);
   endfunction
 
@@ -145,11 +163,13 @@ module sq_sched
   logic running;
   assign running = run_r == RUN_JOB && i_job_active && !i_term;
   assign pass_count = pass_wr_r - pass_rd_r;
+  assign pass_room = pass_count < (PASS_PTR_W + 1)'(PASS_FIFO);
 
   // detection pass shape, three register stages recomputed every cycle from the pointers
   localparam int unsigned SHAPE_STAGES = 3;
 
   logic [GROUP_W-1:0] next_g;
+  logic [ELEM_W-1:0] win_elems;
   logic [ELEM_W-1:0] s1_rest_r;
   logic [ELEM_W-1:0] s1_count_r;
   logic [ELEM_W-1:0] s1_next_elems_r;
@@ -172,6 +192,7 @@ module sq_sched
   logic [$clog2(SHAPE_STAGES+1)-1:0] shape_wait_r;
 
   assign next_g = det_g_r + 1;
+  assign win_elems = (dl_r && !n8_r) ? ELEM_W'(D) : ELEM_W'(PASS_ELEMS);
 
   always_ff @(posedge i_clk) begin
     logic [ELEM_W-1:0] rest;
@@ -181,13 +202,13 @@ module sq_sched
     // stage 1: what is left of the group
     rest = group_elems(det_g_r) - det_e_r;
     s1_rest_r <= rest;
-    s1_count_r <= (rest > ELEM_W'(PASS_ELEMS)) ? ELEM_W'(PASS_ELEMS) : rest;
+    s1_count_r <= (rest > win_elems) ? win_elems : rest;
     s1_next_elems_r <= group_elems(next_g);
     s1_next_exists_r <= next_g < groups_r && flt_g_r > next_g;
 
     // stage 2: quadrants left for the next group
     quads = (s1_count_r + ELEM_W'(Q - 1)) >> $clog2(Q);
-    room  = ELEM_W'(4 * Q) - quads * ELEM_W'(Q);
+    room  = win_elems - quads * ELEM_W'(Q);
     s2_rest_r <= s1_rest_r;
     s2_count_r <= s1_count_r;
     s2_next_elems_r <= s1_next_elems_r;
@@ -216,8 +237,12 @@ module sq_sched
   // issue conditions
   logic can_retry;
   logic can_gram;
+  logic can_norm;
   logic can_flt;
   logic can_det;
+  logic can_det_first;
+  logic win_holds_slot;
+  logic det_last_plane;
   logic hold_short;
   logic [MAT_SLOT_W-1:0] mat_pick;
   logic mat_any;
@@ -225,8 +250,10 @@ module sq_sched
   logic cmd_load;
   logic pick_retry;
   logic pick_gram;
+  logic pick_norm;
   logic pick_flt;
   logic pick_det;
+  array_cmd_t det_cmd;
 
   always_comb begin
     mat_pick = '0;
@@ -242,61 +269,107 @@ module sq_sched
   // a filter slot frees when the last pass of its previous group is issued, not completed,
   // because the array runs commands in order and a pass reads its filters before any later
   // filter command drains
-  assign flt_slot_free = flt_g_r < GROUP_W'(2) || det_g_r >= flt_g_r - 1;
+  assign flt_slot_free = flt_g_r < GROUP_W'(2) || (det_g_r >= flt_g_r - 1 && !win_holds_slot);
   assign can_retry = running && i_retry_valid;
   assign can_gram = running && gram_g_r < ch_landed_g_r && mat_any;
-  assign can_flt = running && flt_g_r < coef_g_r && flt_slot_free;
+  assign can_norm = running && dl_r && norm_g_r < norm_coef_g_r && pass_room;
+  assign can_flt = running && flt_g_r < coef_g_r && flt_slot_free && (!dl_r || pass_room);
   // hold a pass that would end its group short of the next group's samples while the array has
   // queued work, because the samples usually land before the queue drains
   assign hold_short = next_late && (cmd_v_r || !i_cmd_ready);
-  assign can_det = running && det_g_r < groups_r && flt_g_r > det_g_r && shape_wait_r == '0 &&
-      det_landed && !hold_short && out_cred_r != '0 && pass_count < (PASS_PTR_W + 1)'(PASS_FIFO);
+  assign can_det_first = det_g_r < groups_r && flt_g_r > det_g_r && shape_wait_r == '0 &&
+      det_landed && !hold_short && out_cred_r != '0 && pass_room;
+  assign can_det = running && (win_plane_r != '0 ? out_cred_r != '0 && pass_room : can_det_first);
   assign cmd_load = !cmd_v_r || i_cmd_ready;
   assign pick_retry = cmd_load && can_retry;
   assign pick_gram = cmd_load && !can_retry && can_gram;
-  assign pick_flt = cmd_load && !can_retry && !can_gram && can_flt;
-  assign pick_det = cmd_load && !can_retry && !can_gram && !can_flt && can_det;
+  assign pick_norm = cmd_load && !can_retry && !can_gram && can_norm;
+  assign pick_flt = cmd_load && !can_retry && !can_gram && !can_norm && can_flt;
+  assign pick_det = cmd_load && !can_retry && !can_gram && !can_norm && !can_flt && can_det;
   assign o_retry_ready = pick_retry || i_term;
+
+  // a window's later planes only wait for the credit and the queue
+  assign det_last_plane = !dl_r || 32'(win_plane_r) == 32'(planes_r) - 1;
+
+  // the last window of group g - 2 still owns the filter slot until its last plane is issued
+  assign win_holds_slot = win_plane_r != '0 && (win_cmd_r.group == flt_g_r - 2 ||
+      (win_cmd_r.elem_count_next != '0 && win_cmd_r.group_next == flt_g_r - 2));
+
+  always_comb begin
+    det_cmd = '0;
+    det_cmd.phase = dl_r ? PH_PRECODE : PH_DETECT;
+    det_cmd.epoch = i_job.epoch;
+    det_cmd.group = det_g_r;
+    det_cmd.group_next = next_g;
+    det_cmd.elem_first = det_e_r;
+    det_cmd.elem_count = det_count;
+    det_cmd.elem_count_next = next_count;
+    det_cmd.smp_base = det_ptr_r;
+    det_cmd.smp_base_next = det_ptr_mid;
+  end
 
   // array commands
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmd_v_r <= 1'b0;
-      cmd_r   <= '0;
+      cmd_v_r  <= 1'b0;
+      cmd_r    <= '0;
+      cmd_dl_r <= '0;
     end else begin
       if (cmd_v_r && i_cmd_ready) begin
         cmd_v_r <= 1'b0;
       end
-      if (pick_retry || pick_gram || pick_flt || pick_det) begin
+      if (pick_retry || pick_gram || pick_norm || pick_flt || pick_det) begin
         cmd_v_r <= 1'b1;
         cmd_r <= '0;
         cmd_r.epoch <= i_job.epoch;
+        cmd_dl_r <= '0;
         if (pick_retry) begin
-          cmd_r.phase <= PH_GRAM;
+          cmd_r.phase <= dl_r ? PH_DL_GRAM : PH_GRAM;
           cmd_r.retry <= 1'b1;
           cmd_r.group <= i_retry.group;
           cmd_r.ch_slot <= CH_SLOT_W'(i_retry.group);
           cmd_r.mat_slot <= i_retry.mat_slot;
         end else if (pick_gram) begin
-          cmd_r.phase <= PH_GRAM;
+          cmd_r.phase <= dl_r ? PH_DL_GRAM : PH_GRAM;
           cmd_r.group <= gram_g_r;
           cmd_r.ch_slot <= CH_SLOT_W'(gram_g_r);
           cmd_r.mat_slot <= mat_pick;
+        end else if (pick_norm) begin
+          cmd_r.phase <= PH_DL_FILTER;
+          cmd_r.group <= norm_g_r;
+          cmd_r.ch_slot <= CH_SLOT_W'(norm_g_r);
+          cmd_dl_r.flt_pass <= DLF_NORM;
         end else if (pick_flt) begin
-          cmd_r.phase   <= PH_FILTER;
-          cmd_r.group   <= flt_g_r;
+          cmd_r.phase <= dl_r ? PH_DL_FILTER : PH_FILTER;
+          cmd_r.group <= flt_g_r;
           cmd_r.ch_slot <= CH_SLOT_W'(flt_g_r);
+          cmd_dl_r.flt_pass <= dl_r ? DLF_WRITE : DLF_NORM;
+        end else if (win_plane_r != '0) begin
+          cmd_r <= win_cmd_r;
+          cmd_dl_r.plane <= win_plane_r;
         end else begin
-          cmd_r.phase <= PH_DETECT;
-          cmd_r.group <= det_g_r;
-          cmd_r.group_next <= next_g;
-          cmd_r.elem_first <= det_e_r;
-          cmd_r.elem_count <= det_count;
-          cmd_r.elem_count_next <= next_count;
-          cmd_r.smp_base <= det_ptr_r;
-          cmd_r.smp_base_next <= det_ptr_mid;
+          cmd_r <= det_cmd;
         end
       end
+    end
+  end
+
+  // downlink window copy
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_plane_r <= '0;
+      win_cmd_r   <= '0;
+      win_words_r <= '0;
+      win_ends_r  <= '0;
+    end else if (i_job_start || i_term) begin
+      win_plane_r <= '0;
+    end else if (pick_det && win_plane_r == '0 && !det_last_plane) begin
+      win_plane_r <= PLANE_W'(1);
+      win_cmd_r   <= det_cmd;
+      win_words_r <= elem_words(det_count) + elem_words(next_count);
+      win_ends_r  <= det_ends;
+    end else if (pick_det && win_plane_r != '0) begin
+      win_plane_r <= det_last_plane ? '0 : win_plane_r + 1'b1;
     end
   end
 
@@ -308,7 +381,10 @@ module sq_sched
   logic pick_chan_fetch;
   logic pick_smp_fetch;
 
-  assign smp_fetch_words = n8_r ? WORDS_W'(6) * WORDS_W'(group_prbs(
+  // layer symbols take 3 * Ls / 4 words per resource block and symbol
+  assign smp_fetch_words = dl_r ? (WORDS_W'(3) * WORDS_W'(group_prbs(
+      smp_fetch_g_r
+  ))) << ls_shift_r : n8_r ? WORDS_W'(6) * WORDS_W'(group_prbs(
       smp_fetch_g_r
   )) : WORDS_W'(12) * WORDS_W'(group_prbs(
       smp_fetch_g_r
@@ -350,7 +426,9 @@ module sq_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_r <= RUN_IDLE;
+      dl_r <= 1'b0;
       n8_r <= 1'b0;
+      ls_shift_r <= '0;
       planes_r <= '0;
       groups_r <= '0;
       gsize_r <= '0;
@@ -362,6 +440,9 @@ module sq_sched
       ch_landed_g_r <= '0;
       gram_g_r <= '0;
       coef_g_r <= '0;
+      norm_coef_g_r <= '0;
+      norm_g_r <= '0;
+      coef_half_r <= 1'b0;
       flt_g_r <= '0;
       flt_done_g_r <= '0;
       det_g_r <= '0;
@@ -387,8 +468,11 @@ module sq_sched
         logic [PRB_W:0] prbs_before_last;
         prbs = (PRB_W + 1)'(i_job.prb_last) - (PRB_W + 1)'(i_job.prb_first) + 1;
         prbs_before_last = (PRB_W + 1)'(i_job.groups - 1) * (PRB_W + 1)'(i_job.group_prb);
-        run_r <= (i_job.dir == DIR_UL && i_job.groups != '0) ? RUN_JOB : RUN_ENDED;
+        run_r <= (i_job.groups != '0) ? RUN_JOB : RUN_ENDED;
+        dl_r <= i_job.dir == DIR_DL;
         n8_r <= i_job.antennas == ANT_W'(8);
+        ls_shift_r <= (i_job.layers_pad > (LAYER_W + 1)'(8)) ? 2'd2 :
+            (i_job.layers_pad > (LAYER_W + 1)'(4)) ? 2'd1 : 2'd0;
         planes_r <= i_job.planes;
         groups_r <= i_job.groups;
         gsize_r <= i_job.group_prb;
@@ -400,6 +484,9 @@ module sq_sched
         ch_landed_g_r <= '0;
         gram_g_r <= '0;
         coef_g_r <= '0;
+        norm_coef_g_r <= '0;
+        norm_g_r <= '0;
+        coef_half_r <= 1'b0;
         flt_g_r <= '0;
         flt_done_g_r <= '0;
         det_g_r <= '0;
@@ -452,15 +539,27 @@ module sq_sched
         if (pick_gram) begin
           gram_g_r <= gram_g_r + 1;
         end
+        if (pick_norm) begin
+          norm_g_r <= norm_g_r + 1;
+        end
         if (pick_flt) begin
           flt_g_r <= flt_g_r + 1;
         end
-        if (pick_det) begin
-          pass_q_r[pass_wr_r[PASS_PTR_W-1:0]] <= '{
-              words: elem_words(det_count) + elem_words(next_count),
-              groups_ended: det_ends
-          };
+
+        // completions of detection, precoding and downlink filter commands return in issue order
+        if (pick_det || pick_norm || (pick_flt && dl_r)) begin
+          pass_rec_t record;
+          record = '0;
+          record.write_pass = pick_flt;
+          if (pick_det && det_last_plane) begin
+            record.words = (win_plane_r != '0) ? win_words_r :
+                elem_words(det_count) + elem_words(next_count);
+            record.groups_ended = (win_plane_r != '0) ? win_ends_r : det_ends;
+          end
+          pass_q_r[pass_wr_r[PASS_PTR_W-1:0]] <= record;
           pass_wr_r <= pass_wr_r + 1;
+        end
+        if (pick_det && win_plane_r == '0) begin
           if (det_count != det_rest) begin
             det_e_r   <= det_e_r + det_count;
             det_ptr_r <= det_ptr_mid;
@@ -474,20 +573,31 @@ module sq_sched
             det_ptr_r <= det_ptr_end;
           end
         end
+        // a downlink group loads twice, the norm coefficients first
         if (i_coef_done_valid) begin
-          coef_g_r <= coef_g_r + 1;
+          if (dl_r && !coef_half_r) begin
+            norm_coef_g_r <= norm_coef_g_r + 1;
+          end else begin
+            coef_g_r <= coef_g_r + 1;
+          end
+          coef_half_r <= dl_r && !coef_half_r;
         end
 
         // completions
         if (i_pass_done.valid && i_pass_done.phase == PH_FILTER) begin
           flt_done_g_r <= flt_done_g_r + 1;
         end
-        if (i_pass_done.valid && i_pass_done.phase == PH_DETECT && pass_count != '0) begin
+        if (i_pass_done.valid && (i_pass_done.phase == PH_DETECT ||
+            i_pass_done.phase == PH_PRECODE || i_pass_done.phase == PH_DL_FILTER) &&
+            pass_count != '0) begin
           pass_rec_t done;
           done = pass_q_r[pass_rd_r[PASS_PTR_W-1:0]];
           free_next = free_next + done.words;
           det_done_g_r <= det_done_g_r + GROUP_W'(done.groups_ended);
           pass_rd_r <= pass_rd_r + 1;
+          if (done.write_pass) begin
+            flt_done_g_r <= flt_done_g_r + 1;
+          end
         end
         smp_free_r <= free_next;
 
@@ -549,23 +659,56 @@ module sq_sched
 
   assign o_cmd_valid = cmd_v_r;
   assign o_cmd = cmd_r;
+  assign o_cmd_dl = cmd_dl_r;
   assign o_fetch_valid = fetch_v_r;
   assign o_fetch = fetch_r;
   assign o_flush_done = flush_done_r;
   assign o_array_phase = i_pass_done.owner;
   assign o_idle = (run_r == RUN_IDLE || run_r == RUN_ENDED) && !cmd_v_r && !fetch_v_r;
 
+  // ownership helpers: one command loaded per cycle, and the held command and the array owner
+  // both belong to the direction of the running job
+  logic one_loaded;
+  logic cmd_in_dir;
+  logic owner_in_dir;
+  logic owner_ok;
+
+  assign one_loaded = $onehot0({pick_retry, pick_gram, pick_norm, pick_flt, pick_det});
+  assign cmd_in_dir = !cmd_v_r || (dl_r ? (cmd_r.phase == PH_DL_GRAM ||
+      cmd_r.phase == PH_DL_FILTER || cmd_r.phase == PH_PRECODE) : (cmd_r.phase == PH_GRAM ||
+      cmd_r.phase == PH_FILTER || cmd_r.phase == PH_DETECT));
+  assign owner_in_dir = i_pass_done.owner == PH_IDLE || (dl_r ? (i_pass_done.owner == PH_DL_GRAM ||
+      i_pass_done.owner == PH_DL_FILTER || i_pass_done.owner == PH_PRECODE) :
+      (i_pass_done.owner == PH_GRAM || i_pass_done.owner == PH_FILTER ||
+      i_pass_done.owner == PH_DETECT));
+  assign owner_ok = one_loaded && cmd_in_dir && owner_in_dir;
+
+`ifdef FORMAL
+  formal_one_owner :
+  assert property (@(posedge i_clk) !i_rst_n || owner_ok);
+`endif
+
 `ifndef SYNTHESIS
+  one_owner :
+  assert property (@(posedge i_clk) !i_rst_n || owner_ok)
+  else $error("array owned by two phases or by a phase of the other direction");
+
   one_phase_issues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {pick_retry, pick_gram, pick_flt, pick_det}
+      {pick_retry, pick_gram, pick_norm, pick_flt, pick_det}
   ))
   else $error("two phases issued into the array in one cycle");
 
   cmd_phase_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cmd_valid |-> o_cmd.phase inside {PH_GRAM, PH_FILTER, PH_DETECT})
+      o_cmd_valid |-> o_cmd.phase inside {PH_GRAM, PH_FILTER, PH_DETECT, PH_DL_GRAM,
+      PH_DL_FILTER, PH_PRECODE})
   else $error("array command without a phase");
+
+  plane_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmd_valid && o_cmd.phase == PH_PRECODE |-> 32'(o_cmd_dl.plane) < 32'(planes_r))
+  else $error("precoding command for a plane the job does not have");
 
   cmd_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -587,7 +730,8 @@ module sq_sched
 
   coef_done_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      i_coef_done_valid && run_r == RUN_JOB |-> i_coef_done_group == coef_g_r)
+      i_coef_done_valid && run_r == RUN_JOB |->
+      i_coef_done_group == ((dl_r && !coef_half_r) ? norm_coef_g_r : coef_g_r))
   else $error("filter coefficients completed out of group order");
 
   stage_order :
@@ -595,6 +739,11 @@ module sq_sched
       gram_g_r <= ch_landed_g_r && flt_g_r <= coef_g_r && det_done_g_r <= flt_g_r &&
       flt_done_g_r <= flt_g_r && ch_landed_g_r <= ch_fetch_g_r)
   else $error("a group passed a stage out of order");
+
+  downlink_stage_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !dl_r)
+      norm_coef_g_r <= gram_g_r && norm_g_r <= norm_coef_g_r && coef_g_r <= norm_g_r)
+  else $error("a downlink group passed its norm pass out of order");
 
   channel_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -611,7 +760,8 @@ module sq_sched
 
   pass_fifo_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      i_pass_done.valid && i_pass_done.phase == PH_DETECT |-> pass_count != '0)
+      i_pass_done.valid && i_pass_done.phase inside {PH_DETECT, PH_PRECODE, PH_DL_FILTER} |->
+      pass_count != '0)
   else $error("detection pass completed that was never issued");
 `endif
 
