@@ -7,6 +7,10 @@ module sq_gj
     input logic i_clk,
     input logic i_rst_n,
     input logic i_term,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the direction is read, to route the read-out
+    input job_t i_job,
+    // verilator lint_on UNUSEDSIGNAL
 
     // loading
     input logic i_mat_valid,
@@ -556,6 +560,7 @@ module sq_gj
       .i_slot(retire_pick),
       .i_hdr(slot_hdr[retire_pick]),
       .i_zero(slot_zero[retire_pick]),
+      .i_dl(i_job.dir == DIR_DL),
       .o_busy(rd_busy),
       .o_slot(rd_slot),
       .o_done(rd_done),
@@ -675,7 +680,8 @@ module sq_gj
     o_mat_free_valid |-> slot_state[o_mat_free_slot] == SLOT_READ)
   else $error("sq_gj slot freed twice");
   read_out_one_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rd_post_valid && o_rd_cvt_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_rd_post_valid && o_rd_cvt_valid) || i_job.dir == DIR_DL)
   else $error("sq_gj both read-out passes valid");
 `endif
 

@@ -13,6 +13,7 @@ module sq_gj_rdout
     input logic [MAT_SLOT_W-1:0] i_slot,
     input gj_mat_t i_hdr,
     input logic i_zero,
+    input logic i_dl,
     output logic o_busy,
     output logic [MAT_SLOT_W-1:0] o_slot,
     output logic o_done,
@@ -55,6 +56,11 @@ module sq_gj_rdout
   gj_mat_t hdr_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic zero_r;
+  logic dl_r;
+  logic post_taken_r;
+  logic cvt_taken_r;
+  logic post_done;
+  logic cvt_done;
   logic pass_r;
   logic pass_nxt;
   logic [MAT_IDX_W-1:0] row_r;
@@ -87,7 +93,10 @@ module sq_gj_rdout
   assign head = fifo_entry_r[rd_ptr_r];
   assign issue = busy_r && !issue_done_r && ((count_r + (PTR_W + 1)'(read_valid_r)) < (PTR_W + 1)'(DEPTH));
   assign push = read_valid_r;
-  assign pop = head_valid && (head.pass ? i_cvt_ready : i_post_ready);
+  // in the downlink pass 0 goes to both consumers, and each takes the element once
+  assign post_done = head.pass || post_taken_r || i_post_ready;
+  assign cvt_done = !(head.pass || dl_r) || cvt_taken_r || i_cvt_ready;
+  assign pop = head_valid && post_done && cvt_done;
 
   // b[k][j] = a[perm[k]][q] with perm[q] = j
   assign src_row = i_perm[row_r];
@@ -136,11 +145,14 @@ module sq_gj_rdout
     if (!i_rst_n || i_term) begin
       busy_r <= 1'b0;
       slot_r <= '0;
+      dl_r <= 1'b0;
       pass_r <= 1'b0;
       row_r <= '0;
       col_r <= '0;
       issue_done_r <= 1'b1;
       read_valid_r <= 1'b0;
+      post_taken_r <= 1'b0;
+      cvt_taken_r <= 1'b0;
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
       count_r <= '0;
@@ -148,6 +160,7 @@ module sq_gj_rdout
       busy_r <= busy_nxt;
       if (i_start) begin
         slot_r <= i_slot;
+        dl_r   <= i_dl;
       end
       pass_r <= pass_nxt;
       row_r <= row_nxt;
@@ -160,6 +173,8 @@ module sq_gj_rdout
       if (pop) begin
         rd_ptr_r <= rd_ptr_r + 1'b1;
       end
+      post_taken_r <= !pop && (post_taken_r || (o_post_valid && i_post_ready));
+      cvt_taken_r <= !pop && (cvt_taken_r || (o_cvt_valid && i_cvt_ready));
       count_r <= count_r + (PTR_W + 1)'(push) - (PTR_W + 1)'(pop);
     end
   end
@@ -179,8 +194,8 @@ module sq_gj_rdout
   assign o_busy = busy_r;
   assign o_slot = slot_r;
   assign o_done = pop && head.pass && head.last;
-  assign o_post_valid = head_valid && !head.pass;
-  assign o_cvt_valid = head_valid && head.pass;
+  assign o_post_valid = head_valid && !head.pass && !post_taken_r;
+  assign o_cvt_valid = head_valid && (head.pass || dl_r) && !cvt_taken_r;
 
   always_comb begin
     o_rd = '0;
@@ -220,6 +235,14 @@ module sq_gj_rdout
       o_rd
   ))
   else $error("sq_gj_rdout pass 1 element changed while stalled");
+  both_only_downlink_pass0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+    o_post_valid && o_cvt_valid |-> dl_r && !head.pass)
+  else $error("sq_gj_rdout element sent to both consumers outside a downlink pass 0");
+  taken_only_downlink :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+    post_taken_r || cvt_taken_r |-> dl_r && head_valid && !head.pass)
+  else $error("sq_gj_rdout element half taken outside a downlink pass 0");
 `endif
 
 endmodule
