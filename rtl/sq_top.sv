@@ -185,6 +185,10 @@ module sq_top
   // array
   logic cmd_valid;
   array_cmd_t cmd;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the array's downlink modes, whose command port is not connected yet
+  array_dl_cmd_t cmd_dl;
+  // verilator lint_on UNUSEDSIGNAL
   logic cmd_ready;
   pass_done_t pass_done;
   logic gram_valid;
@@ -445,6 +449,7 @@ module sq_top
       .i_fetch_done_kind(fetch_done_kind),
       .o_cmd_valid(cmd_valid),
       .o_cmd(cmd),
+      .o_cmd_dl(cmd_dl),
       .i_cmd_ready(cmd_ready),
       .i_pass_done(pass_done),
       .i_retry_valid(retry_valid),
@@ -538,6 +543,7 @@ module sq_top
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_term(term),
+      .i_job(job),
       .i_mat_valid(mat_valid),
       .i_mat(mat),
       .o_mat_ready(mat_ready),
