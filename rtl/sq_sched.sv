@@ -666,14 +666,16 @@ module sq_sched
   assign o_array_phase = i_pass_done.owner;
   assign o_idle = (run_r == RUN_IDLE || run_r == RUN_ENDED) && !cmd_v_r && !fetch_v_r;
 
-  // ownership helpers: one command loaded per cycle, and the held command and the array owner
-  // both belong to the direction of the running job
+  // ownership helpers, kept to one expression each so that the proof can use them
+  logic [4:0] picks;
   logic one_loaded;
   logic cmd_in_dir;
+  logic window_in_dir;
   logic owner_in_dir;
   logic owner_ok;
 
-  assign one_loaded = $onehot0({pick_retry, pick_gram, pick_norm, pick_flt, pick_det});
+  assign picks = {pick_retry, pick_gram, pick_norm, pick_flt, pick_det};
+  assign one_loaded = (picks & (picks - 1'b1)) == '0;
   assign cmd_in_dir = !cmd_v_r || (dl_r ? (cmd_r.phase == PH_DL_GRAM ||
       cmd_r.phase == PH_DL_FILTER || cmd_r.phase == PH_PRECODE) : (cmd_r.phase == PH_GRAM ||
       cmd_r.phase == PH_FILTER || cmd_r.phase == PH_DETECT));
@@ -681,7 +683,8 @@ module sq_sched
       i_pass_done.owner == PH_DL_FILTER || i_pass_done.owner == PH_PRECODE) :
       (i_pass_done.owner == PH_GRAM || i_pass_done.owner == PH_FILTER ||
       i_pass_done.owner == PH_DETECT));
-  assign owner_ok = one_loaded && cmd_in_dir && owner_in_dir;
+  assign window_in_dir = (win_plane_r == '0) || (dl_r && win_cmd_r.phase == PH_PRECODE);
+  assign owner_ok = one_loaded && cmd_in_dir && window_in_dir;
 
 `ifdef FORMAL
   formal_one_owner :
@@ -691,7 +694,12 @@ module sq_sched
 `ifndef SYNTHESIS
   one_owner :
   assert property (@(posedge i_clk) !i_rst_n || owner_ok)
-  else $error("array owned by two phases or by a phase of the other direction");
+  else $error("two commands loaded at once or a command of the other direction held");
+
+  // the owner comes from the array, so this one holds only with a correct neighbour
+  owner_in_direction :
+  assert property (@(posedge i_clk) !i_rst_n || owner_in_dir)
+  else $error("array owned by a phase of the other direction");
 
   one_phase_issues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -753,6 +761,11 @@ module sq_sched
   sample_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(smp_free_r) <= SMP_WORDS)
   else $error("sample space returned twice");
+
+  sample_space_back_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      run_r == RUN_ENDED |-> 32'(smp_free_r) == SMP_WORDS)
+  else $error("sample words still reserved after the job end");
 
   output_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_cred_r) <= OUT_CREDITS)
