@@ -12,17 +12,26 @@ done
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
-# scheduler alone against behavioural neighbours, downlink and the uplink-to-downlink switch
+# scheduler alone against behavioural neighbours at both sizes, then the inversion read-out
+# routing of both directions
 cd "$root"
 passed=0
 failed=0
-for d in 16 4; do
-  top=tb_sched_dl
+for run in tb_sched_dl:16 tb_sched_dl:4 tb_gj_rdout_dl:4; do
+  top=${run%:*}
+  d=${run#*:}
   obj="$build/${top}_d$d"
   log="$build/${top}_d$d.log"
+  if [ "$top" = tb_sched_dl ]; then
+    sources=(rtl/sq_pkg.sv rtl/sq_sched.sv)
+    params=(-GD="$d")
+  else
+    sources=(rtl/sq_pkg.sv rtl/sq_gj_pkg.sv rtl/sq_gj_rdout.sv)
+    params=(-GLANES="$d")
+  fi
   if ! verilator --binary --timing --assert -j "${JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -Irtl --top-module "$top" -GD=$d -Mdir "$obj" \
-      -o "$top" rtl/sq_pkg.sv rtl/sq_sched.sv "dv/array/$top.sv" \
+      --x-assign unique --x-initial unique -Irtl --top-module "$top" "${params[@]}" -Mdir "$obj" \
+      -o "$top" "${sources[@]}" "dv/array/$top.sv" \
       > "$build/verilate_${top}_d$d.log" 2>&1; then
     tail -20 "$build/verilate_${top}_d$d.log"
     echo "$top D=$d: build failed"
@@ -35,7 +44,7 @@ for d in 16 4; do
   else
     failed=$((failed + 1))
   fi
-  grep -E "^(job|  owner|FAIL|%Error|\[)|passed, " "$log" | sed "s/^/$top D=$d: /"
+  grep -E "^(job|read-out|  owner|FAIL|%Error|\[)|passed, " "$log" | sed "s/^/$top $d: /"
 done
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -302,6 +302,7 @@ module tb_sched_dl;
     last_pre_done = -1;
     retry_served = 1'b0;
     retry_waited = 0;
+    retry_since = 64'h7fff_ffff_ffff_ffff;
     other_dir_seen = 1'b0;
   endtask
 
@@ -558,7 +559,6 @@ module tb_sched_dl;
           inv_q.push_back(inv);
           if (g == retry_group) begin
             retry_since = now + RETRY_LATENCY;
-            if (array_stall) retry_since += 400 - retry_since % 400;
           end
         end
       end
@@ -716,9 +716,10 @@ module tb_sched_dl;
         void'(done_q.pop_front());
       end
       pass_done.owner <= array_busy ? array_cur.cmd.phase : PH_IDLE;
-      // stretches of refused commands let a retry meet a full array queue
+      // the array refuses commands around the retry request, so the retry meets a held command
       cmd_ready <= array_q.size() + int'(array_busy) < ARRAY_QUEUE && ($urandom % 4) != 0 &&
-          !(array_stall && now % 400 < 60);
+          !(array_stall && retry_group >= 0 && t_gram[retry_group] >= 0 && !retry_served &&
+            now + 100 >= retry_since && now < retry_since + 150);
 
       // inversion, conversion and the column scale
       if (term) begin
