@@ -63,6 +63,10 @@ Ports
      - in
      - 1
      - Termination flush (below).
+   * - ``i_job``
+     - in
+     - ``job_t``
+     - Job fields. Only the direction is read, to route the read-out.
    * - ``i_mat_valid``, ``i_mat``, ``o_mat_ready``
      - in, in, out
      - ``gj_mat_t``
@@ -75,8 +79,8 @@ Ports
    * - ``o_rd_post_valid``, ``o_rd_cvt_valid``, ``o_rd``
      - out
      - ``gj_rd_t``
-     - Inverse read-out. Pass 0 uses the first valid, pass 1 the second. They are never high
-       together.
+     - Inverse read-out. Pass 0 uses the first valid, pass 1 the second. Both are high together
+       only for pass 0 of a downlink inverse (below).
    * - ``i_rd_post_ready``, ``i_rd_cvt_ready``
      - in
      - 1
@@ -336,6 +340,54 @@ The inverse elements reach 10,000 at the smallest scale, which sets the size of 
 ``make -C dv/gj sweep`` repeats the table with 64 matrices per size (largest residual 5.8e-06 over
 all 1,024 matrices), runs the stall test on eight more seeds and repeats the functional tests with
 ``LANES`` = 2.
+
+Downlink
+--------
+
+Loading, inversion, the retry and retirement are the same in both directions. Only the routing of
+the two read-outs changes, and the read-out order (pass 0, then pass 1, both row-major through the
+permutation tables) stays as it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Pass
+     - Uplink
+     - Downlink
+   * - 0
+     - ``sq_post`` (factors)
+     - ``sq_post`` (table entry, flags, ``lambda``) and ``sq_cvt`` (norm load) together
+   * - 1
+     - ``sq_cvt`` (filter load)
+     - ``sq_cvt`` (write load)
+
+The read-out latches ``i_job.dir`` when a retirement starts. In a downlink pass 0 both valids are
+raised for the element at the head of the output queue. Each consumer takes the element once:
+after its handshake its valid drops, and the element leaves the queue when both have taken it,
+possibly in different cycles. Neither valid depends on the other consumer's ready, and ``o_rd``
+holds its value until both handshakes are done.
+
+Pass 1 of a downlink inverse waits on ``i_rd_cvt_ready``, which ``sq_cvt`` raises for a write load
+only once ``sq_post`` has delivered the column scales of the group. The engine does not watch the
+column scale itself. Its read-out port therefore stays on the group from the norm load until the
+write load, and later inverses wait in their slots, as the conversion chapter describes. The slot
+is freed, and the tag advanced, after the last pass-1 element as in the uplink.
+
+In the uplink the routing is unchanged: pass 0 leaves on ``i_rd_post_ready`` alone and pass 1 on
+``i_rd_cvt_ready`` alone. The assertions ``both_only_downlink_pass0`` and ``taken_only_downlink``
+check that an element goes to both consumers, or is taken by one of them only, in a downlink pass
+0 alone.
+
+The unit testbench leaves ``i_job`` unconnected, which reads as an uplink job, and its functional
+tests pass with the new read-out. The routing of both directions is tested on ``sq_gj_rdout``
+alone by ``dv/array/tb_gj_rdout_dl.sv`` (run by ``dv/array/run_sched_dl.sh``). It reads out
+matrices of 1 to 16 rows through random permutations, with both consumers always ready, with
+random readiness, with either consumer ready one cycle in ten, with a zero inverse, and an uplink
+read-out after a downlink one. Every element is checked at each consumer for its position and its
+value, pass 0 must reach both consumers of a downlink read-out, and the direction must hold from
+the start of a retirement even when ``i_dl`` changes after it. The whole engine has not been run
+in the downlink.
 
 Verification
 ------------

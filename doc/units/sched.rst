@@ -1,10 +1,11 @@
 Scheduler
 =========
 
-``sq_sched`` runs the per-group pipeline of an uplink job. It requests channel blocks and samples
-from ``sq_dma``, issues Gram, filter and detection commands to ``sq_array``, and passes credits
-between the stages. Groups enter and leave every stage in group order, so each stage is a single
-group pointer, and a resource held by a group is returned in the same order. The one exception is
+``sq_sched`` runs the per-group pipeline of uplink and downlink jobs. It requests channel blocks
+and samples from ``sq_dma``, issues Gram, filter and detection or precoding commands to
+``sq_array``, and passes credits between the stages. Groups enter and leave every stage in group
+order, so each stage is a single group pointer, and a resource held by a group is returned in the
+same order. The one exception is
 a retry, which re-runs the Gram of a group that ``sq_gj`` could not invert.
 
 The lookahead is what keeps the inversion latency off the array: the Gram of a group runs as soon
@@ -49,6 +50,11 @@ Ports
      - out, out, in
      - ``array_cmd_t``
      - Array commands, held until accepted.
+   * - ``o_cmd_dl``
+     - out
+     - ``array_dl_cmd_t``
+     - Filter pass kind and plane of a downlink command, held with ``o_cmd``. Zero in the
+       uplink.
    * - ``i_pass_done``
      - in
      - ``pass_done_t``
@@ -164,8 +170,8 @@ command and ``sq_dma``, ``sq_array``, ``sq_cvt``, ``sq_gj`` and ``sq_post`` are 
 the matrix slots, output credits, sample space and pass records, and pulses ``o_flush_done`` once.
 Nothing more is issued until the next ``i_job_start``.
 
-A job ends normally when every group has been detected and no pass is outstanding. A downlink
-job, or a job with no group, ends at once without work.
+A job ends normally when every group has been detected and no pass is outstanding. A job with no
+group ends at once without work.
 
 Results
 -------
@@ -256,7 +262,6 @@ register-to-register path is 2.04 ns before placement, against the 2.71 ns cycle
 Limitations
 -----------
 
-* Downlink jobs are not scheduled.
 * A detection pass does not wait for a straddle when the next group's filter is late, and it
   waits for late samples only while the array has a command queued. A group that ends such a
   pass loses up to three quadrants of it.
@@ -272,7 +277,7 @@ PRECODE -> PACK -> WRITE_OUT``
 with the layer symbols fetched beside it. ``NORM`` and ``WRITE`` are the two filter commands of
 the group (``PH_DL_FILTER`` with ``DLF_NORM`` and ``DLF_WRITE``), and ``SCALE`` is the column scale
 in ``sq_post``. Groups keep the uplink order rules, and the retry is the uplink retry with a
-``PH_DL_GRAM`` command.
+``PH_DL_GRAM`` command. The direction is taken from ``i_job.dir`` at ``i_job_start``.
 
 Credits
 ~~~~~~~
@@ -303,6 +308,13 @@ Credits
      - From precoding issue until ``i_out_free``
      - One credit per precoding command.
 
+The coefficient pulses of the downlink alternate between the norm load and the write load of
+consecutive groups, because the inversion engine holds its read-out port on a group until the
+write load has read it. One toggle therefore tells the two loads apart, and the pointers of norm
+loads, norm passes, write loads and write passes each advance in group order. The assertion
+``downlink_stage_order`` checks that no norm load passes a Gram, no norm pass passes its load and
+no write load passes its norm pass.
+
 Array commands
 ~~~~~~~~~~~~~~
 
@@ -321,7 +333,21 @@ elements) or, at ``N = 8``, at quadrant granularity. Each window is issued as ``
 plane 0 first, and ``array_dl_cmd_t.plane`` names the plane. The hold that lets late samples of
 the next group land applies to the first plane command of a window only, so that all planes of a
 window cover the same elements. ``smp_base`` is the ring word holding ``elem_first`` and
-``smp_base_next`` the word holding element 0 of ``group_next``.
+``smp_base_next`` the word holding element 0 of ``group_next``. Element ``e`` of a group lies
+``Ls * e / 16`` words after the group's first symbol word, which is a whole word for every window
+start because windows and straddles start on multiples of D/2 elements.
+
+The window shape is computed once, by the uplink shape stages, and plane 0 is issued from it. The
+stage pointers advance with plane 0, and a copy of the command issues planes 1 to ``P - 1`` with
+only the plane changed, while the shape stages already work on the next window. Because the
+pointers have moved on, a write pass of group ``g`` also waits while the copy still holds planes
+of a window of group ``g - 2``. Other commands can be loaded between the planes of a window.
+
+Norm passes, write passes and precoding commands each take an entry in the pass queue (8 entries,
+which also bounds their issue), because their completions return in issue order. A write-pass
+entry frees the group's channel slot. The entry of the last plane of a window returns the
+window's sample words and counts the groups that the window ends, so a group is precoded once
+every plane of its last window has completed.
 
 The retry bound holds in the downlink. The longest downlink command is a DL Gram or a filter pass
 of at most 80 cycles, so the two commands ahead of a retry take less than the 256 cycles of
@@ -333,8 +359,84 @@ Job switch and end
 A downlink job ends when every group's last precoding command has completed. Jobs never overlap,
 so at a switch from uplink to downlink (or back) the scheduler receives ``i_job_start`` only after
 the previous job's last record response. Output backpressure then only delays that start, and the
-new job starts from empty credits and pointers, so nothing of either job is lost. Termination is
-the uplink flush, with ``sq_post``'s column-scale state among the idle conditions.
+new job starts from empty credits and pointers, so nothing of either job is lost. The assertion
+``sample_space_back_at_end`` checks that every sample word has been returned when a job ends.
+Termination is the uplink flush, with ``sq_post``'s column-scale state among the idle conditions.
 
 ``o_array_phase`` reports ``PH_DL_GRAM``, ``PH_DL_FILTER`` (both passes) and ``PH_PRECODE``, which
-``sq_csr`` counts in CNT_DL_GRAM, CNT_DL_FILTER and CNT_PRECODE.
+``sq_csr`` counts in CNT_DL_GRAM, CNT_DL_FILTER and CNT_PRECODE. The phase is the owner that
+``sq_array`` reports in ``i_pass_done.owner`` for the command it is issuing.
+
+Ownership
+~~~~~~~~~
+
+The helper ``owner_ok`` is true when at most one command is loaded in the cycle, when the command
+held for the array belongs to the direction of the running job, and when the window copy is empty
+or holds a precoding command of a downlink job. ``formal_one_owner`` asserts it as one expression
+under ``FORMAL``, and ``one_owner`` is the same property in simulation. The proof
+(``dv/array/prove_sched.sh``, SymbiYosys with ``dv/array/sq_sched.sby``) runs ``sq_sched`` at D =
+4 with free inputs, assuming only that the proof starts in reset and that ``i_job_start`` comes
+while ``o_idle`` is high. It passes by k-induction at depth 4, so the property holds in every
+reachable state. Without the window term the induction step fails on a state with an open window
+in an uplink job, which no reset sequence reaches.
+
+``owner_in_direction`` checks in simulation that ``i_pass_done.owner`` is idle or a phase of the
+running job's direction. It depends on ``sq_array``, so it is not part of the proof.
+
+Downlink results
+~~~~~~~~~~~~~~~~
+
+The testbench ``dv/array/tb_sched_dl.sv`` runs ``sq_sched`` alone against behavioural models of
+``sq_dma`` (40 to 200 cycles per fetch, in order per kind), of ``sq_array`` (one command at a time
+with at most one more accepted, the owner reported while a command runs, completions 20 cycles
+after its end), of ``sq_cvt`` and ``sq_gj`` (300 cycles from the Gram to the inverse, one read-out
+port that holds a group from its norm load until its write load, the coefficient store of the
+array chapter), of the column scale (120 cycles after the norm pass) and of the output path (one
+credit returned 20 to 60 cycles after each completion, 400 to 900 under backpressure). It is run
+with ``dv/array/run_sched_dl.sh`` at D = 16 and D = 4. Every command and fetch is checked when it
+is accepted:
+
+* Stage order of every group (channel fetch, landing, DL Gram, norm load, norm pass, its
+  completion, write load, write pass, first and last precoding command, completion), checked
+  again at the job end.
+* Matrix, channel and filter slots, output credits and the 768-word sample ring, with the ring
+  position of every symbol fetch and of every window.
+* Windows, with elements covered once and in order, window size and straddle granularity, samples
+  landed, and ``P`` commands per window with identical fields and planes 0 to ``P - 1`` in order.
+* The owner against the running command and the job direction (``owner_of_job``,
+  ``owner_is_running_command``), and the assertions of ``sq_sched``.
+* The job end after the last precoding completion, with nothing left in the array or the
+  inversion model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Job (D = 16)
+     - Result
+   * - 64 x 16, G = 1, S = 2, 12 groups, retry of group 3
+     - 96 plane commands, retry served 153 cycles after the request while the array refused
+       commands for 250 cycles around it
+   * - 16 x 4, G = 2, S = 3, resource blocks 5 to 40
+     - 90 windows, partial last group
+   * - 8 x 2, G = 1, S = 1, retry of group 7
+     - 31 windows of up to 32 elements
+   * - 32 x 8, G = 4, S = 1; 64 x 1, G = 1, S = 3; 16 x 12, G = 2, S = 5
+     - All elements covered
+   * - 64 x 16, G = 2, S = 6, 20 groups, retry of group 9
+     - 720 plane commands, sample ring full (768 words) and wrapped
+   * - Termination of a 64 x 16 job after 6,000 cycles, then a 32 x 16 job
+     - 15 windows issued, one flush pulse, nothing issued after it
+   * - Uplink 16 x 4 under output backpressure, then downlink 64 x 8
+     - Downlink started 654 cycles after the uplink job end, when its last credit had returned
+
+The D = 4 run repeats these shapes with ``L <= 4``, including a 32 x 4 job of 20 groups with
+``S = 14`` (6,720 plane commands, ring wrapped). Both sizes pass every check (13,185 and 61,701
+checks, seed 5). The other retries of the bench are served one cycle after the request, because
+the command register is free when it arrives. Cycle counts of this bench come from its models and
+are not performance figures. The downlink has not been run at the top level, because ``sq_array``
+has no downlink modes yet.
+
+With the downlink added, ``sq_sched`` alone was mapped again with Yosys and ABC to the ASAP7 RVT
+slow-corner library and timed with OpenSTA without wire loads. Its worst register-to-register
+path is 2.25 ns, against the 2.71 ns cycle.
