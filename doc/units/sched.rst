@@ -256,8 +256,9 @@ group owns more cycles than its admitted bound (interface chapter, Admission) or
 a job do not add up to the cost computed by ``sq_jobq_cost``. The top-level testbench instantiates
 the same monitor.
 
-``sq_sched`` alone was mapped with Yosys and ABC to the ASAP7 slow-corner library. Its worst
-register-to-register path is 2.04 ns before placement, against the 2.71 ns cycle.
+Before the downlink was added, ``sq_sched`` alone was mapped with Yosys and ABC to the ASAP7
+slow-corner library. Its worst register-to-register path was 2.04 ns before placement, against
+the 2.71 ns cycle. The downlink section gives the figure with the downlink.
 
 Limitations
 -----------
