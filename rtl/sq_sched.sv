@@ -279,6 +279,7 @@ module sq_sched
   assign hold_short = next_late && (cmd_v_r || !i_cmd_ready);
   assign can_det_first = det_g_r < groups_r && flt_g_r > det_g_r && shape_wait_r == '0 &&
       det_landed && !hold_short && out_cred_r != '0 && pass_room;
+  // a window's later planes only wait for the credit and the queue
   assign can_det = running && (win_plane_r != '0 ? out_cred_r != '0 && pass_room : can_det_first);
   assign cmd_load = !cmd_v_r || i_cmd_ready;
   assign pick_retry = cmd_load && can_retry;
@@ -288,7 +289,7 @@ module sq_sched
   assign pick_det = cmd_load && !can_retry && !can_gram && !can_norm && !can_flt && can_det;
   assign o_retry_ready = pick_retry || i_term;
 
-  // a window's later planes only wait for the credit and the queue
+  // planes of a downlink window
   assign det_last_plane = !dl_r || 32'(win_plane_r) == 32'(planes_r) - 1;
 
   // the last window of group g - 2 still owns the filter slot until its last plane is issued
