@@ -18,6 +18,7 @@ SUITES = {
     "tb4": "BUILD={build}/tb4 bash dv/tb/run.sh d4",
     "fpu": "FPU_BUILD_DIR={build}/fpu bash dv/fpu/run.sh",
     "gj": "bash dv/gj/run.sh --build {build}/gj",
+    "sched_dl": "bash dv/array/run_sched_dl.sh --build {build}/sched_dl",
     "dma": "BUILD={build} bash dv/dma/run.sh",
     "jobq": "BUILD={build} bash dv/jobq/run.sh",
     "cvt": "BUILD={build} bash dv/cvt/run.sh",
