@@ -3,9 +3,11 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build="$root/build/array"
+tops="tb_array tb_core tb_sched_rate"
 while [ $# -gt 0 ]; do
   case "$1" in
     --build) build="$2"; shift 2 ;;
+    --only) tops="$2"; shift 2 ;;
     *) echo "unknown option $1"; exit 2 ;;
   esac
 done
@@ -18,15 +20,15 @@ rtl=(
 )
 
 # array alone against the integer reference, then scheduler and array against behavioural
-# neighbours, each at the product size and the layout size
+# neighbours, then the scheduler's command rate, each at the product size and the layout size
 cd "$root"
 passed=0
 failed=0
 for d in 16 4; do
-  for top in tb_array tb_core; do
+  for top in $tops; do
     obj="$build/${top}_d$d"
     log="$build/${top}_d$d.log"
-    if ! verilator --binary --timing --assert -j "$(nproc)" -Wno-fatal -Wno-lint -Wno-style \
+    if ! verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique -Irtl --top-module "$top" -GD=$d -Mdir "$obj" \
         -o "$top" "${rtl[@]}" "dv/array/$top.sv" > "$build/verilate_${top}_d$d.log" 2>&1; then
       tail -20 "$build/verilate_${top}_d$d.log"
@@ -40,7 +42,7 @@ for d in 16 4; do
     else
       failed=$((failed + 1))
     fi
-    grep -E "^(job|shape|retry|FAIL)|passed, " "$log" | sed "s/^/$top D=$d: /"
+    grep -E "^(job|shape|retry|rate|FAIL)|passed, " "$log" | sed "s/^/$top D=$d: /"
   done
 done
 echo "$passed passed, $failed failed"
