@@ -2,8 +2,9 @@
 """Draws and runs the one-line RTL mutants.
 
 draw: picks lines once with shuf (fixed random source) and writes dv/mutants/table.tsv.
-run:  applies each selected mutant to a copy of the tree and runs the unit's test against it. A
-      mutant that does not build or whose line is gone is reported, never counted as killed.
+run:  applies each selected mutant to a copy of the tree and runs the unit's test against it, or,
+      for a row with a proof, checks the copy against the tree with eqy. A mutant that does not
+      build or whose line is gone is reported, never counted as killed or proved.
 """
 import argparse
 import concurrent.futures
@@ -11,12 +12,13 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "proof"]
 
 UNITS = ["sq_csr", "sq_jobq", "sq_dma", "sq_hbuf", "sq_array", "sq_sched", "sq_cvt", "sq_gj",
          "sq_fpu", "sq_post"]
@@ -71,6 +73,7 @@ TEST_CMD = {
     "cvt": "BUILD=$PWD/build bash dv/cvt/run.sh",
     "post": "BUILD=$PWD/build bash dv/post/run.sh",
     "tb": "make -s -C dv/tb BUILD=$PWD/build/tb && BUILD=$PWD/build/tb bash dv/tb/run.sh ci",
+    "sched_rate": "JOBS=2 bash dv/array/run.sh --build $PWD/build/array --only tb_sched_rate",
 }
 
 
@@ -159,6 +162,7 @@ def draw(args):
             "old": text.strip(),
             "new": mutate(text).strip(),
             "test": UNIT_TEST[unit],
+            "proof": "",
         })
     write_table(rows)
     print("mutants: %d rows in %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
@@ -211,19 +215,80 @@ def builds(work):
     return result.returncode == 0
 
 
-def run_one(row, timeout):
+def run_logged(command, work, log, timeout, **options):
+    # the command runs in its own session, so a time-out also stops the simulators and solvers
+    # it started
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True, **options)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def eqy_script(top, options, tree):
+    with open(os.path.join(ROOT, "rtl", "sq_top.f")) as handle:
+        files = [os.path.join(tree, line.strip()) for line in handle if line.strip()]
+    # memory_map leaves slang's implicit memories undriven, so every unpacked array stays in flops
+    return "\n".join([
+        "read_slang --no-implicit-memories -D SYNTHESIS %s --top %s %s" % (
+            " ".join(options), top, " ".join(files)),
+        "prep -top %s" % top,
+        "flatten",
+        "memory_map",
+        "opt_clean",
+    ])
+
+
+def prove(row, work, timeout, jobs):
+    # proof column: top module, then NAME=VALUE parameters and black_box=MODULE cut points
+    top, *fields = row["proof"].split()
+    options = []
+    for field in fields:
+        name, _, value = field.partition("=")
+        if name == "black_box":
+            options.append("--blackboxed-module " + value)
+        else:
+            options.append("-G " + field)
+    config = os.path.join(work, "proof.eqy")
+    with open(config, "w") as handle:
+        # A constant index past the end of an array is an error in slang but legal in the
+        # language (reads give X, writes are dropped), so the mutant alone is read with it demoted.
+        handle.write("[gold]\n%s\n\n[gate]\n%s\n\n" % (
+            eqy_script(top, options, ROOT),
+            eqy_script(top, options + ["-Wno-error=index-oob"], work)))
+        handle.write("[collect *]\njoin *\n\n[strategy sat]\nuse sat\ndepth 5\ntimeout 300\n")
+    log = os.path.join(work, "proof.log")
+    if shutil.which("eqy") is None:
+        return "proof did not run (no eqy)"
+    code = run_logged(["eqy", "-f", "-j", str(jobs), "-d", os.path.join(work, "proof"), config],
+                      work, log, timeout, env=dict(os.environ, TMPDIR="/tmp"))
+    if code is None:
+        return "proof time-out"
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    if code == 0 and re.search(r"^EQY .*DONE \(PASS, rc=0\)$", text, re.M):
+        return "proved equivalent"
+    if re.search(r"^EQY .*Failed to prove equivalence", text, re.M):
+        return "proof failed"
+    return "proof did not run (see %s)" % os.path.relpath(log, ROOT)
+
+
+def run_one(row, timeout, proof_jobs):
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     copy_tree(work)
     if not apply(row, os.path.join(work, "rtl")):
         return "line gone"
     if not builds(work):
         return "does not build"
+    if row.get("proof"):
+        return prove(row, work, timeout, proof_jobs)
     log = os.path.join(work, "test.log")
-    try:
-        with open(log, "w") as handle:
-            code = subprocess.run(TEST_CMD[row["test"]], shell=True, cwd=work, stdout=handle,
-                                  stderr=subprocess.STDOUT, timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
+    code = run_logged(TEST_CMD[row["test"]], work, log, timeout, shell=True)
+    if code is None:
         return "time-out"
     with open(log, errors="replace") as handle:
         text = handle.read()
@@ -247,21 +312,24 @@ def known_survivors():
 
 
 def run(args):
-    rows = [row for row in read_table() if row["test"] in args.tests]
+    # a row whose test was replaced by a narrower one still runs with its unit's suite
+    rows = [row for row in read_table()
+            if row["test"] in args.tests or UNIT_TEST[row["unit"]] in args.tests]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         sys.exit("mutants: no rows selected")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, args.timeout), rows))
+        verdicts = list(pool.map(lambda row: run_one(row, args.timeout, args.proof_jobs), rows))
     known = known_survivors()
     failed = listed = 0
     for row, verdict in zip(rows, verdicts):
         note = ""
-        if verdict != "killed" and row["id"] in known:
+        settled = verdict in ("killed", "proved equivalent")
+        if not settled and row["id"] in known:
             note = "  (known issue: %s)" % known[row["id"]]
             listed += 1
-        elif verdict != "killed":
+        elif not settled:
             failed += 1
         print("%s %-8s %-28s %s%s" % (row["id"], row["unit"], "%s:%s" % (row["file"], row["line"]),
                                       verdict, note))
@@ -283,6 +351,7 @@ def main():
     p_run.add_argument("--ids", nargs="*")
     p_run.add_argument("--timeout", type=int, default=900)
     p_run.add_argument("--parallel", type=int, default=4)
+    p_run.add_argument("--proof-jobs", type=int, default=2)
     p_run.set_defaults(func=run)
     args = parser.parse_args()
     args.func(args)
