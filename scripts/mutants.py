@@ -232,27 +232,25 @@ def run_logged(command, work, log, timeout, **options):
 def eqy_script(top, options, tree):
     with open(os.path.join(ROOT, "rtl", "sq_top.f")) as handle:
         files = [os.path.join(tree, line.strip()) for line in handle if line.strip()]
+    # every module below the top is unchanged on both sides, so its instances are kept as black
+    # boxes and become matched cut points
+    below = [os.path.basename(name)[:-3] for name in files
+             if not name.endswith("_pkg.sv") and os.path.basename(name)[:-3] != top]
     # memory_map leaves slang's implicit memories undriven, so every unpacked array stays in flops
     return "\n".join([
-        "read_slang --no-implicit-memories -D SYNTHESIS %s --top %s %s" % (
-            " ".join(options), top, " ".join(files)),
+        "read_slang --no-implicit-memories -D SYNTHESIS %s %s --top %s %s" % (
+            " ".join(options), " ".join("--blackboxed-module " + name for name in below), top,
+            " ".join(files)),
         "prep -top %s" % top,
-        "flatten",
         "memory_map",
         "opt_clean",
     ])
 
 
 def prove(row, work, timeout, jobs):
-    # proof column: top module, then NAME=VALUE parameters and black_box=MODULE cut points
-    top, *fields = row["proof"].split()
-    options = []
-    for field in fields:
-        name, _, value = field.partition("=")
-        if name == "black_box":
-            options.append("--blackboxed-module " + value)
-        else:
-            options.append("-G " + field)
+    # proof column: the module that holds the line, then its parameters as NAME=VALUE
+    top, *params = row["proof"].split()
+    options = ["-G " + param for param in params]
     config = os.path.join(work, "proof.eqy")
     with open(config, "w") as handle:
         # A constant index past the end of an array is an error in slang but legal in the
@@ -260,7 +258,7 @@ def prove(row, work, timeout, jobs):
         handle.write("[gold]\n%s\n\n[gate]\n%s\n\n" % (
             eqy_script(top, options, ROOT),
             eqy_script(top, options + ["-Wno-error=index-oob"], work)))
-        handle.write("[collect *]\njoin *\n\n[strategy sat]\nuse sat\ndepth 5\ntimeout 300\n")
+        handle.write("[collect *]\njoin *\n\n[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\ntimeout 300\n")
     log = os.path.join(work, "proof.log")
     if shutil.which("eqy") is None:
         return "proof did not run (no eqy)"
