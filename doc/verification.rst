@@ -679,10 +679,173 @@ the units, and took each fault from a fixed list of operators. The table was com
 run. A later draw only adds rows, and a row leaves the table only if its mutant does not build or
 its line is gone.
 
-``make mutants`` applies every row to a copy of the tree, checks that the copy still builds, and
-runs the unit's own testbench against it (the top-level suite for the array and the scheduler).
+``make mutants`` applies every row to a copy of the tree and checks that the copy still builds
+with Verilator. It then runs the row's test against the copy or, when the row has an entry in the
+``proof`` column, proves the copy equivalent to the tree. The ``test`` column is normally the
+unit's own testbench (the top-level suite for the array and the scheduler). A row whose test was
+replaced by a narrower one still runs whenever its unit's suite is selected with ``--tests``.
 A mutant counts as killed only when a simulation ran and a check, assertion or the cycle watchdog
-failed; a testbench that did not build or a wall-clock time-out is no kill. In the run of
-``make mutants`` on the landed tree, 22 of the 30 mutants were killed. M07, M09, M14, M17, M19,
-M23, M24 and M25 survive. None of them has a new test or an equivalence proof yet, so they are
-listed as known issues and do not fail the run, and none is waived.
+failed. A testbench that did not build or a wall-clock time-out is no kill. A line is found by
+its old text when it has moved.
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py run --tests tb fpu gj --ids M07 M19 --parallel 2
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A mutant that cannot change behaviour is proved equivalent with eqy instead of being tested. The
+``proof`` column names the module that holds the mutated line and its parameters, which are the
+product values. The tree is the gold design and the mutated copy is the gate design. Both are read
+with ``read_slang`` and ``SYNTHESIS`` defined, which leaves the assertions out, and unpacked arrays
+are kept as flops. Every module instantiated below the named one is the same on both sides and is
+kept as a black box whose ports are matched cut points. Eqy splits the design at the signals
+that match by name and proves every partition with its ``sby`` strategy (SMT k-induction with
+Yices, depth 5, 300 seconds per partition). A partition that is not proved, a proof that cannot
+run and a missing ``eqy`` each fail ``make mutants``.
+
+The flow was checked on variants that are known to differ and are not in the table. A wider
+shift in M19's line, an inverted stage of the M23 pipeline and a stage skipped in it all failed
+their proofs, and a deleted slot in M25's loop stopped eqy before the proof.
+
+The mutated copy is read with slang's ``index-oob`` error demoted to a warning. A constant index past
+the end of an array is legal SystemVerilog (a read returns X and a write is dropped), and
+Verilator accepts it with a warning, but slang rejects it. M24 and M25 would therefore also fail
+the slang step of ``make lint``.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Mutant
+     - Outcome
+     - Test or proof
+   * - M01
+     - killed
+     - ``jobq``
+   * - M02
+     - killed
+     - ``gj``
+   * - M03
+     - killed
+     - ``jobq``
+   * - M04
+     - killed
+     - ``jobq``
+   * - M05
+     - killed
+     - ``post``
+   * - M06
+     - killed
+     - ``cvt``
+   * - M07
+     - killed
+     - ``sched_rate``
+   * - M08
+     - killed
+     - ``jobq``
+   * - M09
+     - survives, known issue
+     - ``post``
+   * - M10
+     - killed
+     - ``tb``
+   * - M11
+     - killed
+     - ``jobq``
+   * - M12
+     - killed
+     - ``post``
+   * - M13
+     - killed
+     - ``cvt``
+   * - M14
+     - survives, known issue
+     - ``post``
+   * - M15
+     - killed
+     - ``gj``
+   * - M16
+     - killed
+     - ``fpu``
+   * - M17
+     - survives, known issue
+     - ``cvt``
+   * - M18
+     - killed
+     - ``tb``
+   * - M19
+     - proved equivalent
+     - ``sq_array_seq`` at D = 16
+   * - M20
+     - killed
+     - ``tb``
+   * - M21
+     - killed
+     - ``tb``
+   * - M22
+     - killed
+     - ``tb``
+   * - M23
+     - proved equivalent
+     - ``sq_fp_rsqrt``
+   * - M24
+     - proved equivalent
+     - ``sq_gj`` with four lanes
+   * - M25
+     - proved equivalent
+     - ``sq_gj_store`` with four lanes
+   * - M26
+     - killed
+     - ``jobq``
+   * - M27
+     - killed
+     - ``jobq``
+   * - M28
+     - killed
+     - ``cvt``
+   * - M29
+     - killed
+     - ``gj``
+   * - M30
+     - killed
+     - ``jobq``
+
+The 22 kills other than M07 come from the last full run of ``make mutants`` on the landed tree.
+M07, M19, M23, M24 and M25 were run alone with
+``python3 scripts/mutants.py run --tests tb fpu gj --ids M07 M19 M23 M24 M25 --parallel 2``.
+M09, M14 and M17 have no new test or proof yet and stay in the known issues. No mutant is waived.
+
+The four proofs hold for these reasons:
+
+* M19 widens the cast of ``rel >> 1`` to ``SMP_ADDR_W + 2`` bits. The sum is assigned to ``addr``,
+  which is ``SMP_ADDR_W + 1`` bits wide, and an addition never carries into lower bits, so the
+  stored address is the same.
+* M23 adds a last loop step that writes ``half_hold_r[HALF_LAT]``, one past the end of the
+  array. The write is dropped.
+* M24 adds a fifth lane operator. It reads past the end of the lane operand arrays and drives
+  ``lane_out_valid[LANES]`` and ``lane_y[LANES]``, which do not exist, so it has no load.
+* M25 adds a ninth slot of register files. Their outputs would go to ``rdata[GJ_SLOTS]``, which
+  does not exist, and a 3-bit slot number cannot select a ninth slot.
+
+M07 loads the scheduler's command register only when it is empty and the array is ready. The
+scheduler chapter (Array commands) loads a command whenever the register is empty or being
+accepted, and a ready array therefore takes one command per cycle from the scheduler. The testbench ``tb_sched_rate``
+(test ``sched_rate``, part of the array suite at D = 16 and D = 4) holds the array's ready low
+while four channel blocks land and then keeps it high. It requires the four Gram passes to be
+accepted in the first four ready cycles. The mutant hands over one command every second cycle
+and needs eight. The real array takes a command at most every second cycle, and most commands
+last four cycles or more. The lost cycle mostly hides behind the running pass. That is why the
+mutant survived the top-level suite, whose reference job met its target.
+
+Run time
+~~~~~~~~
+
+A proof took 22 to 137 seconds in the two runs so far, with eqy on two cores of a shared
+machine. M25 is the shortest and M24 the longest. ``sched_rate`` builds two small simulators.
+M07 and M19 no longer build and run the top-level suite, whose simulator alone takes 2 to 5
+minutes to build.

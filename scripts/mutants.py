@@ -258,7 +258,8 @@ def prove(row, work, timeout, jobs):
         handle.write("[gold]\n%s\n\n[gate]\n%s\n\n" % (
             eqy_script(top, options, ROOT),
             eqy_script(top, options + ["-Wno-error=index-oob"], work)))
-        handle.write("[collect *]\njoin *\n\n[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\ntimeout 300\n")
+        handle.write("[collect *]\njoin *\n\n")
+        handle.write("[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\ntimeout 300\n")
     log = os.path.join(work, "proof.log")
     if shutil.which("eqy") is None:
         return "proof did not run (no eqy)"
