@@ -253,8 +253,8 @@ def prove(row, work, timeout, jobs):
     options = ["-G " + param for param in params]
     config = os.path.join(work, "proof.eqy")
     with open(config, "w") as handle:
-        # A constant index past the end of an array is an error in slang but legal in the
-        # language (reads give X, writes are dropped), so the mutant alone is read with it demoted.
+        # slang rejects a constant index past the end of an array, which the language allows (a
+        # read gives X, a write is dropped), so the error is demoted for the mutant only
         handle.write("[gold]\n%s\n\n[gate]\n%s\n\n" % (
             eqy_script(top, options, ROOT),
             eqy_script(top, options + ["-Wno-error=index-oob"], work)))

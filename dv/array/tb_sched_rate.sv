@@ -145,15 +145,17 @@ module tb_sched_rate;
     ready_at  = now + 1;
     repeat (4 * BURST) @(negedge clk);
 
-    // The scheduler refills its command register in the cycle its command is accepted, so an
-    // array that is always ready takes one Gram pass per cycle from its first ready cycle on.
+    // the scheduler refills its command register in the cycle its command is accepted, so a
+    // ready array takes one gram pass per cycle from its first ready cycle on
     check(accepted.size() >= BURST, $sformatf("%0d commands accepted", accepted.size()));
     for (int i = 0; i < int'(BURST) && i < accepted.size(); i++) begin
       check(accepted[i].phase == PH_GRAM && int'(accepted[i].group) == i, $sformatf(
             "command %0d is the Gram pass of group %0d", i, i));
       check(accepted_at[i] == ready_at + i, $sformatf(
-            "command %0d accepted %0d cycles after the array became ready, expected %0d", i,
-            accepted_at[i] - ready_at, i));
+            "command %0d accepted %0d cycles after the first ready cycle",
+            i,
+            accepted_at[i] - ready_at
+            ));
     end
     if (accepted.size() >= BURST) begin
       $display("rate: %0d Gram passes accepted in %0d cycles from the first ready cycle", BURST,
