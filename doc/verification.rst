@@ -849,3 +849,13 @@ A proof took 22 to 137 seconds in the two runs so far, with eqy on two cores of 
 machine. M25 is the shortest and M24 the longest. ``sched_rate`` builds two small simulators.
 M07 and M19 no longer build and run the top-level suite, whose simulator alone takes 2 to 5
 minutes to build.
+
+A top-level mutant usually makes many tests hang until the cycle watchdog stops them, so the
+whole suite runs much longer against a mutant than against the product. With two simulations
+in parallel it took 444 seconds against M10 (27 of 34 tests failed) and 376 seconds against M18
+(33 failed). The ``focus`` column therefore lists two quick tests of the top-level suite that
+failed in such a full run. They run first, against the same simulator build, and a kill there
+ends the row. Any other outcome runs the whole suite, so the focus can only shorten a run and
+never changes a verdict, because every test runs on a fixed seed. The focus tests killed M10 in
+3 seconds and M18 in 5 seconds. M20, M21 and M22 have no focus yet and still run the whole
+suite. Only the top-level suite can run named tests.

@@ -18,7 +18,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "proof"]
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "proof", "focus"]
 
 UNITS = ["sq_csr", "sq_jobq", "sq_dma", "sq_hbuf", "sq_array", "sq_sched", "sq_cvt", "sq_gj",
          "sq_fpu", "sq_post"]
@@ -74,6 +74,11 @@ TEST_CMD = {
     "post": "BUILD=$PWD/build bash dv/post/run.sh",
     "tb": "make -s -C dv/tb BUILD=$PWD/build/tb && BUILD=$PWD/build/tb bash dv/tb/run.sh ci",
     "sched_rate": "JOBS=2 bash dv/array/run.sh --build $PWD/build/array --only tb_sched_rate",
+}
+
+# the same suites restricted to named tests, for the focus column
+FOCUS_CMD = {
+    "tb": "make -s -C dv/tb BUILD=$PWD/build/tb && BUILD=$PWD/build/tb bash dv/tb/run.sh {tests}",
 }
 
 
@@ -163,6 +168,7 @@ def draw(args):
             "new": mutate(text).strip(),
             "test": UNIT_TEST[unit],
             "proof": "",
+            "focus": "",
         })
     write_table(rows)
     print("mutants: %d rows in %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
@@ -215,18 +221,42 @@ def builds(work):
     return result.returncode == 0
 
 
+# sessions of the tests and proofs in flight
+RUNNING = set()
+
+
 def run_logged(command, work, log, timeout, **options):
     # the command runs in its own session, so a time-out also stops the simulators and solvers
     # it started
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True, **options)
+        RUNNING.add(process.pid)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            kill_session(process.pid)
             process.wait()
             return None
+        finally:
+            RUNNING.discard(process.pid)
+
+
+def kill_session(session):
+    # eqy starts make in a process group of its own, so the whole session is stopped
+    for entry in os.listdir("/proc"):
+        if entry.isdigit():
+            try:
+                if os.getsid(int(entry)) == session:
+                    os.kill(int(entry), signal.SIGKILL)
+            except (ProcessLookupError, PermissionError):
+                pass
+
+
+def stop_running(number, frame):
+    for session in list(RUNNING):
+        kill_session(session)
+    sys.exit("mutants: stopped by signal %d" % number)
 
 
 def eqy_script(top, options, tree):
@@ -276,17 +306,9 @@ def prove(row, work, timeout, jobs):
     return "proof did not run (see %s)" % os.path.relpath(log, ROOT)
 
 
-def run_one(row, timeout, proof_jobs):
-    work = os.path.join(ROOT, "build", "mutants", row["id"])
-    copy_tree(work)
-    if not apply(row, os.path.join(work, "rtl")):
-        return "line gone"
-    if not builds(work):
-        return "does not build"
-    if row.get("proof"):
-        return prove(row, work, timeout, proof_jobs)
-    log = os.path.join(work, "test.log")
-    code = run_logged(TEST_CMD[row["test"]], work, log, timeout, shell=True)
+def run_test(command, work, name, timeout):
+    log = os.path.join(work, name)
+    code = run_logged(command, work, log, timeout, shell=True)
     if code is None:
         return "time-out"
     with open(log, errors="replace") as handle:
@@ -298,6 +320,25 @@ def run_one(row, timeout, proof_jobs):
     ran = any(int(failed) > 0 for _, failed in closing)
     stopped = re.search(r"Assertion failed|Verilog \$stop|\$fatal|watchdog|^FAIL|MISMATCH|mismatch", text, re.M)
     return "killed" if ran or stopped else "no verdict (testbench did not run)"
+
+
+def run_one(row, timeout, proof_jobs):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    copy_tree(work)
+    if not apply(row, os.path.join(work, "rtl")):
+        return "line gone"
+    if not builds(work):
+        return "does not build"
+    if row.get("proof"):
+        return prove(row, work, timeout, proof_jobs)
+    # the focus tests killed this mutant in an earlier full run; any other outcome of theirs falls
+    # back to the whole suite, so the focus can save time but never change a verdict
+    focus = (row.get("focus") or "").split()
+    if focus and row["test"] in FOCUS_CMD:
+        command = FOCUS_CMD[row["test"]].format(tests=" ".join(focus))
+        if run_test(command, work, "focus.log", timeout) == "killed":
+            return "killed"
+    return run_test(TEST_CMD[row["test"]], work, "test.log", timeout)
 
 
 def known_survivors():
@@ -338,6 +379,8 @@ def run(args):
 
 
 def main():
+    signal.signal(signal.SIGINT, stop_running)
+    signal.signal(signal.SIGTERM, stop_running)
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="cmd", required=True)
     p_draw = sub.add_parser("draw")
