@@ -3,9 +3,11 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build="$root/build/array"
+tops="tb_array tb_core tb_cost tb_sched_rate"
 while [ $# -gt 0 ]; do
   case "$1" in
     --build) build="$2"; shift 2 ;;
+    --only) tops="$2"; shift 2 ;;
     *) echo "unknown option $1"; exit 2 ;;
   esac
 done
@@ -19,14 +21,14 @@ rtl=(
 )
 
 # array alone against the integer reference, then scheduler and array against behavioural
-# neighbours, then the admission cost against the reference model, each at the product size and
-# the layout size
+# neighbours, then the admission cost against the reference model, then the scheduler's command
+# rate, each at the product size and the layout size
 make -s -C "$root/dv/model" lib BUILD="$build/model"
 cd "$root"
 passed=0
 failed=0
 for d in 16 4; do
-  for top in tb_array tb_core tb_cost; do
+  for top in $tops; do
     obj="$build/${top}_d$d"
     log="$build/${top}_d$d.log"
     if ! verilator --binary --timing --assert -j "${JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style \
@@ -44,7 +46,7 @@ for d in 16 4; do
     else
       failed=$((failed + 1))
     fi
-    grep -E "^(job|shape|retry|FAIL|cost monitor: [0-9]|cost D)|passed, " "$log" | sed "s/^/$top D=$d: /"
+    grep -E "^(job|shape|retry|rate|FAIL|cost monitor: [0-9]|cost D)|passed, " "$log" | sed "s/^/$top D=$d: /"
   done
 done
 echo "$passed passed, $failed failed"
