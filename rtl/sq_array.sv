@@ -11,6 +11,7 @@ module sq_array
 
     input logic i_cmd_valid,
     input array_cmd_t i_cmd,
+    input array_dl_cmd_t i_dl_cmd,
     output logic o_cmd_ready,
     output pass_done_t o_pass_done,
 
@@ -40,12 +41,17 @@ module sq_array
     output gram_row_t o_gram,
     output logic o_det_valid,
     output det_drain_t o_det,
+    output logic o_norm_valid,
+    output norm_beat_t o_norm,
+    output logic o_pre_valid,
+    output pre_drain_t o_pre,
 
     output logic o_idle
 );
 
   localparam int unsigned Q = D / 2;
   localparam int unsigned CH_LINE = CH_TAP + HBUF_RD_LAT;
+  localparam int unsigned PRE_RD_TAP = OP_TAP - HBUF_RD_LAT;
 
   arr_det_rd_t det_rd;
   arr_ch_rd_t ch_rd;
@@ -63,6 +69,11 @@ module sq_array
   arr_ch_rd_t ch_req;
   // verilator lint_on UNUSEDSIGNAL
   arr_ch_rd_t ch_land;
+  arr_ch_rd_t ch_land_early;
+  // verilator lint_off UNUSEDSIGNAL
+  // the precoding read tap takes the address fields of the operand word only
+  arr_op_t op_pre;
+  // verilator lint_on UNUSEDSIGNAL
   arr_op_t op_cell;
   arr_op_t op_drain;
   logic op_line_busy;
@@ -76,8 +87,11 @@ module sq_array
   logic conj_out;
   logic [3:0][Q-1:0][Q-1:0][CPLX_ACC_W-1:0] shadow;
   logic [Q-1:0][CPLX16_W-1:0] coef_col;
+  logic [Q-1:0][CPLX16_W-1:0] coef_col_high;
   logic shift_slot;
-  logic signed [MAX_ROWS-1:0][SHIFT_W-1:0] shift;
+  logic signed [MAX_LAYERS-1:0][SHIFT_W-1:0] shift;
+  logic [1:0] pre_flt_en;
+  logic [1:0][FLT_WORD_W-1:0] pre_flt_word;
   logic coef_release;
   logic coef_release_slot;
 
@@ -89,6 +103,7 @@ module sq_array
       .i_job(i_job),
       .i_cmd_valid(i_cmd_valid),
       .i_cmd(i_cmd),
+      .i_dl_cmd(i_dl_cmd),
       .o_cmd_ready(o_cmd_ready),
       .o_det_rd(det_rd),
       .o_ch_rd(ch_rd),
@@ -129,9 +144,11 @@ module sq_array
   );
 
   assign det_land = det_taps[HBUF_RD_LAT-1];
-  assign ch_req   = ch_taps[CH_TAP-1];
-  assign ch_land  = ch_taps[CH_LINE-1];
-  assign op_cell  = op_taps[OP_TAP-1];
+  assign ch_req = ch_taps[CH_TAP-1];
+  assign ch_land = ch_taps[CH_LINE-1];
+  assign ch_land_early = ch_taps[HBUF_RD_LAT-1];
+  assign op_pre = op_taps[PRE_RD_TAP-1];
+  assign op_cell = op_taps[OP_TAP-1];
   assign op_drain = op_taps[DRAIN_TAP-1];
 
   logic [$clog2(DRAIN_TAP+1)-1:0] line_cnt_r;
@@ -148,15 +165,27 @@ module sq_array
 
   assign op_line_busy = op0.valid || line_cnt_r != '0;
 
-  // buffer reads
+  // precoding reads its filter words straight into the operand tap
+  always_comb begin
+    pre_flt_en   = '0;
+    pre_flt_word = '0;
+    if (op_pre.valid && op_pre.phase == PH_PRECODE && op_pre.acc) begin
+      pre_flt_en[0]   = op_pre.quad_next != '0;
+      pre_flt_en[1]   = op_pre.quad_next != QUAD_W'(NO_NEXT_QUAD);
+      pre_flt_word[0] = op_pre.flt_base + FLT_WORD_W'(op_pre.index);
+      pre_flt_word[1] = op_pre.flt_base + FLT_WORD_W'(op_pre.index);
+    end
+  end
+
+  // buffer reads, the downlink channel reads at the sequencer output and the uplink ones later
   assign o_smp_rd_en = det_rd.smp_en;
   assign o_smp_rd_addr = det_rd.smp_addr;
-  assign o_flt_rd_en = det_rd.flt_en;
-  assign o_flt_rd_slot = det_rd.flt_slot;
-  assign o_flt_rd_word = det_rd.flt_word;
-  assign o_ch_rd_en = ch_req.en;
-  assign o_ch_rd_slot = ch_req.slot;
-  assign o_ch_rd_word = ch_req.word;
+  assign o_flt_rd_en = det_rd.flt_en | pre_flt_en;
+  assign o_flt_rd_slot = (|pre_flt_en) ? {op_pre.group_next[0], op_pre.group[0]} : det_rd.flt_slot;
+  assign o_flt_rd_word = (|pre_flt_en) ? pre_flt_word : det_rd.flt_word;
+  assign o_ch_rd_en = (ch_rd.en && ch_rd.early) || (ch_req.en && !ch_req.early);
+  assign o_ch_rd_slot = (ch_rd.en && ch_rd.early) ? ch_rd.slot : ch_req.slot;
+  assign o_ch_rd_word = (ch_rd.en && ch_rd.early) ? ch_rd.word : ch_req.word;
 
   sq_array_coef #(
       .D(D)
@@ -164,6 +193,7 @@ module sq_array
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_term(i_term),
+      .i_wide(i_job.layers > LAYER_W'(MAX_ROWS)),
       .i_coef_valid(i_coef_valid),
       .i_coef(i_coef),
       .o_coef_ready(o_coef_ready),
@@ -171,6 +201,7 @@ module sq_array
       .i_rd_row(op_cell.row_base),
       .i_rd_col(MAT_IDX_W'(op_cell.index)),
       .o_col(coef_col),
+      .o_col_high(coef_col_high),
       .i_shift_slot(shift_slot),
       .o_shift(shift),
       .i_release(coef_release),
@@ -186,9 +217,11 @@ module sq_array
       .i_smp_data(i_smp_rd_data),
       .i_flt_data(i_flt_rd_data),
       .i_ch_land(ch_land),
+      .i_ch_land_early(ch_land_early),
       .i_ch_data(i_ch_rd_data),
       .i_op(op_cell),
       .i_coef_col(coef_col),
+      .i_coef_col_high(coef_col_high),
       .o_row(row),
       .o_col(col),
       .o_acc(cell_acc),
@@ -234,6 +267,10 @@ module sq_array
       .o_flt_wr_data(o_flt_wr_data),
       .o_det_valid(o_det_valid),
       .o_det(o_det),
+      .o_norm_valid(o_norm_valid),
+      .o_norm(o_norm),
+      .o_pre_valid(o_pre_valid),
+      .o_pre(o_pre),
       .o_busy(drain_busy)
   );
 
@@ -241,7 +278,7 @@ module sq_array
   always_comb begin
     o_pass_done = '0;
     o_pass_done.valid = op_cell.valid && op_cell.cmd_last;
-    o_pass_done.phase = op_cell.phase;
+    o_pass_done.phase = op_cell.cmd_phase;
     o_pass_done.group = op_cell.group;
     o_pass_done.elem_count = op_cell.elem_count;
     o_pass_done.owner = owner;
@@ -272,8 +309,18 @@ module sq_array
 
   pass_done_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pass_done.valid |-> o_pass_done.phase inside {PH_GRAM, PH_FILTER, PH_DETECT})
+      o_pass_done.valid |-> o_pass_done.phase inside {PH_GRAM, PH_FILTER, PH_DETECT, PH_DL_GRAM,
+      PH_DL_FILTER, PH_PRECODE})
   else $error("completion of an unknown phase");
+
+  ch_read_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(ch_rd.en && ch_rd.early && ch_req.en && !ch_req.early))
+  else $error("downlink and uplink channel reads in one cycle");
+
+  flt_read_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !((|det_rd.flt_en) && (|pre_flt_en)))
+  else $error("detection and precoding filter reads in one cycle");
 `endif
 
 endmodule

@@ -6,6 +6,7 @@ module sq_array_coef
     input logic i_clk,
     input logic i_rst_n,
     input logic i_term,
+    input logic i_wide,
 
     input  logic  i_coef_valid,
     input  coef_t i_coef,
@@ -16,10 +17,11 @@ module sq_array_coef
     input logic [LAYER_W-1:0] i_rd_row,
     input logic [MAT_IDX_W-1:0] i_rd_col,
     output logic [D/2-1:0][CPLX16_W-1:0] o_col,
+    output logic [D/2-1:0][CPLX16_W-1:0] o_col_high,
 
     // row shifts for the filter drain
     input logic i_shift_slot,
-    output logic signed [sq_array_pkg::MAX_ROWS-1:0][SHIFT_W-1:0] o_shift,
+    output logic signed [MAX_LAYERS-1:0][SHIFT_W-1:0] o_shift,
 
     // end of a filter command
     input logic i_release,
@@ -29,30 +31,36 @@ module sq_array_coef
   localparam int unsigned Q = D / 2;
   localparam int unsigned ROWS = sq_array_pkg::MAX_ROWS;
   localparam int unsigned IDX_W = $clog2(ROWS);
+  // four banks of 8 x 8 hold one group of up to 16 layers, or two groups of up to 8
+  localparam int unsigned BANKS = (D >= 2 * ROWS) ? 4 : FLT_SLOTS;
+  localparam int unsigned BANK_W = $clog2(BANKS);
 
-  logic [CPLX16_W-1:0] value_r[FLT_SLOTS][ROWS][ROWS];
+  logic [CPLX16_W-1:0] value_r[BANKS][ROWS][ROWS];
   logic signed [SHIFT_W-1:0] shift_r[FLT_SLOTS][ROWS];
   logic [FLT_SLOTS-1:0] full_r;
   logic [FLT_SLOTS-1:0] full_nxt;
   logic slot;
   logic write;
+  logic [BANK_W-1:0] bank;
+  logic [BANK_W-1:0] rd_bank;
 
   logic [IDX_W-1:0] row;
   logic [IDX_W-1:0] col;
   logic [IDX_W-1:0] rd_col;
 
-  assign slot = i_coef.group[0];
+  assign slot = i_coef.group[0] && !i_wide;
   assign row = IDX_W'(i_coef.row);
   assign col = IDX_W'(i_coef.col);
+  assign bank = i_wide ? BANK_W'({i_coef.row[IDX_W], i_coef.col[IDX_W]}) : BANK_W'(slot);
   assign rd_col = IDX_W'(i_rd_col);
   assign o_coef_ready = !full_r[slot] || i_term;
   assign write = i_coef_valid && o_coef_ready && !i_term;
 
   // coefficient slots
   always_ff @(posedge i_clk) begin
-    if (write && 32'(i_coef.row) < ROWS && 32'(i_coef.col) < ROWS) begin
-      value_r[slot][row][col] <= i_coef.value;
-      shift_r[slot][row] <= i_coef.row_shift;
+    if (write && (i_wide || 32'(i_coef.row) < ROWS && 32'(i_coef.col) < ROWS)) begin
+      value_r[bank][row][col] <= i_coef.value;
+      shift_r[i_wide?i_coef.row[IDX_W] : slot][row] <= i_coef.row_shift;
     end
   end
 
@@ -78,15 +86,25 @@ module sq_array_coef
   end
 
   // read ports
+  assign rd_bank = i_wide ? BANK_W'(i_rd_col[IDX_W]) : BANK_W'(i_rd_slot);
+
   always_comb begin
     for (int k = 0; k < int'(Q); k++) begin
       o_col[k] = '0;
-      if (32'(i_rd_col) < ROWS && 32'(i_rd_row) + 32'(k) < ROWS) begin
-        o_col[k] = value_r[i_rd_slot][IDX_W'(32'(i_rd_row)+32'(k))][rd_col];
+      o_col_high[k] = '0;
+      if ((i_wide || 32'(i_rd_col) < ROWS) && 32'(i_rd_row) + 32'(k) < ROWS) begin
+        o_col[k] = value_r[rd_bank][IDX_W'(32'(i_rd_row)+32'(k))][rd_col];
+      end
+      if (BANKS > FLT_SLOTS && i_wide && k < int'(ROWS)) begin
+        o_col_high[k] = value_r[BANK_W'(2+int'(i_rd_col[IDX_W]))][IDX_W'(k)][rd_col];
       end
     end
+    o_shift = '0;
     for (int k = 0; k < int'(ROWS); k++) begin
-      o_shift[k] = shift_r[i_shift_slot][k];
+      o_shift[k] = shift_r[i_wide?1'b0 : i_shift_slot][k];
+      if (i_wide) begin
+        o_shift[ROWS+k] = shift_r[1][k];
+      end
     end
   end
 
@@ -99,6 +117,10 @@ module sq_array_coef
   coef_no_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> !full_r[slot])
   else $error("coefficient slot overwritten while full");
+
+  coef_single_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write && i_wide |-> full_r == '0)
+  else $error("coefficient load into the single slot while it is full");
 `endif
 
 endmodule

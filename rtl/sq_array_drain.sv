@@ -11,7 +11,7 @@ module sq_array_drain
     input logic [3:0][D/2-1:0][D/2-1:0][CPLX_ACC_W-1:0] i_shadow,
 
     output logic o_shift_slot,
-    input logic signed [MAX_ROWS-1:0][SHIFT_W-1:0] i_shift,
+    input logic signed [MAX_LAYERS-1:0][SHIFT_W-1:0] i_shift,
     output logic o_coef_release,
     output logic o_coef_release_slot,
 
@@ -25,6 +25,12 @@ module sq_array_drain
 
     output logic o_det_valid,
     output det_drain_t o_det,
+
+    output logic o_norm_valid,
+    output norm_beat_t o_norm,
+
+    output logic o_pre_valid,
+    output pre_drain_t o_pre,
 
     output logic o_busy
 );
@@ -48,7 +54,7 @@ module sq_array_drain
   // the drain keeps the whole operand word of its pass, some fields only steer the cells
   arr_op_t job_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [MAX_ROWS-1:0][SHIFT_W-1:0] shift_r;
+  logic signed [MAX_LAYERS-1:0][SHIFT_W-1:0] shift_r;
   logic beat_last;
 
   // gram stage
@@ -63,6 +69,7 @@ module sq_array_drain
   logic [Q-1:0][CPLX_ACC_W-1:0] pair23_r;
   logic [1:0][Q-1:0][CPLX_ACC_W-1:0] gram_hi_r;
   logic gram_tiled_r;
+  logic gram_wide_r;
 
   // filter stage
   logic flt_sel_v_r;
@@ -85,10 +92,43 @@ module sq_array_drain
   logic [PLANE_ANT-1:0] flt_inc_r;
   logic [Q-1:0][HOLD_LANES-1:0][CPLX16_W-1:0] flt_hold_r;
 
+  // norm stage, one word per beat
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic [GROUP_W-1:0] group;
+    logic [PLANE_W-1:0] plane;
+    logic [MAT_IDX_W-1:0] layer;
+    logic last;
+    logic signed [SHIFT_W-1:0] coef_exp;
+  } norm_tag_t;
+
+  localparam int unsigned SQ_W = 2 * SAMPLE_W + 1;
+  localparam int unsigned NORM_STAGES = 5;
+
+  logic flt_sel_norm_r;
+  norm_tag_t flt_sel_tag_r;
+  logic [NORM_STAGES-1:0] norm_v_r;
+  norm_tag_t norm_tag_r[NORM_STAGES];
+  acc_t norm_re_r[PLANE_ANT];
+  acc_t norm_im_r[PLANE_ANT];
+  logic [NORM_EXP_W-1:0] norm_exp_r;
+  logic [NORM_EXP_W-1:0] norm_exp_pre_r;
+  logic [NORM_EXP_W-1:0] norm_exp_sat_r;
+  logic [NORM_EXP_W-1:0] norm_exp_sq_r;
+  logic [NORM_EXP_W-1:0] norm_exp_sum_r;
+  pre_t norm_pre_re_r[PLANE_ANT];
+  pre_t norm_pre_im_r[PLANE_ANT];
+  logic norm_inc_r;
+  logic signed [SAMPLE_W-1:0] norm_u_re_r[PLANE_ANT];
+  logic signed [SAMPLE_W-1:0] norm_u_im_r[PLANE_ANT];
+  logic [SQ_W-1:0] norm_sq_r[PLANE_ANT];
+  logic [NORM_ENERGY_W-1:0] norm_part_r[4];
+
   assign start = i_op.valid && i_op.last;
   assign o_shift_slot = i_op.group[0];
-  assign o_coef_release = start && i_op.phase == PH_FILTER && i_op.cmd_last;
-  assign o_coef_release_slot = i_op.group[0];
+  assign o_coef_release = start && (i_op.phase == PH_FILTER || i_op.phase == PH_DL_FILTER) &&
+      i_op.cmd_last;
+  assign o_coef_release_slot = i_op.group[0] && !i_op.wide;
 
   assign beats = job_r.beats;
 
@@ -150,6 +190,24 @@ module sq_array_drain
     return sum[SAMPLE_W-1:0];
   endfunction
 
+  // bits of the largest part of a word, the sign bit excluded
+  function automatic logic [NORM_EXP_W-1:0] word_bits(input acc_t re[PLANE_ANT],
+                                                      input acc_t im[PLANE_ANT]);
+    logic [ACC_W-1:0] mag;
+    logic [NORM_EXP_W-1:0] bits;
+    mag = '0;
+    for (int a = 0; a < int'(PLANE_ANT); a++) begin
+      mag = mag | (re[a] ^ {ACC_W{re[a][ACC_W-1]}}) | (im[a] ^ {ACC_W{im[a][ACC_W-1]}});
+    end
+    bits = '0;
+    for (int b = 0; b < int'(ACC_W); b++) begin
+      if (mag[b]) begin
+        bits = NORM_EXP_W'(b + 1);
+      end
+    end
+    return bits;
+  endfunction
+
   // shadow read and first drain stage
   always_ff @(posedge i_clk) begin
     int row;
@@ -160,10 +218,12 @@ module sq_array_drain
       gram_v_r <= 1'b0;
       flt_sel_v_r <= 1'b0;
       o_det_valid <= 1'b0;
+      o_pre_valid <= 1'b0;
     end else begin
-      gram_v_r <= active_r && job_r.phase == PH_GRAM;
-      flt_sel_v_r <= active_r && job_r.phase == PH_FILTER;
+      gram_v_r <= active_r && (job_r.phase == PH_GRAM || job_r.phase == PH_DL_GRAM);
+      flt_sel_v_r <= active_r && (job_r.phase == PH_FILTER || job_r.phase == PH_DL_FILTER);
       o_det_valid <= active_r && job_r.phase == PH_DETECT;
+      o_pre_valid <= active_r && job_r.phase == PH_PRECODE;
     end
 
     // gram rows, quadrant pairs summed, or one column tile per quadrant on a folded pass
@@ -186,6 +246,13 @@ module sq_array_drain
         end
       end
     end
+    if (D == 16 && job_r.phase == PH_DL_GRAM) begin
+      for (int j = 0; j < int'(Q); j++) begin
+        pair01_r[j] <= i_shadow[2*(row>>Q_SHIFT)][row&int'(Q_MASK)][j];
+        pair23_r[j] <= i_shadow[2*(row>>Q_SHIFT)+1][row&int'(Q_MASK)][j];
+      end
+    end
+    gram_wide_r <= D == 16 && job_r.phase == PH_DL_GRAM;
     gram_tiled_r <= Q < MAX_ROWS && job_r.tiled;
     gram_epoch_r <= job_r.epoch;
     gram_retry_r <= job_r.retry;
@@ -206,22 +273,37 @@ module sq_array_drain
       c = local_ant & int'(Q_MASK);
       re = '0;
       im = '0;
-      if (local_ant >= 0 && local_ant < int'(FOLD_ANT) && (!job_r.n8 || a < PLANE_ANT / 2) &&
-          row < int'(Q)) begin
+      if (D == 16 && job_r.phase == PH_DL_FILTER) begin
+        q = 2 * (row >> Q_SHIFT) + (a >> Q_SHIFT);
+        if ((!job_r.n8 || a < PLANE_ANT / 2) && row < int'(MAX_LAYERS)) begin
+          re = i_shadow[q][row&int'(Q_MASK)][a&int'(Q_MASK)][ACC_W-1:0];
+          im = i_shadow[q][row&int'(Q_MASK)][a&int'(Q_MASK)][CPLX_ACC_W-1:ACC_W];
+        end
+      end else if (local_ant >= 0 && local_ant < int'(FOLD_ANT) &&
+          (!job_r.n8 || a < PLANE_ANT / 2) && row < int'(Q)) begin
         re = i_shadow[q][row][c][ACC_W-1:0];
         im = i_shadow[q][row][c][CPLX_ACC_W-1:ACC_W];
       end
       flt_sel_re_r[a] <= re;
       flt_sel_im_r[a] <= im;
     end
-    if (int'(job_r.row_base) + row < int'(MAX_ROWS)) begin
+    if (int'(job_r.row_base) + row < int'(MAX_LAYERS)) begin
       flt_sel_shift_r <= shift_r[int'(job_r.row_base)+row];
     end
+    flt_sel_norm_r <= job_r.phase == PH_DL_FILTER && !job_r.flt_write;
+    flt_sel_tag_r <= '{
+        epoch: job_r.epoch,
+        group: job_r.group,
+        plane: job_r.dl_plane,
+        layer: MAT_IDX_W'(beat_r),
+        last: beat_last && job_r.cmd_last,
+        coef_exp: (row < int'(MAX_LAYERS)) ? shift_r[row] : '0
+    };
     flt_sel_write_r <= job_r.flt_write;
-    flt_sel_col_r   <= job_r.col_fold;
-    flt_sel_row_r   <= beat_r;
-    flt_sel_slot_r  <= job_r.group[0];
-    flt_sel_word_r  <= job_r.flt_base + FLT_WORD_W'(beat_r);
+    flt_sel_col_r <= job_r.col_fold;
+    flt_sel_row_r <= beat_r;
+    flt_sel_slot_r <= job_r.group[0];
+    flt_sel_word_r <= job_r.flt_base + FLT_WORD_W'(beat_r);
 
     // detection, two elements of one quadrant slot and every layer tile of them
     begin
@@ -258,6 +340,39 @@ module sq_array_drain
       end
       o_det.epoch <= job_r.epoch;
       o_det.pass_last <= beat_last && job_r.fold_last;
+    end
+
+    // precoding, the antennas of one element, or two elements at N = 8
+    begin
+      int e;
+      int slot;
+      o_pre.values <= '0;
+      e = job_r.n8 ? 2 * pair : pair;
+      slot = e >> Q_SHIFT;
+      if (D == 16 && pair < int'(PRE_SLOTS)) begin
+        for (int a = 0; a < int'(PLANE_ANT); a++) begin
+          if (job_r.n8) begin
+            if (a < int'(Q)) begin
+              o_pre.values[a] <= i_shadow[slot][a][e&int'(Q_MASK)];
+            end else begin
+              o_pre.values[a] <= i_shadow[(e+1)>>Q_SHIFT][a-int'(Q)][(e+1)&int'(Q_MASK)];
+            end
+          end else begin
+            o_pre.values[a] <= i_shadow[2*(a>>Q_SHIFT)+slot][a&int'(Q_MASK)][e&int'(Q_MASK)];
+          end
+        end
+        o_pre.elem_valid <= {job_r.n8 && job_r.elem_valid[(e+1)&31], job_r.elem_valid[e&31]};
+      end
+      if (slot < int'(job_r.quad_next)) begin
+        o_pre.group <= job_r.group;
+        o_pre.elem  <= job_r.elem_first + ELEM_W'(e);
+      end else begin
+        o_pre.group <= job_r.group_next;
+        o_pre.elem  <= ELEM_W'(e - int'(job_r.quad_next) * int'(Q));
+      end
+      o_pre.epoch <= job_r.epoch;
+      o_pre.plane <= job_r.dl_plane;
+      o_pre.pass_last <= beat_last;
     end
   end
 
@@ -297,11 +412,16 @@ module sq_array_drain
     o_gram.last <= gram_last_r;
     o_gram.values <= '0;
     for (int j = 0; j < int'(Q); j++) begin
-      if (!gram_tiled_r) begin
+      if (!gram_tiled_r && !gram_wide_r) begin
         o_gram.values[j] <= cadd(pair01_r[j], pair23_r[j]);
       end
     end
-    if (gram_tiled_r) begin
+    if (gram_wide_r) begin
+      for (int j = 0; j < int'(Q); j++) begin
+        o_gram.values[j] <= pair01_r[j];
+        o_gram.values[int'(Q)+j] <= pair23_r[j];
+      end
+    end else if (gram_tiled_r) begin
       for (int quad = 0; quad < 4; quad++) begin
         for (int j = 0; j < int'(Q); j++) begin
           if (quad * int'(Q) + j < int'(MAX_LAYERS)) begin
@@ -323,6 +443,65 @@ module sq_array_drain
     end
   end
 
+  // norm words: exponent, rounding, squares and their sum
+  always_ff @(posedge i_clk) begin
+    logic [NORM_EXP_W-1:0] bits;
+    logic [NORM_ENERGY_W-1:0] sum;
+    if (!i_rst_n) begin
+      norm_v_r <= '0;
+      o_norm_valid <= 1'b0;
+    end else begin
+      norm_v_r <= {norm_v_r[NORM_STAGES-2:0], flt_sel_v_r && flt_sel_norm_r};
+      o_norm_valid <= norm_v_r[NORM_STAGES-1];
+    end
+    norm_tag_r[0] <= flt_sel_tag_r;
+    for (int i = 1; i < int'(NORM_STAGES); i++) begin
+      norm_tag_r[i] <= norm_tag_r[i-1];
+    end
+
+    bits = word_bits(flt_sel_re_r, flt_sel_im_r);
+    norm_exp_r <= (bits > NORM_EXP_W'(NORM_KEEP_BITS)) ? bits - NORM_EXP_W'(NORM_KEEP_BITS) : '0;
+    norm_re_r  <= flt_sel_re_r;
+    norm_im_r  <= flt_sel_im_r;
+
+    for (int a = 0; a < int'(PLANE_ANT); a++) begin
+      norm_pre_re_r[a] <= round_pre(norm_re_r[a], SHIFT_W'(norm_exp_r));
+      norm_pre_im_r[a] <= round_pre(norm_im_r[a], SHIFT_W'(norm_exp_r));
+    end
+    norm_inc_r <= norm_exp_r != '0;
+    norm_exp_pre_r <= norm_exp_r;
+
+    for (int a = 0; a < int'(PLANE_ANT); a++) begin
+      norm_u_re_r[a] <= round_sat(norm_pre_re_r[a], norm_inc_r);
+      norm_u_im_r[a] <= round_sat(norm_pre_im_r[a], norm_inc_r);
+    end
+    norm_exp_sat_r <= norm_exp_pre_r;
+
+    for (int a = 0; a < int'(PLANE_ANT); a++) begin
+      norm_sq_r[a] <= SQ_W'(norm_u_re_r[a] * norm_u_re_r[a]) +
+          SQ_W'(norm_u_im_r[a] * norm_u_im_r[a]);
+    end
+    norm_exp_sq_r <= norm_exp_sat_r;
+
+    for (int i = 0; i < 4; i++) begin
+      sum = '0;
+      for (int a = 4 * i; a < 4 * i + 4; a++) begin
+        sum = sum + NORM_ENERGY_W'(norm_sq_r[a]);
+      end
+      norm_part_r[i] <= sum;
+    end
+    norm_exp_sum_r <= norm_exp_sq_r;
+
+    o_norm.epoch <= norm_tag_r[NORM_STAGES-1].epoch;
+    o_norm.group <= norm_tag_r[NORM_STAGES-1].group;
+    o_norm.plane <= norm_tag_r[NORM_STAGES-1].plane;
+    o_norm.layer <= norm_tag_r[NORM_STAGES-1].layer;
+    o_norm.last <= norm_tag_r[NORM_STAGES-1].last;
+    o_norm.coef_exp <= norm_tag_r[NORM_STAGES-1].coef_exp;
+    o_norm.exp <= norm_exp_sum_r;
+    o_norm.energy <= norm_part_r[0] + norm_part_r[1] + norm_part_r[2] + norm_part_r[3];
+  end
+
   // The first column fold of a row tile is held here and written with the second, because the
   // filter store has no write mask.
   always_ff @(posedge i_clk) begin
@@ -336,7 +515,7 @@ module sq_array_drain
   end
 
   assign o_busy = active_r || gram_v_r || o_gram_valid || flt_sel_v_r || flt_v_r || o_flt_wr_en ||
-      o_det_valid;
+      o_det_valid || o_pre_valid || (|norm_v_r) || o_norm_valid;
 
 `ifndef SYNTHESIS
   shadow_not_overwritten :

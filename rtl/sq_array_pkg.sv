@@ -20,6 +20,9 @@ package sq_array_pkg;
   localparam int unsigned INDEX_W = 4;
   localparam int unsigned QUAD_W = 3;
   localparam int unsigned NO_NEXT_QUAD = 4;
+  localparam int unsigned RING_W = 4;
+  localparam int unsigned LANE_W = 4;
+  localparam int unsigned PRE_SLOTS = 16;
 
   typedef struct packed {
     logic [1:0] smp_en;
@@ -30,6 +33,8 @@ package sq_array_pkg;
     logic bank;
     logic [INDEX_W-1:0] index;
     logic n8;
+    logic pre;
+    logic [1:0][LANE_W-1:0] lane;
   } arr_det_rd_t;
 
   typedef struct packed {
@@ -40,6 +45,7 @@ package sq_array_pkg;
     logic bank;
     logic [INDEX_W-1:0] index;
     logic n8;
+    logic early;
   } arr_ch_rd_t;
 
   typedef struct packed {
@@ -71,6 +77,10 @@ package sq_array_pkg;
     logic col_fold;
     logic flt_write;
     logic [BEAT_W-1:0] beats;
+    phase_e cmd_phase;
+    logic wide;
+    logic [PLANE_W-1:0] dl_plane;
+    logic [RING_W-1:0] ring;
   } arr_op_t;
 
 endpackage

@@ -13,6 +13,7 @@ module sq_array_seq
 
     input logic i_cmd_valid,
     input array_cmd_t i_cmd,
+    input array_dl_cmd_t i_dl_cmd,
     output logic o_cmd_ready,
 
     output arr_det_rd_t o_det_rd,
@@ -29,6 +30,8 @@ module sq_array_seq
   localparam int unsigned CNT_W = SLOT_CNT_W + 1;
   localparam int unsigned FLT_TAIL = OP_TAP + CELL_STAGES + FLT_DRAIN_LAT + 2;
   localparam bit COL_SPLIT = PLANE_ANT > 4 * Q;
+  // one cycle more than the filter write of a word needs to pass its precoding read
+  localparam int unsigned PRE_FLT_WINDOW = OP_TAP - HBUF_RD_LAT + 1;
 
   if (FLT_TAIL != ARRAY_FLT_TAIL) begin : g_tail_check
     $error("ARRAY_FLT_TAIL of sq_pkg does not match the array pipeline");
@@ -42,6 +45,8 @@ module sq_array_seq
 
   // job shape
   logic n8;
+  logic wide;
+  logic [2:0] ls_shift;
   logic [PLANE_W:0] planes;
   logic [LAYER_W-1:0] layers;
   logic [LAYER_W-1:0] plane_ants;
@@ -71,6 +76,9 @@ module sq_array_seq
   // Above D / 2 layers the quadrants split the output into row and column tiles of D / 2 and the
   // pass runs once per row tile (a fold), instead of splitting the reduction four ways.
   assign n8 = i_job.antennas == ANT_W'(8);
+  assign wide = i_job.layers > LAYER_W'(MAX_ROWS);
+  assign ls_shift = (i_job.layers_pad > (LAYER_W + 1)'(8)) ? 3'd4 :
+      (i_job.layers_pad > (LAYER_W + 1)'(4)) ? 3'd3 : 3'd2;
   assign planes = i_job.planes;
   assign layers = i_job.layers;
   assign plane_ants = n8 ? LAYER_W'(PLANE_ANT / 2) : LAYER_W'(PLANE_ANT);
@@ -102,8 +110,11 @@ module sq_array_seq
   // pending and active commands
   logic queued_v_r;
   array_cmd_t queued_r;
+  array_dl_cmd_t queued_dl_r;
   logic active_v_r;
   array_cmd_t active_r;
+  array_dl_cmd_t active_dl_r;
+  logic [RING_W-1:0] ring_r;
   pos_t active_pos_r;
   logic [MAX_PASS_ELEMS-1:0] active_valid_r;
   logic [QUAD_W-1:0] active_qnext_r;
@@ -116,6 +127,9 @@ module sq_array_seq
   logic slot_v;
   logic slot_new;
   array_cmd_t slot_cmd;
+  array_dl_cmd_t slot_dl;
+  phase_e slot_phase;
+  logic [CNT_W-1:0] pre_window;
   pos_t pos;
   logic [MAX_PASS_ELEMS-1:0] slot_valid;
   logic [QUAD_W-1:0] slot_qnext;
@@ -169,6 +183,9 @@ module sq_array_seq
     slot_new = !active_v_r && queued_v_r;
     slot_v = active_v_r || queued_v_r;
     slot_cmd = active_v_r ? active_r : queued_r;
+    slot_dl = active_v_r ? active_dl_r : queued_dl_r;
+    // below nine layers the downlink gram is the uplink pass
+    slot_phase = (slot_cmd.phase == PH_DL_GRAM && !wide) ? PH_GRAM : slot_cmd.phase;
     pos = active_v_r ? active_pos_r : '0;
     queued_qnext = first_next_quad(queued_r.elem_count, queued_r.elem_count_next);
     slot_qnext = active_v_r ? active_qnext_r : queued_qnext;
@@ -184,7 +201,7 @@ module sq_array_seq
     at_start   = 1'b0;
     slot_copy  = '0;
     slot_drain = '0;
-    unique case (slot_cmd.phase)
+    unique case (slot_phase)
       PH_GRAM: begin
         at_start   = pos.plane == '0 && pos.step == '0;
         slot_copy  = gram_len - 1;
@@ -200,10 +217,38 @@ module sq_array_seq
         slot_copy  = det_copy;
         slot_drain = CNT_W'(D >> tile_shift);
       end
+      PH_DL_GRAM: begin
+        at_start   = pos.plane == '0 && pos.step == '0;
+        slot_copy  = CNT_W'(PLANE_ANT) * CNT_W'(planes) - 1;
+        slot_drain = CNT_W'(layers);
+      end
+      PH_DL_FILTER: begin
+        at_start   = pos.step == '0;
+        slot_copy  = CNT_W'(layers) - 1;
+        slot_drain = CNT_W'(layers);
+      end
+      PH_PRECODE: begin
+        at_start   = pos.step == '0;
+        slot_copy  = CNT_W'(layers) - 1;
+        slot_drain = CNT_W'(PRE_SLOTS);
+      end
       default: begin
       end
     endcase
     gate_ok = !at_start || slot_copy >= gap_r;
+    // Precoding reads the filter store two cycles before its operand tap. A plane that the write
+    // pass wrote last must wait until the write of each word has passed that read.
+    pre_window = CNT_W'(PRE_FLT_WINDOW) +
+        (CNT_W'(planes) - 1 - CNT_W'(slot_dl.plane)) * CNT_W'(layers);
+    if (at_start && slot_phase == PH_PRECODE) begin
+      if (slot_qnext != '0 && flt_busy_r[slot_cmd.group[0]] > pre_window) begin
+        gate_ok = 1'b0;
+      end
+      if (slot_qnext != QUAD_W'(NO_NEXT_QUAD) &&
+          flt_busy_r[slot_cmd.group_next[0]] > pre_window) begin
+        gate_ok = 1'b0;
+      end
+    end
     if (at_start && slot_cmd.phase == PH_DETECT) begin
       if (flt_busy_r[slot_cmd.group[0]] > flt_window) begin
         gate_ok = 1'b0;
@@ -245,7 +290,11 @@ module sq_array_seq
     cmd_end = 1'b0;
     pass_end = 1'b0;
 
-    op.phase = slot_cmd.phase;
+    op.phase = slot_phase;
+    op.cmd_phase = slot_cmd.phase;
+    op.wide = wide;
+    op.dl_plane = slot_dl.plane;
+    op.ring = ring_r;
     op.epoch = slot_cmd.epoch;
     op.retry = slot_cmd.retry;
     op.group = slot_cmd.group;
@@ -263,7 +312,7 @@ module sq_array_seq
     op.tiled = tiled;
     op.tile_shift = tile_shift;
 
-    unique case (slot_cmd.phase)
+    unique case (slot_phase)
       PH_GRAM: begin
         red_first = SLOT_CNT_W'(gram_plane_len - gram_red);
         plane_end = pos.step == SLOT_CNT_W'(gram_plane_len - 1);
@@ -349,6 +398,56 @@ module sq_array_seq
         op.bank = det_bank_r ^ bank_flip;
         op.beats = BEAT_W'(D >> tile_shift);
       end
+      PH_DL_GRAM: begin
+        // one antenna per slot on every quadrant, the next plane read into the other bank
+        plane_end = pos.step == SLOT_CNT_W'(PLANE_ANT - 1);
+        last_fold = 1'b1;
+        pass_end = plane_end && pos.plane == last_plane;
+        cmd_end = pass_end;
+        ch_rd.en = pos.step < SLOT_CNT_W'(layers);
+        ch_rd.early = 1'b1;
+        ch_rd.gram = 1'b1;
+        ch_rd.slot = slot_cmd.ch_slot;
+        ch_rd.word = CH_WORD_W'(pos.plane * layers + pos.step);
+        ch_rd.bank = gram_bank_r ^ pos.plane[0];
+        ch_rd.index = INDEX_W'(pos.step);
+        op.acc = 1'b1;
+        op.first = pos.plane == '0 && pos.step == '0;
+        op.last = pass_end;
+        op.bank = gram_bank_r ^ pos.plane[0];
+        op.beats = BEAT_W'(layers);
+      end
+      PH_DL_FILTER: begin
+        plane_end = pos.step == SLOT_CNT_W'(layers - 1);
+        last_fold = 1'b1;
+        pass_end = plane_end;
+        cmd_end = plane_end && pos.plane == last_plane;
+        ch_rd.en = 1'b1;
+        ch_rd.early = wide;
+        ch_rd.slot = slot_cmd.ch_slot;
+        ch_rd.word = n8 ? CH_WORD_W'(pos.step >> 1) : CH_WORD_W'(pos.plane * layers + pos.step);
+        ch_rd.index = wide ? INDEX_W'(ring_r) : INDEX_W'(pos.step);
+        ch_rd.n8 = n8;
+        op.acc = 1'b1;
+        op.first = pos.step == '0;
+        op.last = plane_end;
+        op.dl_plane = PLANE_W'(pos.plane);
+        op.flt_write = slot_dl.flt_pass == DLF_WRITE;
+        op.beats = BEAT_W'(layers);
+      end
+      PH_PRECODE: begin
+        // one layer per slot, the symbols staged from slot 0 on
+        plane_end = pos.step == SLOT_CNT_W'(layers - 1);
+        last_fold = 1'b1;
+        pass_end = plane_end;
+        cmd_end = plane_end;
+        op.acc = 1'b1;
+        op.first = pos.step == '0;
+        op.last = plane_end;
+        op.bank = det_bank_r;
+        op.flt_base = FLT_WORD_W'(slot_dl.plane * layers);
+        op.beats = BEAT_W'(PRE_SLOTS);
+      end
       default: begin
       end
     endcase
@@ -361,7 +460,7 @@ module sq_array_seq
     pos_nxt = pos;
     if (!plane_end) begin
       pos_nxt.step = pos.step + 1;
-    end else if (slot_cmd.phase == PH_FILTER) begin
+    end else if (slot_phase == PH_FILTER || slot_phase == PH_DL_FILTER) begin
       pos_nxt.step  = '0;
       pos_nxt.fold  = last_fold ? '0 : pos.fold + 1;
       pos_nxt.plane = last_fold ? pos.plane + 1 : pos.plane;
@@ -369,6 +468,75 @@ module sq_array_seq
       pos_nxt.step  = '0;
       pos_nxt.plane = (pos.plane == last_plane) ? '0 : pos.plane + 1;
       pos_nxt.fold  = (pos.plane == last_plane) ? pos.fold + 1 : pos.fold;
+    end
+  end
+
+  // Symbol staging of a precoding command. The reads of the window run from its first slot on,
+  // two elements per cycle, and go on after its last slot while the next command issues.
+  logic stage_start;
+  logic stage_v_r;
+  logic [INDEX_W-1:0] stage_pair_r;
+  array_cmd_t stage_cmd_r;
+  logic [MAX_PASS_ELEMS-1:0] stage_valid_r;
+  logic [QUAD_W-1:0] stage_qnext_r;
+  logic stage_bank_r;
+  logic [INDEX_W-1:0] stage_pairs;
+  arr_det_rd_t pre_rd;
+
+  assign stage_start = emit && slot_phase == PH_PRECODE && pos.step == '0;
+  assign stage_pairs = n8 ? INDEX_W'(ELEMS / 2 - 1) : INDEX_W'(D / 2 - 1);
+
+  always_comb begin
+    array_cmd_t source;
+    logic [MAX_PASS_ELEMS-1:0] valid;
+    logic [QUAD_W-1:0] qnext;
+    int pair;
+    int elem;
+    int offset;
+    logic [SMP_ADDR_W:0] addr;
+    source = stage_start ? slot_cmd : stage_cmd_r;
+    valid = stage_start ? slot_valid : stage_valid_r;
+    qnext = stage_start ? slot_qnext : stage_qnext_r;
+    pair = stage_start ? 0 : int'(stage_pair_r);
+    pre_rd = '0;
+    pre_rd.pre = 1'b1;
+    pre_rd.bank = stage_start ? det_bank_r : stage_bank_r;
+    pre_rd.index = INDEX_W'(pair);
+    pre_rd.n8 = n8;
+    for (int port = 0; port < 2; port++) begin
+      elem = 2 * pair + port;
+      if ((elem >> Q_SHIFT) < int'(qnext)) begin
+        offset = ((int'(source.elem_first) << ls_shift) & 15) + (elem << ls_shift);
+        addr   = (SMP_ADDR_W + 1)'(source.smp_base);
+      end else begin
+        offset = (elem - int'(qnext) * int'(Q)) << ls_shift;
+        addr   = (SMP_ADDR_W + 1)'(source.smp_base_next);
+      end
+      addr = addr + (SMP_ADDR_W + 1)'(offset >> 4);
+      pre_rd.smp_en[port] = (stage_start || stage_v_r) && valid[elem];
+      pre_rd.smp_addr[port] = ring(addr);
+      pre_rd.lane[port] = LANE_W'(offset);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_v_r <= 1'b0;
+      stage_pair_r <= '0;
+      stage_cmd_r <= '0;
+      stage_valid_r <= '0;
+      stage_qnext_r <= '0;
+      stage_bank_r <= 1'b0;
+    end else if (stage_start) begin
+      stage_v_r <= 1'b1;
+      stage_pair_r <= INDEX_W'(1);
+      stage_cmd_r <= slot_cmd;
+      stage_valid_r <= slot_valid;
+      stage_qnext_r <= slot_qnext;
+      stage_bank_r <= det_bank_r;
+    end else if (stage_v_r) begin
+      stage_pair_r <= stage_pair_r + 1;
+      stage_v_r <= stage_pair_r != stage_pairs;
     end
   end
 
@@ -381,6 +549,8 @@ module sq_array_seq
       active_v_r <= 1'b0;
       queued_r <= '0;
       active_r <= '0;
+      queued_dl_r <= '0;
+      active_dl_r <= '0;
       active_pos_r <= '0;
       active_valid_r <= '0;
       active_qnext_r <= '0;
@@ -391,9 +561,13 @@ module sq_array_seq
         active_valid_r <= slot_valid;
         active_qnext_r <= slot_qnext;
       end
+      if (emit && slot_new) begin
+        active_dl_r <= queued_dl_r;
+      end
       if (i_cmd_valid && o_cmd_ready) begin
-        queued_v_r <= 1'b1;
-        queued_r   <= i_cmd;
+        queued_v_r  <= 1'b1;
+        queued_r    <= i_cmd;
+        queued_dl_r <= i_dl_cmd;
       end
       if (emit) begin
         active_v_r   <= !cmd_end;
@@ -406,6 +580,7 @@ module sq_array_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gap_r <= '0;
+      ring_r <= '0;
       gram_bank_r <= 1'b0;
       det_bank_r <= 1'b0;
       for (int s = 0; s < int'(FLT_SLOTS); s++) begin
@@ -417,14 +592,18 @@ module sq_array_seq
       end else if (gap_r != '0) begin
         gap_r <= gap_r - 1;
       end
-      if (emit && cmd_end && slot_cmd.phase == PH_GRAM) begin
+      if (emit && slot_phase == PH_DL_FILTER && wide) begin
+        ring_r <= ring_r + 1;
+      end
+      if (emit && cmd_end && (slot_phase == PH_GRAM || slot_phase == PH_DL_GRAM)) begin
         gram_bank_r <= !op.bank;
       end
-      if (emit && cmd_end && slot_cmd.phase == PH_DETECT) begin
+      if (emit && cmd_end && (slot_phase == PH_DETECT || slot_phase == PH_PRECODE)) begin
         det_bank_r <= !op.bank;
       end
       for (int s = 0; s < int'(FLT_SLOTS); s++) begin
-        if (emit && cmd_end && slot_cmd.phase == PH_FILTER && slot_cmd.group[0] == 1'(s)) begin
+        if (emit && cmd_end && (slot_phase == PH_FILTER || slot_phase == PH_DL_FILTER && op.flt_write)
+            && slot_cmd.group[0] == 1'(s)) begin
           flt_busy_r[s] <= CNT_W'(FLT_TAIL);
         end else if (flt_busy_r[s] != '0) begin
           flt_busy_r[s] <= flt_busy_r[s] - 1;
@@ -441,14 +620,15 @@ module sq_array_seq
       o_op <= '0;
       o_owner <= PH_IDLE;
     end else begin
-      o_det_rd <= emit && slot_cmd.phase == PH_DETECT ? det_rd : '0;
-      o_ch_rd <= emit && (slot_cmd.phase == PH_GRAM || slot_cmd.phase == PH_FILTER) ? ch_rd : '0;
+      o_det_rd <= (stage_start || stage_v_r) ? pre_rd : emit && slot_phase == PH_DETECT ? det_rd : '0;
+      o_ch_rd <= emit && (slot_phase == PH_GRAM || slot_phase == PH_FILTER ||
+          slot_phase == PH_DL_GRAM || slot_phase == PH_DL_FILTER) ? ch_rd : '0;
       o_op <= emit ? op : '0;
       o_owner <= slot_v ? slot_cmd.phase : PH_IDLE;
     end
   end
 
-  assign o_busy = active_v_r || queued_v_r;
+  assign o_busy = active_v_r || queued_v_r || stage_v_r;
 
 `ifndef SYNTHESIS
   cmd_handshake_stable :
@@ -460,8 +640,26 @@ module sq_array_seq
 
   cmd_phase_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid |-> i_cmd.phase inside {PH_GRAM, PH_FILTER, PH_DETECT})
+      i_cmd_valid |-> i_cmd.phase inside {PH_GRAM, PH_FILTER, PH_DETECT, PH_DL_GRAM, PH_DL_FILTER,
+      PH_PRECODE})
   else $error("array command with a phase the array does not run");
+
+  dl_needs_full_array :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_cmd_valid && i_cmd.phase inside {PH_DL_GRAM, PH_DL_FILTER, PH_PRECODE} && D != 16))
+  else $error("downlink passes run only on the 16 by 16 array");
+
+  staging_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(stage_start && stage_v_r) && !(stage_v_r && emit && slot_phase == PH_DETECT))
+  else $error("symbol staging of a precoding command still running");
+
+  precode_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && i_cmd.phase == PH_PRECODE |->
+      32'(i_cmd.elem_count) + 32'(i_cmd.elem_count_next) <= (n8 ? ELEMS : D) &&
+      i_cmd.elem_count != '0)
+  else $error("precoding command larger than the array");
 
   det_pass_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -471,7 +669,8 @@ module sq_array_seq
 
   shape_supported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid |-> 32'(i_job.layers) <= 4 * Q && 32'(i_job.layers) <= MAX_ROWS)
+      i_cmd_valid |-> i_job.dir == DIR_DL ? 32'(i_job.layers) <= D :
+      32'(i_job.layers) <= 4 * Q && 32'(i_job.layers) <= MAX_ROWS)
   else $error("job shape not supported at this array size");
 `endif
 

@@ -15,12 +15,14 @@ module sq_array_stage
 
     // channel words landing from the channel slot
     input arr_ch_rd_t i_ch_land,
+    input arr_ch_rd_t i_ch_land_early,
     input logic [SMP_DATA_W-1:0] i_ch_data,
 
     // operand build
     input arr_op_t i_op,
     // verilator lint_on UNUSEDSIGNAL
     input logic [D/2-1:0][CPLX16_W-1:0] i_coef_col,
+    input logic [D/2-1:0][CPLX16_W-1:0] i_coef_col_high,
     output logic [3:0][D/2-1:0][CPLX16_W-1:0] o_row,
     output logic [3:0][D/2-1:0][CPLX16_W-1:0] o_col,
     output logic o_acc,
@@ -46,6 +48,12 @@ module sq_array_stage
     return word[LANES*CPLX16_W-1:0];
   endfunction
 
+  // the symbols of one element moved down to lane 0
+  function automatic lanes_t element_lanes(input logic [SMP_DATA_W-1:0] word,
+                                           input logic [LANE_W-1:0] lane);
+    return word[LANES*CPLX16_W-1:0] >> (int'(lane) * CPLX16_W);
+  endfunction
+
   function automatic lanes_t high_lanes(input logic [SMP_DATA_W-1:0] word);
     lanes_t out;
     out = '0;
@@ -56,21 +64,39 @@ module sq_array_stage
   endfunction
 
   // sample and filter landing
+  // The downlink keeps gram layers 8 to 15 in the port 0 half of the filter transpose and the
+  // channel words of a wide filter pass in a ring in the port 1 half, neither used there.
   always_ff @(posedge i_clk) begin
     int pair;
-    pair = int'(i_det_land.index);
-    if (i_det_land.smp_en[0] && 2 * pair + 1 < int'(ELEMS)) begin
+    int layer;
+    pair  = int'(i_det_land.index);
+    layer = int'(i_ch_land_early.index);
+    if (i_det_land.pre) begin
+      for (int port = 0; port < 2; port++) begin
+        if (i_det_land.smp_en[port] && 2 * pair + 1 < int'(ELEMS)) begin
+          smp_r[i_det_land.bank][2*pair+port] <=
+              element_lanes(i_smp_data[port], i_det_land.lane[port]);
+        end
+      end
+    end else if (i_det_land.smp_en[0] && 2 * pair + 1 < int'(ELEMS)) begin
       smp_r[i_det_land.bank][2*pair] <= low_lanes(i_smp_data[0]);
       if (i_det_land.n8) begin
         smp_r[i_det_land.bank][2*pair+1] <= high_lanes(i_smp_data[0]);
       end
     end
-    if (i_det_land.smp_en[1] && 2 * pair + 1 < int'(ELEMS)) begin
+    if (!i_det_land.pre && i_det_land.smp_en[1] && 2 * pair + 1 < int'(ELEMS)) begin
       smp_r[i_det_land.bank][2*pair+1] <= low_lanes(i_smp_data[1]);
     end
     for (int port = 0; port < 2; port++) begin
       if (i_det_land.flt_en[port] && pair < int'(MAX_ROWS)) begin
         flt_r[port][i_det_land.bank][pair] <= low_lanes(i_flt_data[port]);
+      end
+    end
+    if (i_ch_land_early.en && i_ch_land_early.early) begin
+      if (!i_ch_land_early.gram) begin
+        flt_r[1][i_ch_land_early.index[3]][i_ch_land_early.index[2:0]] <= low_lanes(i_ch_data);
+      end else if (layer >= int'(MAX_ROWS)) begin
+        flt_r[0][i_ch_land_early.bank][layer-int'(MAX_ROWS)] <= low_lanes(i_ch_data);
       end
     end
   end
@@ -79,7 +105,11 @@ module sq_array_stage
   always_ff @(posedge i_clk) begin
     int layer;
     layer = int'(i_ch_land.index);
-    if (i_ch_land.en && i_ch_land.gram) begin
+    if (i_ch_land_early.en && i_ch_land_early.early && i_ch_land_early.gram &&
+        int'(i_ch_land_early.index) < int'(MAX_ROWS)) begin
+      gram_r[i_ch_land_early.bank][i_ch_land_early.index[2:0]] <= low_lanes(i_ch_data);
+    end
+    if (i_ch_land.en && i_ch_land.gram && !i_ch_land.early) begin
       if (i_ch_land.n8) begin
         if (2 * layer < int'(MAX_ROWS)) begin
           gram_r[i_ch_land.bank][2*layer] <= low_lanes(i_ch_data);
@@ -113,7 +143,11 @@ module sq_array_stage
     int   tiles;
     int   tile;
     int   quad_elem;
+    int   dl_row;
+    int   dl_col;
     logic det_port;
+    dl_row = 0;
+    dl_col = 0;
     gram_ant = 0;
     flt_ant = 0;
     flt_lane = 0;
@@ -177,6 +211,57 @@ module sq_array_stage
             end
           end
         end
+        PH_DL_GRAM: begin
+          // quadrant q holds layers (q / 2) * Q on in its rows and (q mod 2) * Q on in its columns
+          if (D == 16) begin
+            for (int k = 0; k < int'(Q); k++) begin
+              dl_row = (q >> 1) * int'(Q) + k;
+              dl_col = (q & 1) * int'(Q) + k;
+              if (dl_row < layers) begin
+                o_row[q][k] = (dl_row < int'(MAX_ROWS)) ? gram_r[i_op.bank][dl_row][index] :
+                    flt_r[0][i_op.bank][dl_row-int'(MAX_ROWS)][index];
+              end
+              if (dl_col < layers) begin
+                o_col[q][k] = (dl_col < int'(MAX_ROWS)) ? gram_r[i_op.bank][dl_col][index] :
+                    flt_r[0][i_op.bank][dl_col-int'(MAX_ROWS)][index];
+              end
+            end
+          end
+        end
+        PH_DL_FILTER: begin
+          // rows are layers (q / 2) * Q on, columns antennas (q mod 2) * Q on
+          if (D == 16) begin
+            for (int k = 0; k < int'(Q); k++) begin
+              dl_row = (q >> 1) * int'(Q) + k;
+              dl_col = (q & 1) * int'(Q) + k;
+              if (dl_row < layers) begin
+                o_row[q][k] = (q < 2) ? i_coef_col[k] : i_coef_col_high[k];
+              end
+              flt_lane = (i_op.n8 && i_op.index[0]) ? dl_col + HALF_LANES : dl_col;
+              if (i_op.wide) begin
+                o_col[q][k] = flt_r[1][i_op.ring[3]][i_op.ring[2:0]][dl_col];
+              end else if (dl_col < ants) begin
+                o_col[q][k] = flt_delay_r[FLT_DELAY-1][flt_lane*CPLX16_W+:CPLX16_W];
+              end
+            end
+          end
+        end
+        PH_PRECODE: begin
+          // rows are antennas, columns the window elements of one element slot per quadrant
+          if (D == 16) begin
+            quad_elem = i_op.n8 ? q : (q & 1);
+            det_port  = quad_elem >= int'(i_op.quad_next);
+            for (int k = 0; k < int'(Q); k++) begin
+              dl_row = i_op.n8 ? k : (q >> 1) * int'(Q) + k;
+              if (index < layers) begin
+                o_row[q][k] = i_flt_data[det_port][dl_row*CPLX16_W+:CPLX16_W];
+              end
+              if (i_op.elem_valid[quad_elem*Q+k] && index < layers) begin
+                o_col[q][k] = smp_r[i_op.bank][quad_elem*Q+k][index];
+              end
+            end
+          end
+        end
         default: begin
         end
       endcase
@@ -187,7 +272,7 @@ module sq_array_stage
   assign o_first = i_op.first;
   assign o_last = i_op.last;
   // the filter takes B'q times conj(h) as the conjugate of conj(B'q) times h
-  assign o_conj_row = i_op.phase != PH_DETECT;
+  assign o_conj_row = i_op.phase != PH_DETECT && i_op.phase != PH_PRECODE;
   assign o_conj_out = i_op.phase == PH_FILTER;
 
 `ifndef SYNTHESIS

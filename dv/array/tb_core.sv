@@ -134,6 +134,7 @@ module tb_core;
       .i_term(term),
       .i_cmd_valid(cmd_valid),
       .i_cmd(cmd),
+      .i_dl_cmd('0),
       .o_cmd_ready(cmd_ready),
       .o_pass_done(pass_done),
       .o_ch_rd_en(ch_rd_en),
