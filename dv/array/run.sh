@@ -20,13 +20,17 @@ rtl=(
 
 # array alone against the integer reference, then scheduler and array against behavioural
 # neighbours, then the admission cost against the reference model, each at the product size and
-# the layout size
+# the layout size, and the downlink passes at the product size
 make -s -C "$root/dv/model" lib BUILD="$build/model"
 cd "$root"
 passed=0
 failed=0
 for d in 16 4; do
-  for top in tb_array tb_core tb_cost; do
+  tops=(tb_array tb_core tb_cost)
+  if [ "$d" -eq 16 ]; then
+    tops+=(tb_array_dl)
+  fi
+  for top in "${tops[@]}"; do
     obj="$build/${top}_d$d"
     log="$build/${top}_d$d.log"
     if ! verilator --binary --timing --assert -j "${JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style \
