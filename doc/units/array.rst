@@ -14,7 +14,7 @@ The product uses D = 16 and the layout build D = 4. Both builds run every uplink
 same results bit for bit. When a job has more layers than a quadrant has rows (L > D/2, which only
 happens at D = 4), a pass is folded: it runs several times over the same operands, each run (a
 fold) computing one tile of the output with its own shadow copy and drain. The downlink phases
-are not implemented.
+run at D = 16 only (section Downlink).
 
 Structure
 ---------
@@ -39,7 +39,7 @@ Structure
    * - ``sq_array_drain``
      - Shadow read-out, quadrant sums for the Gram, filter rounding, detection beats.
    * - ``sq_array_coef``
-     - Coefficient store with two slots.
+     - Coefficient store with two slots, or one slot of up to 16 layers.
    * - ``sq_array_delay``
      - Shift register for the tap lines.
    * - ``sq_array_pkg``
@@ -119,7 +119,8 @@ detection pass. The fields of ``array_cmd_t`` are used as follows.
    * - Field
      - Use
    * - ``phase``
-     - ``PH_GRAM``, ``PH_FILTER`` or ``PH_DETECT``. Other values fire an assertion.
+     - ``PH_GRAM``, ``PH_FILTER``, ``PH_DETECT`` or a downlink phase (section Downlink). Other
+       values fire an assertion.
    * - ``epoch``, ``retry``, ``mat_slot``
      - Copied to the Gram rows (epoch also to the detection beats).
    * - ``group``
@@ -402,9 +403,9 @@ Assertions
    * - ``cmd_handshake_stable``
      - A command is held unchanged until accepted.
    * - ``cmd_phase_known``, ``det_pass_fits``
-     - Only uplink phases, and detection counts within the pass size.
+     - Only known phases, and detection counts within the pass size.
    * - ``shape_supported``
-     - L <= 2D and L <= 8.
+     - L <= 2D and L <= 8 in the uplink.
    * - ``shadow_not_overwritten``
      - No shadow copy before the previous drain has read its last beat.
    * - ``coef_handshake_stable``, ``coef_no_overwrite``
@@ -412,7 +413,7 @@ Assertions
    * - ``smp_addr_in_range``, ``flt_word_in_range``, ``ch_word_in_range``
      - Buffer addresses stay inside their buffer or slot.
    * - ``pass_done_known``
-     - Completions carry an uplink phase.
+     - Completions carry a known phase.
 
 Verification
 ------------
@@ -426,7 +427,8 @@ pass lengths above.
 ``dv/array/tb_core.sv`` runs the scheduler and the array against behavioural DMA, inversion and
 output models, with the cost monitor described in the scheduler chapter. ``dv/array/tb_cost.sv``
 compares the cost of ``sq_jobq_cost`` with the reference model for every uplink and downlink shape
-and 300 random uplink ranges. ``make -C dv/array`` runs all three at D = 16 and D = 4.
+and 300 random uplink ranges. ``make -C dv/array`` runs all three at D = 16 and D = 4, and the
+downlink bench of section Downlink at D = 16.
 
 .. list-table::
    :header-rows: 1
@@ -451,11 +453,9 @@ and 300 random uplink ranges. ``make -C dv/array`` runs all three at D = 16 and 
 Limitations
 -----------
 
-* The downlink Gram, filter and precoding passes are not implemented. Their 16 layers need the
-  staging and coefficient rows (``MAX_ROWS``) raised to 16 and, at D = 4, eight row tiles, which
-  the fold counters and the drain tiles already take.
-* The staging is in flip-flops: about 62 Kbit at D = 16 (sample transpose 32 Kbit, filter
-  transpose 16 Kbit, Gram transpose 8 Kbit, channel delay 2 Kbit, coefficients 4 Kbit) and about
+* The downlink passes are not implemented at D = 4 (section Downlink).
+* The staging is in flip-flops: about 66 Kbit at D = 16 (sample transpose 32 Kbit, filter
+  transpose 16 Kbit, Gram transpose 8 Kbit, channel delay 2 Kbit, coefficients 8 Kbit) and about
   39 Kbit at D = 4, where the sample transpose holds 8 Kbit and the filter hold 0.5 Kbit.
 * A retry Gram is not part of the admission cost, so a job with retries can use more array
   cycles than admitted.
@@ -470,12 +470,34 @@ Downlink
 
 The downlink adds three phases to the command stream: ``PH_DL_GRAM``, ``PH_DL_FILTER`` and
 ``PH_PRECODE``. A filter command carries its pass kind (``DLF_NORM`` or ``DLF_WRITE``) and a
-precoding command its plane, in the ``array_dl_cmd_t`` word that travels beside ``array_cmd_t``.
-The cells, shadows and drain gate are shared with the uplink. The values of each phase follow the
-numerics chapter (section Downlink signal chain).
+precoding command its plane, in the ``array_dl_cmd_t`` word on ``i_dl_cmd``, which is sampled
+with ``i_cmd``. The cells, shadows and drain gate are shared with the uplink. The values of each
+phase follow the numerics chapter (section Downlink signal chain). The downlink runs on the
+product array (D = 16) only.
 
-Mapping at D = 16
-~~~~~~~~~~~~~~~~~
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 16 46
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``i_dl_cmd``
+     - in
+     - ``array_dl_cmd_t``
+     - Pass kind and plane of the command on ``i_cmd``, held with it until accepted.
+   * - ``o_norm_valid``, ``o_norm``
+     - out
+     - ``norm_beat_t``
+     - Norm drain to ``sq_post``, one word (plane, layer) per cycle. No ready.
+   * - ``o_pre_valid``, ``o_pre``
+     - out
+     - ``pre_drain_t``
+     - Precoding drain to ``sq_post``, 16 beats per command. No ready.
+
+Mapping
+~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -490,48 +512,58 @@ Mapping at D = 16
      - As uplink
      - As uplink
    * - DL Gram, ``L > 8``
-     - Layers ``(i, j)``, quadrant ``2 * (i / 8) + j / 8``; one antenna per cycle
+     - Layers ``(i, j)``, quadrant ``2 * (i / 8) + j / 8``, one antenna per cycle
      - ``conj(h[a][i])`` (``conj_row``)
      - ``h[a][j]``
    * - DL filter
-     - Layer ``j``, antenna ``a`` of the plane, quadrant ``2 * (j / 8) + a / 8``; one layer
+     - Layer ``j``, antenna ``a`` of the plane, quadrant ``2 * (j / 8) + a / 8``, one layer
        ``l`` per cycle
      - Column ``l`` of the coefficient store, ``conj(Bq[j][l])`` (``conj_row``)
-     - Channel word ``p * L + l``
+     - Channel word ``p * L + l`` (word ``l / 2`` at ``N = 8``)
    * - Precoding, ``N >= 16``
-     - Antenna ``a`` of plane ``p``, pass element ``t < 16``, quadrant ``2 * (a / 8) + t / 8``;
+     - Antenna ``a`` of plane ``p``, pass element ``t < 16``, quadrant ``2 * (a / 8) + t / 8``,
        one layer ``j`` per cycle
-     - Filter word ``p * L + j`` of the quadrant's group
+     - Filter word ``p * L + j`` of the element's group
      - Layer ``j`` of the staged symbols
    * - Precoding, ``N = 8``
-     - Antenna ``a < 8``, pass element ``t < 32``, quadrant ``t / 8``, as uplink detection
-     - Filter word ``j`` of the quadrant's group
+     - Antenna ``a < 8``, pass element ``t < 32``, quadrant ``t / 8``
+     - Filter word ``j`` of the element's group
      - Layer ``j`` of the staged symbols
 
-``conj_out`` is never set in the downlink, and precoding uses no conjugate at all. At ``N = 8`` the
-filter uses column half 0 only (quadrants 0 and 2). The DL Gram for ``L > 8`` lands layers 0 to 7
-of a plane in the Gram transpose and layers 8 to 15 in the port 0 half of the filter transpose,
-which the downlink does not otherwise use, so no staging is added. The two halves alternate banks
-by plane as in the uplink, so the channel reads of one plane overlap the reduction of the
-previous one.
+``conj_out`` is never set in the downlink, and precoding uses no conjugate at all. At ``N = 8``
+the filter uses column half 0 only (quadrants 0 and 2). Precoding takes its elements in slots of
+eight, as detection does. Element slots before ``quad_next`` belong to ``group`` and read filter
+port 0, the others belong to ``group_next`` and read port 1. At ``N >= 16`` a window therefore
+straddles two groups at column-half granularity (8 elements), at ``N = 8`` at quadrant
+granularity.
 
-Precoding reads its row operand straight from the filter store, one word per cycle and port, so
-the filter transpose is not used. Quadrants before ``quad_next`` read port 0 (``group``) and the
-others port 1 (``group_next``). At ``N >= 16`` a pass straddles two groups at column-half
-granularity (8 elements), at ``N = 8`` at quadrant granularity.
+Operand staging
+~~~~~~~~~~~~~~~
 
-Symbol staging
-~~~~~~~~~~~~~~
+For ``L > 8`` every channel read of the job is issued at the sequencer output (tap 0) instead of
+tap 12, so that a plane is complete 16 cycles ahead of its operands. For ``L <= 8`` the downlink
+reads at tap 12 as the uplink does. The two taps never mix within a job, and
+``ch_read_single`` checks that the port is never claimed twice.
 
-A precoding command covers one plane of one window of pass elements, and every plane of the window
-is a separate command. The staging reads one sample word per pass element (two per cycle, port 0
-for even and port 1 for odd elements) one command ahead into the sample transpose. With ``Ls =
-max(Lp, 4)``, the element ``elem_first + i`` of ``group`` lies in word ``smp_base + (o + Ls * i) /
-16`` at lanes ``(o + Ls * i) mod 16`` upwards, where ``o = (Ls * elem_first) mod 16``. Elements of
-``group_next`` count from ``smp_base_next`` with ``o = 0``. The staging rotates the element's
-``Ls`` lanes down to lanes 0 to ``Ls - 1`` of its transpose entry, so the column operand of cycle
-``j`` is lane ``j`` of each element. Two elements of one read pair are in the same or in adjacent
-words, which the sample banking always serves. The same window is staged again for each plane.
+* DL Gram, ``L > 8``. Words 0 to 7 of a plane land in the Gram transpose and words 8 to 15 in the
+  port 0 half of the filter transpose, in the bank of the plane. Planes alternate banks, so the
+  reads of plane ``p + 1`` run while plane ``p`` is reduced.
+* DL filter, ``L > 8``. The channel words land in a ring of 16 words in the port 1 half of the
+  filter transpose and are used 16 cycles later. The ring index advances with every slot of a
+  wide filter pass. For ``L <= 8`` the words take the uplink delay line.
+* Precoding. The filter words are read at tap 16 on both ports and go straight into the operand
+  build at tap 18, so the filter transpose is not used.
+
+A precoding command stages the symbols of its window into the sample transpose, one sample word
+per pass element, port 0 for even and port 1 for odd elements. The reads start in the first slot
+of the command and run for 8 cycles at ``N >= 16`` and 16 at ``N = 8``, also after the command's
+last slot. The transpose bank alternates by command. With ``Ls = max(Lp, 4)``, element
+``elem_first + i`` of ``group`` lies in word ``smp_base + (o + Ls * i) / 16`` at lanes ``(o + Ls *
+i) mod 16`` upwards, where ``o = (Ls * elem_first) mod 16``. Elements of ``group_next`` count from
+``smp_base_next`` with ``o = 0``. The staging moves the element's ``Ls`` lanes down to lanes 0 to
+``Ls - 1`` of its transpose entry, so the column operand of slot ``j`` is lane ``j`` of each
+element. Two elements of one read pair are in the same word or in adjacent words, which the
+sample banking always serves. Every plane command of a window stages the window again.
 
 Passes
 ~~~~~~
@@ -544,6 +576,10 @@ Passes
      - Issue slots
      - Shadow copy
      - Drain beats
+   * - DL Gram, ``L <= 8``
+     - As uplink Gram
+     - last slot
+     - ``L`` rows
    * - DL Gram, ``L > 8``
      - ``16 * P`` (16 per plane)
      - last slot
@@ -557,9 +593,17 @@ Passes
      - slot ``L - 1``
      - 16 beats
 
-With the drain gate, a precoding command occupies ``max(L, 16)`` cycles and a filter plane that
-follows a precoding command ``max(L, 16)``. A stream of precoding commands at N = 64 and L = 16
-takes 64 cycles per window of 16 elements, four cycles per resource element.
+The drain gate holds the command that follows a precoding command until the precoding drain is
+done, so a precoding command is followed by ``16 - L`` idle cycles that belong to the next
+command. A stream of precoding commands therefore takes 16 cycles per command, four cycles per
+resource element at N = 64 and L = 16. A filter plane or a Gram pass that follows a precoding
+command lasts at least 16 cycles.
+
+Precoding has one more gate. It reads a filter word two cycles before its operand tap, so a
+command of plane ``p`` starts only when the filter-store write tail of every slot it reads (the
+counter of the uplink filter-store gate, loaded with ``ARRAY_FLT_TAIL`` by the write pass) is at
+most ``17 + (P - 1 - p) * L``. This includes one cycle of margin. A precoding command of the last
+plane that directly follows the write pass of its own group waits 10 cycles.
 
 Drain
 ~~~~~
@@ -572,52 +616,160 @@ Drain
      - Output
      - Rounding
    * - DL Gram
-     - ``o_gram``, row ``i`` per cycle
+     - ``o_gram``, row ``i`` per cycle, ``last`` on row ``L - 1``
      - None. For ``L > 8`` row ``i`` comes from quadrants ``2 * (i / 8)`` and ``2 * (i / 8) + 1``
-       without quadrant sums.
+       side by side, without quadrant sums.
    * - Norm pass
-     - ``norm_beat_t`` to ``sq_post``, word ``(p, j)`` per cycle, ``last`` on the last layer of
-       the last plane
-     - The word exponent ``x`` from the sign-bit count of the 32 parts, each part rounded by
-       ``x`` in the existing filter rounding stages, then 32 exact squares summed into
-       ``energy``. ``coef_exp`` is the row shift of the coefficient store, which carries
-       ``e0_j`` in this pass. Nothing is written to the filter store.
+     - ``o_norm``, word ``(p, j)`` per cycle, plane by plane, ``last`` on the last layer of the
+       last plane
+     - The word exponent ``x`` from the bit count of the largest of the ``2A`` parts, each part
+       rounded by ``x`` with saturation, then the exact sum of the squares in ``energy``.
+       ``coef_exp`` is the row shift of the coefficient store, which carries ``e0_j`` in this
+       pass. Nothing is written to the filter store.
    * - Write pass
-     - ``o_flt_wr_*``, word ``p * L + j``
-     - As the uplink filter, by the row shift ``sh_j`` of the coefficient store.
+     - ``o_flt_wr_*``, word ``p * L + j`` of slot ``group[0]``
+     - As the uplink filter, by the row shift ``sh_j`` of the coefficient store. Lanes 8 to 15
+       are 0 at ``N = 8``.
    * - Precoding
-     - ``pre_drain_t`` to ``sq_post``
+     - ``o_pre``, 16 beats
      - None, exact in 48 bits. At ``N >= 16`` beat ``t`` holds the 16 antennas of pass element
        ``t``. At ``N = 8`` it holds elements ``2t`` (``values[0..7]``) and ``2t + 1``
        (``values[8..15]``).
 
-Every precoding command drains exactly 16 beats, invalid elements included, and ``pass_last``
-marks beat 15. The norm and precoding drains have no ready.
+The bit count of a part ``v`` is that of ``v`` XOR its sign, which is ``n(v)`` of the numerics
+chapter, so the largest one is found from the OR of the 32 parts. The norm path shares the shadow
+read stage of the filter drain and then has five stages of its own (exponent, shift, round,
+squares, two adder levels), so a norm beat leaves seven cycles after its shadow read. The write
+pass keeps the uplink filter timing, so ``ARRAY_FLT_TAIL`` holds for it.
+
+The values of an invalid element are zero, and bit 1 of ``elem_valid`` is 0 at ``N >= 16``.
+``group`` and ``elem`` are those of the element slot that holds the beat, and ``pass_last`` marks
+beat 15.
 
 Coefficient store
 ~~~~~~~~~~~~~~~~~
 
-Each group loads the store twice, once for the norm pass and once for the write pass. The store
-holds ``D x D`` coefficients as four banks of ``D/2 x D/2``. For ``L <= 8`` the banks form two
-slots, selected by ``group[0]`` as in the uplink. For ``L > 8`` they form one slot, and
-``o_coef_ready`` stays low from the last coefficient of a load until the filter command that uses
-it starts the drain of its last plane. The row shift of a norm load is ``e0_j`` and of a write
-load ``sh_j``.
+At D = 16 the store holds four banks of 8 x 8 coefficients and two banks of eight row shifts.
+For ``L <= 8`` banks 0 and 1 form the two uplink slots. For ``L > 8`` the four banks form one
+slot, coefficient ``(j, l)`` in bank ``2 * (j / 8) + l / 8``, and the column read returns rows 0
+to 7 for quadrants 0 and 1 and rows 8 to 15 for quadrants 2 and 3. ``o_coef_ready`` then stays low
+from the last coefficient of a load until the filter command that uses it starts the drain of its
+last plane. Each group loads the store twice, ``e0_j`` as the row shift of the norm load and
+``sh_j`` of the write load.
 
 D = 4
 ~~~~~
 
-At D = 4 each downlink pass is cut into tiles of 4 x 4 cells. A tile repeats the pass's reduction
-with its own slice of the row and column operands, and the drain assembles each beat from the
-tiles that hold it, so values, rounding and beats at ``sq_cvt``, ``sq_hbuf`` and ``sq_post`` are
-those of D = 16. A Gram pass has ``ceil(L / 4)^2`` tiles and a filter plane ``ceil(L / 4) *
-ceil(A / 4)``. A precoding command holds D elements at ``N >= 16`` and 2D at ``N = 8``, so it has
-four tiles at every N. The cycles of a pass multiply by its tile count.
+The layout build does not run the downlink. A downlink command fires ``dl_needs_full_array``,
+and the outputs of such a command are undefined. The uplink shapes of D = 4 are unchanged.
 
 Assertions
 ~~~~~~~~~~
 
-The downlink extends ``cmd_phase_known`` and ``pass_done_known`` to the three downlink phases and
-``shape_supported`` to ``L <= D`` in the downlink, and adds ``precode_fits`` (a precoding command
-holds at most D elements at ``N >= 16`` and 2D at ``N = 8``) and ``coef_single_slot`` (no load into
-the single slot for ``L > 8`` while it is full).
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Name
+     - Property
+   * - ``cmd_phase_known``, ``pass_done_known``
+     - Include the three downlink phases.
+   * - ``shape_supported``
+     - L <= D in a downlink job.
+   * - ``dl_needs_full_array``
+     - Downlink commands only at D = 16.
+   * - ``precode_fits``
+     - A precoding command holds 1 to 16 elements at ``N >= 16`` and 1 to 32 at ``N = 8``.
+   * - ``staging_free``
+     - A precoding command never starts while the staging of the previous one runs.
+   * - ``coef_single_slot``
+     - No load into the single slot for ``L > 8`` while it is full.
+   * - ``ch_read_single``, ``flt_read_single``
+     - The channel port and the filter read ports are never claimed by two taps in one cycle.
+
+Verification
+~~~~~~~~~~~~
+
+``dv/array/tb_array_dl.sv`` drives the array alone in downlink jobs at D = 16 with behavioural
+buffers and an integer reference written from the numerics chapter. Every group runs a DL Gram,
+a norm pass, a write pass and its precoding commands in the order of the scheduler, with
+windows straddling into the next group. The bench checks every Gram row, every norm beat (word
+exponent, energy, ``coef_exp``, order and ``last``), every filter word (rounded and saturated by
+``sh_j``) and every valid precoding element exactly. The inputs contain full-scale negative
+channel, coefficient and symbol values, row shifts of -16 and 63, a norm row of small
+coefficients and an all-zero norm row, random values in the padding lanes of the symbols and
+random coefficient stalls. It then compares the cycles that each downlink phase owns with the
+downlink cost of the interface chapter (Downlink cost).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 32
+
+   * - Shape (groups of E elements)
+     - Gram cycles (admitted)
+     - Filter cycles (admitted)
+     - Precoding cycles (admitted)
+     - Result
+   * - N = 64, L = 16, 5 x 24
+     - 320 (320)
+     - 640 (640)
+     - 512 (480)
+     - all values exact, precoding over its cost
+   * - N = 64, L = 9, 5 x 12
+     - 320 (320)
+     - 360 (430)
+     - 285 (320)
+     - all values exact
+   * - N = 16, L = 12, 3 x 24 and 12
+     - 64 (64)
+     - 96 (128)
+     - 84 (88)
+     - all values exact
+   * - N = 16, L = 16, 5 x 12
+     - 80 (80)
+     - 160 (160)
+     - 80 (80)
+     - all values exact
+   * - N = 64, L = 8, 5 x 24
+     - 160 (160)
+     - 320 (400)
+     - 480 (480)
+     - all values exact
+   * - N = 64, L = 4, 3 x 24 and 12
+     - 64 (64)
+     - 128 (224)
+     - 348 (352)
+     - all values exact
+   * - N = 16, L = 1, 5 x 12
+     - 53 (80)
+     - 10 (160)
+     - 19 (80)
+     - all values exact
+   * - N = 64, L = 1, 3 x 36
+     - 48 (48)
+     - 24 (114)
+     - 452 (480)
+     - all values exact
+   * - N = 8, L = 8, 5 x 36
+     - 64 (80)
+     - 80 (160)
+     - 100 (100)
+     - all values exact
+   * - N = 8, L = 1, 5 x 12
+     - 42 (80)
+     - 10 (160)
+     - 30 (40)
+     - all values exact
+   * - N = 8, L = 4, 3 x 48 and 24
+     - 40 (64)
+     - 32 (128)
+     - 60 (84)
+     - all values exact
+
+The run checks 5,089 values, counts and cycle bounds, and two of them fail, both in the first
+shape. The downlink cost counts ``P * 8`` cycles for every 8 elements of a group, but the
+windows of a job pack the groups' elements in pairs of 8-element slots, and when a job has an odd
+number of slots its last window holds one slot only. At ``L > 8`` each plane command of that
+window still needs ``L`` cycles, one per layer, so the job takes ``P * (L - 8)`` cycles more
+than its cost (32 cycles at N = 64 and L = 16). The cost must count them, since the array cannot
+reduce 16 layers in 8 cycles without a second layer tile in the idle quadrants.
