@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
 Each finding was worked through a concrete case. The fixes are part of the specification
 (interface and numerics chapters) and of the microarchitecture. A second reading of the plan
 added the cases S1 to S5, the downlink design added D1 to D9, and the review of the downlink
-specification added S6 to S9.
+specification added S6 to S9. S10 was found by the array's downlink bench.
 
 The last column names the test or run that covers each finding. "Not covered yet" means that no
 test exercises the case today; the case is then in the test plan of the verification chapter.
@@ -272,3 +272,12 @@ test exercises the case today; the case is then in the test plan of the verifica
      - The stated bound is 0.1 dB, which the model meets over every measured draw.
      - Model self-check ``test_dl`` (identical users after the retry, column power against
        double precision with the same loading).
+   * - S10
+     - medium
+     - A 64 x 16 job of five groups of 24 elements has an odd number of eight-element chunks, so
+       its last precoding window holds one chunk but still takes 16 cycles per plane. The array
+       ran 512 precoding cycles against 480 admitted.
+     - The last group of a downlink job is charged one more chunk at N >= 16 and three more at
+       N = 8, as the Downlink cost subsection of the interface chapter states.
+     - Array bench ``tb_array_dl`` (pass lengths against the admitted cycles), array bench
+       ``tb_cost`` and model self-check ``test_dl_jobs`` (cost of the job queue against the model).

@@ -573,11 +573,16 @@ take the following array cycles per group, and the admission cost counts the sam
 A pass that follows a precoding pass waits for that pass's drain of 16 cycles. The first plane of
 a filter pass therefore lasts 16 cycles, and a Gram pass lasts at least 16 cycles. Both filter
 passes and the Gram pass of a group normally follow precoding passes, so the cost counts the wait
-for every group. The inversion cycles are those of the uplink formula for the same L.
+for every group. Precoding is issued in windows of two chunks of eight elements at N >= 16 and four
+at N = 8, and consecutive groups share windows, so only the last window of a job can be partly
+empty. It still takes the cycles of a whole window, so the last group of a job is charged one more
+chunk at N >= 16 (``P * 8`` cycles) and three more at N = 8 (12 cycles). The inversion cycles are
+those of the uplink formula for the same L.
 
 At N = 64, L = 16 and 273 resource blocks, a group of G = 1 and S = 12 costs 64 + 128 + 576 = 768
-array cycles and 1,200 inversion cycles. With SLOT_LEN at its reset value the limit is 165,888
-cycles, and the largest accepted jobs are the following.
+array cycles and 1,200 inversion cycles, and the job adds 32 cycles for its last window. With
+SLOT_LEN at its reset value the limit is 165,888 cycles, and the largest accepted jobs are the
+following.
 
 .. list-table::
    :header-rows: 1
@@ -589,19 +594,19 @@ cycles, and the largest accepted jobs are the following.
      - Smallest refused job
    * - 1
      - 138 groups, any S
-     - 119,232 at S = 14
+     - 119,264 at S = 14
      - 165,600
      - 139 groups (166,800 inversion cycles)
    * - 2
      - 273 blocks, S = 10
-     - 157,344
+     - 157,376
      - 164,400
-     - S = 11 (170,464 array cycles)
+     - S = 11 (170,496 array cycles)
    * - 4
      - 273 blocks, S = 11
-     - 157,408
+     - 157,440
      - 82,800
-     - S = 12 (170,496 array cycles)
+     - S = 12 (170,528 array cycles)
 
 Status codes
 ~~~~~~~~~~~~

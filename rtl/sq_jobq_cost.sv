@@ -148,6 +148,7 @@ module sq_jobq_cost
   logic [1:0] prb_span_low;
   logic [$clog2(SHAPES)-1:0] shape;
   logic [1:0] s1_chunk_shift_r;
+  logic [1:0] s1_chunk_pad_r;
   logic [GROUP_W-1:0] s1_groups_r;
   logic [GS_W-1:0] s1_gs_full_r;
   logic [GS_W-1:0] s1_gs_last_r;
@@ -260,6 +261,12 @@ module sq_jobq_cost
 
   always_ff @(posedge i_clk) begin
     s1_chunk_shift_r <= (i_job.dir == DIR_UL) ? 2'(UL_CHUNK_SHIFT) : 2'(DL_CHUNK_SHIFT);
+    // the last DL window of a job is issued whole even when only its first chunk holds elements
+    if (i_job.dir == DIR_UL) begin
+      s1_chunk_pad_r <= 2'd0;
+    end else begin
+      s1_chunk_pad_r <= (ant_class == 2'd0) ? 2'd3 : 2'd1;
+    end
     s1_groups_r <= i_job.groups;
     s1_gs_full_r <= GS_W'(i_job.symbols) << group_shift;
     s1_gs_last_r <= GS_W'(i_job.symbols) * GS_W'(last_group_prb);
@@ -277,7 +284,7 @@ module sq_jobq_cost
   always_ff @(posedge i_clk) begin
     s2_groups_r <= s1_groups_r;
     s2_chunks_full_r <= (tri_full + chunk_round) >> s1_chunk_shift_r;
-    s2_chunks_last_r <= (tri_last + chunk_round) >> s1_chunk_shift_r;
+    s2_chunks_last_r <= ((tri_last + chunk_round) >> s1_chunk_shift_r) + TRI_W'(s1_chunk_pad_r);
     s2_chunk_cycles_r <= s1_chunk_cycles_r;
     s2_fixed_r <= s1_fixed_r;
     s2_inv_total_r <= COST_W'(s1_groups_r) * COST_W'(s1_inv_group_r);

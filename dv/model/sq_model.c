@@ -147,10 +147,14 @@ void sq_model_cost(int dir, int antennas, int layers, int first, int last, int g
     elements = 12 * blocks * (uint64_t)symbols;
 
     /* uplink: one detection pass per 2D elements of the group; downlink: per 8 elements */
-    if (dir == 0)
+    if (dir == 0) {
       array += fixed + ceil_div(elements, 2 * dim) * pass;
-    else
+    } else {
       array += sq_model_dl_group_cycles(antennas, layers, elements) * scale;
+      /* the job's last window is issued whole even when only its first chunk holds elements */
+      if (g + 1 == groups)
+        array += (ant >= 16 ? planes * 8 : 3 * 4) * scale;
+    }
     inv += layers <= 8 ? 20 * lay : ceil_div(75 * lay * lay * ceil_div(lay, 4), 64);
   }
 

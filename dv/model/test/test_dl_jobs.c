@@ -302,21 +302,21 @@ static void test_cost(void)
   uint64_t array, inv;
 
   sq_model_cost(1, 64, 16, 0, 272, 1, 12, &array, &inv);
-  expect(array == 273ull * 768 && inv == 273ull * 1200, "cost 64x16 G1 S12 is 768 and 1200 per group");
+  expect(array == 273ull * 768 + 32 && inv == 273ull * 1200, "cost 64x16 G1 S12 is 768 and 1200 per group plus the last window");
   sq_model_cost(1, 64, 4, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 2 * (3 * 4 + 16) + 2 * 4 * 8 && inv == 80, "cost 64x4 one block one symbol");
+  expect(array == 16 + 2 * (3 * 4 + 16) + 2 * 4 * 8 + 32 && inv == 80, "cost 64x4 one block one symbol");
   sq_model_cost(1, 64, 1, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 2 * (3 + 16) + 2 * 4 * 8 && inv == 20, "cost 64x1 one block one symbol");
+  expect(array == 16 + 2 * (3 + 16) + 2 * 4 * 8 + 32 && inv == 20, "cost 64x1 one block one symbol");
   sq_model_cost(1, 64, 8, 0, 0, 1, 1, &array, &inv);
-  expect(array == 32 + 2 * (24 + 16) + 2 * 4 * 8 && inv == 160, "cost 64x8 Gram above the drain");
+  expect(array == 32 + 2 * (24 + 16) + 2 * 4 * 8 + 32 && inv == 160, "cost 64x8 Gram above the drain");
   sq_model_cost(1, 32, 12, 0, 0, 1, 1, &array, &inv);
-  expect(array == 32 + 2 * (12 + 16) + 2 * 2 * 8 && inv == (75 * 1728 + 255) / 256, "cost 32x12 Gram of N");
+  expect(array == 32 + 2 * (12 + 16) + 2 * 2 * 8 + 16 && inv == (75 * 1728 + 255) / 256, "cost 32x12 Gram of N");
   sq_model_cost(1, 8, 8, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 32 + 2 * 4 && inv == 160, "cost 8x8 square");
+  expect(array == 16 + 32 + 2 * 4 + 12 && inv == 160, "cost 8x8 square");
   sq_model_cost(1, 8, 2, 0, 0, 1, 7, &array, &inv);
-  expect(array == 16 + 32 + 11 * 4, "cost 8x2 seven symbols");
+  expect(array == 16 + 32 + 11 * 4 + 12, "cost 8x2 seven symbols");
   sq_model_cost(1, 16, 16, 0, 4, 2, 3, &array, &inv);
-  expect(array == 2 * (16 + 32 + 9 * 8) + (16 + 32 + 5 * 8) && inv == 3 * 1200, "cost 16x16 partial group");
+  expect(array == 2 * (16 + 32 + 9 * 8) + (16 + 32 + 5 * 8) + 8 && inv == 3 * 1200, "cost 16x16 partial group");
 }
 
 static uint32_t admit(int group_size, int symbols, int last, sq_model_result_t *res)
@@ -339,20 +339,20 @@ static void test_boundaries(void)
   uint32_t code;
 
   code = admit(1, 14, 137, &res);
-  expect(code == SQ_STATUS_DONE && res.groups == 138 && res.inv_cycles == 165600 && res.array_cycles == 119232,
+  expect(code == SQ_STATUS_DONE && res.groups == 138 && res.inv_cycles == 165600 && res.array_cycles == 119232 + 32,
          "admission 64x16 G1 138 groups S14 accepted");
   code = admit(1, 1, 138, &res);
   expect(code == SQ_STATUS_REFUSED && res.inv_cycles == 166800, "admission 64x16 G1 139 groups refused");
   code = admit(2, 10, 272, &res);
-  expect(code == SQ_STATUS_DONE && res.groups == 137 && res.array_cycles == 157344 && res.inv_cycles == 164400,
+  expect(code == SQ_STATUS_DONE && res.groups == 137 && res.array_cycles == 157344 + 32 && res.inv_cycles == 164400,
          "admission 64x16 G2 S10 accepted");
   code = admit(2, 11, 272, &res);
-  expect(code == SQ_STATUS_REFUSED && res.array_cycles == 170464, "admission 64x16 G2 S11 refused");
+  expect(code == SQ_STATUS_REFUSED && res.array_cycles == 170464 + 32, "admission 64x16 G2 S11 refused");
   code = admit(4, 11, 272, &res);
-  expect(code == SQ_STATUS_DONE && res.groups == 69 && res.array_cycles == 157408,
+  expect(code == SQ_STATUS_DONE && res.groups == 69 && res.array_cycles == 157408 + 32,
          "admission 64x16 G4 S11 accepted");
   code = admit(4, 12, 272, &res);
-  expect(code == SQ_STATUS_REFUSED && res.array_cycles == 170496, "admission 64x16 G4 S12 refused");
+  expect(code == SQ_STATUS_REFUSED && res.array_cycles == 170496 + 32, "admission 64x16 G4 S12 refused");
 }
 
 int main(void)

@@ -227,18 +227,18 @@ static void test_cost(void)
   sq_model_cost(1, 64, 16, 0, 272, 1, 9, &array, &inv);
   expect(inv == 327600, "cost downlink 64x16 G1 inversion");
   sq_model_cost(1, 64, 16, 0, 272, 2, 11, &array, &inv);
-  expect(array == 170464 && inv == 164400, "cost downlink 64x16 G2 S11");
+  expect(array == 170464 + 32 && inv == 164400, "cost downlink 64x16 G2 S11");
   sq_model_cost(1, 64, 16, 0, 272, 4, 11, &array, &inv);
-  expect(array == 157408 && inv == 82800, "cost downlink 64x16 G4 S11");
+  expect(array == 157408 + 32 && inv == 82800, "cost downlink 64x16 G4 S11");
   sq_model_cost(1, 64, 16, 0, 272, 4, 12, &array, &inv);
-  expect(array == 170496, "cost downlink 64x16 G4 S12");
+  expect(array == 170496 + 32, "cost downlink 64x16 G4 S12");
   sq_model_cost(0, 8, 8, 0, 0, 1, 1, &array, &inv);
   expect(array == 8 + 8 + 2 * 27 + 16 && inv == 160, "cost uplink 8x8 one element row");
   sq_model_cost(0, 32, 3, 10, 14, 2, 3, &array, &inv);
   expect(array == 2 * (16 + 19 + 2 * 24 + 3 * 32) + (16 + 19 + 2 * 24 + 2 * 32) && inv == 3 * 60,
          "cost uplink partial group");
   sq_model_cost(1, 16, 9, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 32 + 2 * 8 && inv == 285, "cost downlink 16x9");
+  expect(array == 16 + 32 + 2 * 8 + 8 && inv == 285, "cost downlink 16x9");
 
   /* layout size: four row tiles of the Gram, eight filter folds, four detection folds */
   sq_model_set_array_dim(4);
