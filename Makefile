@@ -7,7 +7,7 @@ RTL_F := rtl/sq_top.f
 RTL_D4_F := rtl/sq_top_d4.f
 VLT_WAIVERS := rtl/sq_lint.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants sinr gj-sweep fpu-sweep synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants sinr gj-sweep fpu-sweep synth synth-unit synth-units pnr clean
 
 all: lint test elab
 
@@ -44,7 +44,7 @@ gj-sweep:
 fpu-sweep:
 	FPU_SWEEP=1 bash dv/fpu/run.sh
 
-synth pnr:
+synth synth-unit synth-units pnr:
 	$(MAKE) -f syn/Makefile $@
 
 clean:

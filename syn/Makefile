@@ -14,7 +14,7 @@ FLOW_TERM := $(if $(filter-out dumb,$(TERM)),$(TERM),xterm)
 FLOW = env TMPDIR=/tmp TERM=$(FLOW_TERM) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
        DESIGN_CONFIG=$(SYN_DIR)/config.mk SQ_RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth synth-unit pnr check-flow clean
+.PHONY: synth synth-unit synth-units pnr check-flow clean
 
 check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
@@ -27,13 +27,22 @@ synth: check-flow
 	  SQ_STAGE=synth SQ_TIMING_DIR=$(BUILD)/d16/timing
 	$(SYN_DIR)/report.sh synth $(BUILD)/d16
 
-# one unit at full size, for a top too large to synthesize whole
+# one unit at full size, for a top too large to synthesize whole; every unit's parameter
+# defaults are those of the D = 16 build, so no top parameter is passed
 UNIT ?= sq_array_stage
 synth-unit: check-flow
-	$(FLOW) D=16 SQ_TOP=$(UNIT) WORK_HOME=$(BUILD)/units synth
-	$(FLOW) D=16 SQ_TOP=$(UNIT) WORK_HOME=$(BUILD)/units run RUN_SCRIPT=$(SYN_DIR)/sta.tcl \
+	$(FLOW) SQ_TOP=$(UNIT) SQ_PARAMS= WORK_HOME=$(BUILD)/units synth
+	$(FLOW) SQ_TOP=$(UNIT) SQ_PARAMS= WORK_HOME=$(BUILD)/units run RUN_SCRIPT=$(SYN_DIR)/sta.tcl \
 	  RUN_LOG_NAME_STEM=sta_synth SQ_STAGE=synth SQ_TIMING_DIR=$(BUILD)/units/timing/$(UNIT)
 	$(SYN_DIR)/report.sh unit $(BUILD)/units $(UNIT)
+
+# the units of the split, one flow run each, in parallel under make -j
+UNITS ?= sq_array_stage sq_fpu sq_array_cell sq_array_drain sq_gj sq_hbuf sq_cvt sq_post sq_dma \
+         sq_array_coef sq_jobq sq_sched sq_array_seq sq_csr
+synth-units: $(addprefix synth-unit-,$(UNITS))
+
+synth-unit-%:
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile synth-unit UNIT=$*
 
 # 4 by 4 array, layout to detailed route
 pnr: check-flow

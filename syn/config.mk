@@ -6,8 +6,9 @@ export DESIGN_NAME = $(SQ_TOP)
 
 # array size, 16 for make synth and 4 for make pnr
 D ?= 16
+SQ_PARAMS ?= D $(D)
 export DESIGN_NICKNAME = $(SQ_TOP)_d$(D)
-export VERILOG_TOP_PARAMS = D $(D)
+export VERILOG_TOP_PARAMS = $(SQ_PARAMS)
 
 SQ_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 SQ_RTL_DIR ?= $(abspath $(SQ_SYN_DIR)/../rtl)
@@ -20,6 +21,10 @@ export VERILOG_DEFINES = -D SQ_ASAP7_MACROS
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
+# Register arrays stay registers, because slang otherwise infers a memory from every unpacked
+# array and the staging registers of the array exceed the flow's memory limit. Buffers that are
+# real RAMs sit in the wrappers, which select macros by size.
+export SYNTH_SLANG_ARGS = --no-implicit-memories
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 

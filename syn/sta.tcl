@@ -7,6 +7,8 @@ file mkdir $out_dir
 
 if { $stage == "synth" } {
   load_design 1_synth.odb 1_synth.sdc
+  # The reset net is not buffered before placement, so its paths are timed only after layout.
+  set_false_path -from [get_ports i_rst_n]
 } elseif { $stage == "route" } {
   load_design 5_route.odb 5_route.sdc
   set_propagated_clock [all_clocks]
