@@ -16,12 +16,18 @@ FLOW = env TMPDIR=/tmp TERM=$(FLOW_TERM) $(MAKE) --no-print-directory -f $(FLOW_
 
 .PHONY: synth synth-unit synth-units pnr check-flow clean
 
+# The flow keeps its elaborated design when only the configuration has changed, so a copy older
+# than config.mk is removed first.
+drop_stale = find $(1) -name 1_1_yosys_canonicalize.rtlil ! -newer $(SYN_DIR)/config.mk -delete \
+             2>/dev/null || true
+
 check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts" >&2; exit 1; }
 
 # full size, synthesis and timing of the netlist
 synth: check-flow
+	$(call drop_stale,$(BUILD)/d16/results)
 	$(FLOW) D=16 WORK_HOME=$(BUILD)/d16 synth
 	$(FLOW) D=16 WORK_HOME=$(BUILD)/d16 run RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=sta_synth \
 	  SQ_STAGE=synth SQ_TIMING_DIR=$(BUILD)/d16/timing
@@ -31,6 +37,7 @@ synth: check-flow
 # defaults are those of the D = 16 build, so no top parameter is passed
 UNIT ?= sq_array_stage
 synth-unit: check-flow
+	$(call drop_stale,$(BUILD)/units/results/asap7/$(UNIT)_d16)
 	$(FLOW) SQ_TOP=$(UNIT) SQ_PARAMS= WORK_HOME=$(BUILD)/units synth
 	$(FLOW) SQ_TOP=$(UNIT) SQ_PARAMS= WORK_HOME=$(BUILD)/units run RUN_SCRIPT=$(SYN_DIR)/sta.tcl \
 	  RUN_LOG_NAME_STEM=sta_synth SQ_STAGE=synth SQ_TIMING_DIR=$(BUILD)/units/timing/$(UNIT)
@@ -46,6 +53,7 @@ synth-unit-%:
 
 # 4 by 4 array, layout to detailed route
 pnr: check-flow
+	$(call drop_stale,$(BUILD)/d4/results)
 	$(FLOW) D=4 WORK_HOME=$(BUILD)/d4 route
 	$(FLOW) D=4 WORK_HOME=$(BUILD)/d4 run RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=sta_route \
 	  SQ_STAGE=route SQ_TIMING_DIR=$(BUILD)/d4/timing
