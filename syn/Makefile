@@ -11,7 +11,9 @@ NUM_CORES ?= $(shell nproc)
 # yosys-abc hangs on a dumb terminal or a long TMPDIR
 FLOW_TERM := $(if $(filter-out dumb,$(TERM)),$(TERM),xterm)
 
-FLOW = env TMPDIR=/tmp TERM=$(FLOW_TERM) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow runs serially even under make -j, because its rule for 1_2_yosys.v and 1_2_yosys.sdc
+# would otherwise start Yosys once for each of the two files.
+FLOW = env TMPDIR=/tmp TERM=$(FLOW_TERM) $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
        DESIGN_CONFIG=$(SYN_DIR)/config.mk SQ_RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES)
 
 .PHONY: synth synth-unit synth-units pnr check-flow clean
