@@ -73,6 +73,12 @@ need "$timing/hold_paths_BC.rpt"
   if [[ $mode != pnr ]]; then
     need "$reports/synth_stat.txt"
     grep -E '^ +[0-9]+ +[0-9.eE+-]+ +cells$|Chip area' "$reports/synth_stat.txt" | head -n 2
+    macros=$(awk '$3 ~ /^fake/ { printf "%8d  %s\n", $1, $3 }' "$reports/synth_stat.txt")
+    if [[ -n $macros ]]; then
+      printf 'macros\n%s\n' "$macros"
+    else
+      echo "macros none"
+    fi
   fi
 
   printf '\n%-6s %12s %14s %12s %14s\n' corner setup_wns setup_tns hold_wns hold_tns
