@@ -42,8 +42,9 @@ field() {
 # first two levels of an instance path name the unit
 unit_of() {
   local name=${1#\\}
+  name=${name%%/*}
   case $name in
-    u_*) echo "$name" | cut -d. -f1-2 | sed 's/[/ ].*//' ;;
+    u_*.*) echo "${name%.*}" | cut -d. -f1-2 ;;
     *) echo "$top_name" ;;
   esac
 }
