@@ -5,7 +5,8 @@ The block is implemented with the stock OpenROAD flow (OpenROAD-flow-scripts, fo
 ``$FLOW_HOME``) on the ASAP7 platform. One configuration and one SDC file in ``syn/`` serve both
 builds: the full-size design (D = 16) is synthesized and timed, and a 4 by 4 array (D = 4) is taken
 through layout. The array size is selected by the make variable ``D``, which the configuration
-passes to ``sq_top`` as a top-level parameter.
+passes to ``sq_top`` as a top-level parameter. The full-size top is too large for one synthesis
+run, so it is synthesized unit by unit from the same configuration and SDC (see Results).
 
 Flow
 ----
@@ -18,7 +19,8 @@ Flow
      - Content
    * - ``syn/config.mk``
      - Flow configuration for both sizes, selected by ``D`` (default 16). ``SQ_TOP`` names a unit
-       to be synthesized on its own and ``SQ_RTL_DIR`` an RTL folder other than ``rtl/``.
+       to be synthesized on its own, ``SQ_PARAMS`` replaces the top-level parameters and
+       ``SQ_RTL_DIR`` names an RTL folder other than ``rtl/``.
    * - ``syn/constraint.sdc``
      - Clock and port constraints.
    * - ``syn/sta.tcl``
@@ -29,7 +31,7 @@ Flow
      - Collects the figures into ``summary.txt`` in the work folder. It fails when a report or a
        section of one is missing and, after layout, when a check below fails.
    * - ``syn/Makefile``
-     - The two targets below.
+     - The targets below.
 
 .. list-table::
    :header-rows: 1
@@ -37,17 +39,27 @@ Flow
 
    * - Command
      - Steps
-   * - ``make -f syn/Makefile synth``
+   * - ``make synth``
      - D = 16: flow synthesis, timing of the synthesized netlist at WC and BC, summary. Work folder
        ``build/syn/d16``.
-   * - ``make -f syn/Makefile pnr``
+   * - ``make synth-unit UNIT=<unit>``
+     - The same steps for one module as the top, at its own parameter defaults, which are those of
+       the D = 16 build. Work folder ``build/syn/units``, reports and summary in
+       ``timing/<unit>``.
+   * - ``make synth-units``
+     - ``synth-unit`` for every unit of the split (``UNITS``), several at a time under ``make -j``.
+   * - ``make pnr``
      - D = 4: flow from synthesis to detailed route, timing of the routed database with extracted
        parasitics at WC and BC, summary and layout checks. Work folder ``build/syn/d4``.
 
 ``make pnr`` passes when every signal net is routed, the detailed router reports no DRC
-violation, and the worst setup and hold slacks are both non-negative at WC and at BC. Both
-targets take ``NUM_CORES`` (default ``nproc``) and ``RTL_DIR``, and they run the flow with
-``TMPDIR=/tmp`` and a terminal type other than ``dumb``, because yosys-abc hangs otherwise.
+violation, and the worst setup and hold slacks are both non-negative at WC and at BC. The targets
+take ``NUM_CORES`` (default ``nproc``) and ``RTL_DIR``, and they run the flow with
+``TMPDIR=/tmp`` and a terminal type other than ``dumb``, because yosys-abc hangs otherwise. The
+flow itself always runs with ``-j1``, because under a parallel make its rule for the two Yosys
+outputs starts one Yosys run for each. The flow does not elaborate the design again when only
+``syn/config.mk`` has changed, so each target first deletes an elaborated copy older than that
+file.
 
 Configuration
 -------------
@@ -62,6 +74,10 @@ Configuration
      - ``slang``, which reads the SystemVerilog packages and packed structs of the RTL.
    * - ``SYNTH_ARGS``
      - ``-noabc``. The flow still maps the logic with ABC after Yosys's own synthesis.
+   * - ``SYNTH_SLANG_ARGS``
+     - ``--no-implicit-memories``. Without it slang makes a memory of every unpacked array, and
+       the operand staging of the array (up to 32,768 bits) fails the memory limit below. Register
+       arrays therefore stay flops, and the buffers that are RAMs are macros in the wrappers.
    * - ``ADDER_MAP_FILE``
      - Empty, so the platform's adder cells are not used.
    * - ``CORNER``, ``CORNERS``
@@ -77,7 +93,8 @@ Configuration
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 40 % and 0.60.
    * - ``SYNTH_MEMORY_MAX_BITS``
-     - The flow default of 4,096 bits is kept (see Known limitations).
+     - The flow default of 4,096 bits is kept. Only the three 1,024-bit seed tables of the
+       reciprocal and reciprocal square root are still inferred as (read-only) memories.
 
 Constraints
 -----------
@@ -100,7 +117,9 @@ output delays. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs load 2 fF.
      - 813.8 ps (30 % of the period)
      - 0 ps
 
-The SDC contains no timing exception.
+The SDC contains no timing exception. The reset net is not buffered before placement, so
+``sta.tcl`` sets a false path from ``i_rst_n`` when it times a synthesized netlist. The routed
+netlist is timed with the reset paths.
 
 Memory mapping
 --------------
@@ -179,113 +198,166 @@ remaining wrappers (queues of 8 to 32 words and the DMA address stores) stay in 
 Results
 -------
 
-The runs below used a copy of ``rtl/`` taken before the latest unit changes, with an earlier
-version of the wrappers that selected macros by area alone and was enabled by ``SYNTHESIS``. The
-figures must be repeated on the current RTL.
-
 Full size
 ^^^^^^^^^
 
-``make -f syn/Makefile synth`` did not complete. The flow's memory check stopped it after
-35 minutes (peak memory 2.8 GB), because Yosys infers the double-buffered registers of the array
-unit as memories. The first three below are over the limit and the last one is at it.
+The whole top at D = 16 does not fit one synthesis run. A ``make synth`` run took 35 minutes and
+2.5 GB to get through Yosys's coarse passes, on a shared machine that gave it about half of one
+core, and then stopped at the memory check because its elaborated design predated
+``SYNTH_SLANG_ARGS``. Technology mapping of about three million cells (2.15 million of them in
+the 256 array cells) was still ahead, so the top was not run again.
+
+The full-size design is therefore synthesized unit by unit with ``make synth-units``, from the
+configuration and SDC of the top. Every unit of ``sq_top`` is run except ``sq_array``, which holds
+the 256 cells and is nearly as large as the top. The array is covered instead by its sub-units
+(``sq_array_stage``, ``sq_array_drain``, ``sq_array_coef``, ``sq_array_seq``) and by one
+multiply-accumulate cell (``sq_array_cell``). The quads (``sq_array_quad``, with the operand
+registers and pre-adds) and the wiring module ``sq_array`` are not synthesized at D = 16.
+
+A unit's ports carry the port delays of the top, so a path from or to a port is budgeted as if
+the unit sat at the chip boundary. The netlists have no wire parasitics and are timed with ideal
+clocks. ABC buffers high-fanout nets while it maps them, and the flow's own buffering and sizing
+follow only at floorplan. Area is the OpenROAD design area, including macros.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
-
-   * - Register array
-     - Words x bits
-     - Bits
-   * - ``u_array.u_stage.smp_r``
-     - 2 x 16,384
-     - 32,768
-   * - ``u_array.u_stage.flt_r``
-     - 2 x 8,192
-     - 16,384
-   * - ``u_array.u_stage.gram_r``
-     - 2 x 4,096
-     - 8,192
-   * - ``u_array.u_coef.value_r``
-     - 2 x 2,048
-     - 4,096
-
-A second run with ``SYNTH_MEMORY_MAX_BITS=32768`` on the command line was stopped after
-23 minutes, still in Yosys's coarse passes, because it could not finish in the time available.
-There is no cell count, area or slack for the whole top.
-
-The array sub-units whose size follows ``D`` were then synthesized on their own at D = 16, with the
-flow commands of ``make -f syn/Makefile synth-unit UNIT=<unit>`` and
-``SYNTH_MEMORY_MAX_BITS=32768``, and so was one multiply-accumulate cell (``sq_array_cell``, which
-has no ``D`` and needs ``VERILOG_TOP_PARAMS=`` as well). Their ports carry the same input and output
-delays as the top, so port-to-register paths are budgeted as if each unit sat at the chip boundary.
-The netlist has no wire parasitics and its high-fanout nets are not yet buffered.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 13 13 12 12 14 14
+   :widths: 18 10 10 20 14 14 14
 
    * - Unit
      - Cells
      - Area (um2)
-     - Sequential
-     - Synthesis
-     - Setup WNS WC / BC (ps)
-     - Hold WNS WC / BC (ps)
-   * - ``sq_array_drain``
-     - 169,059
-     - 17,496
-     - 13.9 %
-     - 18 min, 0.7 GB
-     - +776.5 / +984.0
-     - +71.6 / +36.7
-   * - ``sq_array_stage``
-     - 434,860
-     - 54,924
-     - 39.4 %
-     - 47 min, 1.5 GB
-     - +551.2 / +826.3
-     - +30.2 / +35.4
+     - Macros
+     - Setup WNS / TNS at WC (ps)
+     - Setup WNS / TNS at BC (ps)
+     - Hold WNS at WC / BC (ps)
+   * - ``sq_csr``
+     - 5,248
+     - 735
+     - none
+     - +1,414.8 / 0.0
+     - +1,670.6 / 0.0
+     - +49.7 / +45.2
+   * - ``sq_jobq``
+     - 13,914
+     - 2,098
+     - none
+     - +971.1 / 0.0
+     - +1,451.6 / 0.0
+     - +33.0 / +36.4
+   * - ``sq_dma``
+     - 61,856
+     - 8,774
+     - none
+     - +618.6 / 0.0
+     - +864.5 / 0.0
+     - +33.8 / +36.9
+   * - ``sq_hbuf``
+     - 155,141
+     - 111,169
+     - 56 ``fakeram7_64x256``, 16 ``fakeregfile_128x64``
+     - +1,084.3 / 0.0
+     - +1,481.7 / 0.0
+     - +17.8 / +3.4
    * - ``sq_array_coef``
-     - 22,169
-     - 3,090
-     - 49.9 %
-     - 2 min, 0.2 GB
-     - +714.0 / +911.8
-     - +48.4 / +44.8
+     - 22,469
+     - 3,166
+     - none
+     - +714.0 / 0.0
+     - +911.6 / 0.0
+     - +60.9 / +51.0
    * - ``sq_array_seq``
-     - 3,465
+     - 3,448
      - 451
-     - 32.6 %
-     - 1 min, 0.2 GB
-     - +1,008.9 / +1,472.9
+     - none
+     - +982.4 / 0.0
+     - +1,462.6 / 0.0
      - +80.4 / +45.2
-   * - ``sq_sched``
-     - 4,118
-     - 528
-     - 29.1 %
-     - 1 min, 0.2 GB
-     - +766.8 / +957.5
-     - +61.8 / +45.2
    * - ``sq_array_cell``
-     - 8,553
-     - 1,033
-     - 10.3 %
-     - 1 min, 0.2 GB
-     - +535.7 / +1,254.6
-     - +81.4 / +45.6
+     - 8,401
+     - 1,015
+     - none
+     - +422.7 / 0.0
+     - +1,197.1 / 0.0
+     - +92.6 / +45.6
+   * - ``sq_cvt``
+     - 61,286
+     - 17,810
+     - 34 ``fakeregfile_128x64``
+     - +19.9 / 0.0
+     - +892.3 / 0.0
+     - +5.1 / -2.8
+   * - ``sq_gj``
+     - 255,539
+     - 40,430
+     - 32 ``fakeregfile_64x64``
+     - +870.0 / 0.0
+     - +981.9 / 0.0
+     - +28.1 / +19.7
+   * - ``sq_fpu``
+     - 52,516
+     - 7,076
+     - none
+     - +769.0 / 0.0
+     - +932.5 / 0.0
+     - +49.9 / +36.7
+   * - ``sq_sched``
+     - 4,606
+     - 612
+     - none
+     - +852.4 / 0.0
+     - +969.4 / 0.0
+     - +57.2 / +36.7
+   * - ``sq_post``
+     - 147,639
+     - 21,122
+     - 1 ``fakeregfile_128x64``, 12 ``fakeregfile_64x64``
+     - +647.3 / 0.0
+     - +913.8 / 0.0
+     - +25.9 / -2.0
 
-No path of these units fails. The worst setup path of ``sq_array_drain`` at WC runs from the
-input ``i_shadow`` into ``pair23_r`` with 776.5 ps to spare, and its worst register-to-register
-path (``beat_r`` to ``pair01_r``) has 1,336.7 ps. The worst path of ``sq_array_stage`` at WC is
-combinational from ``i_op`` to ``o_row`` (551.2 ps left after both port budgets), and its
-register-to-register paths keep more than 2.5 ns. The cell's worst path is its multiplier, from
-``i_row_im`` into ``k3_r`` (535.7 ps left after the input budget), and the array at D = 16 holds
-256 such cells, about 2.2 million cells and 264,000 um2 before the quads' own logic. In the
-three smaller units the worst paths start at ports (``i_rd_slot``, ``i_job``, ``i_term``).
-OpenSTA took about 38 minutes over the ``sq_array_drain`` netlist and a few minutes over the
-others. ``sq_array_quad`` and ``sq_array``
-themselves, and the units whose size does not depend on ``D``, were not run at D = 16.
+``sq_array_stage`` and ``sq_array_drain`` are not in the table. The stage's synthesis was still in
+ABC after 100 minutes, and the drain's netlist (169,000 cells) was still being timed after
+20 minutes, when the figures above were taken.
+
+No setup path of the units in the table fails at either corner. The tightest is in ``sq_cvt`` at WC
+(+19.9 ps), from the port ``i_gram`` into the first stage of the diagonal converter
+(``u_load.u_diag_fix2f.s1_mag_r``). Half a nanosecond of that path is the unbuffered port net,
+which drives 34 loads from the modelled ``BUFx2`` driver. Elsewhere the worst paths also start at
+ports, and the worst register-to-register paths keep more than 1.1 ns. The cell's two 48-bit
+additions in one stage (``k1_r`` and ``k3_r`` into ``acc_re_r``) keep 1,109.1 ps at WC, and its
+worst path is a multiplier input (``i_col_sum`` into ``k3_r``, +422.7 ps after the input budget).
+The issue register of ``sq_fpu`` feeds every operator, and its paths keep at least 1,444.4 ps,
+the unit's worst register-to-register slack (inside the reciprocal square root).
+
+Two units miss hold at BC, both on the write data of a register-file macro, whose Liberty view
+asks for 50 ps of hold. In ``sq_cvt`` (-2.8 ps, TNS -3,716.7 ps) the data comes straight from
+the port ``i_gram`` with its 40 ps minimum input delay, and in ``sq_post`` (-2.0 ps, TNS -70.4 ps)
+from the register ``u_factor.o_sinr`` (48 ps clock to output) into the SINR store. The flow's
+hold repair after clock-tree synthesis adds this delay, so the RTL is not changed. Every other
+hold slack is positive.
+
+At D = 16 the array holds 256 cells, which from the cell's figures come to about 2.15 million
+cells and 260,000 um2 before the quads and the sub-units above.
+
+The units contain 151 macros, as the memory mapping above gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Macro
+     - Count
+     - Units
+   * - ``fakeram7_64x256``
+     - 56
+     - ``sq_hbuf`` (channel and sample banks)
+   * - ``fakeregfile_128x64``
+     - 51
+     - ``sq_hbuf`` (16, filter copies), ``sq_cvt`` (34, Gram banks, diagonal and load
+       stores), ``sq_post`` (1, SINR store)
+   * - ``fakeregfile_64x64``
+     - 44
+     - ``sq_gj`` (32, slot banks), ``sq_post`` (12, beat and request queues)
 
 Layout at D = 4
 ^^^^^^^^^^^^^^^
@@ -299,14 +371,16 @@ on the routed database and ``report.sh pnr``) have never run.
 Known limitations
 -----------------
 
-* ``make -f syn/Makefile synth`` fails at the memory check until the register arrays listed above
-  are written so that Yosys does not infer memories (for example as packed arrays). The
-  configuration keeps the flow's limit of 4,096 bits on purpose.
+* The whole top at D = 16 does not fit one synthesis run, so no path between units is timed.
+  ``sq_array_quad`` and ``sq_array`` are not synthesized at D = 16, so the operand registers of a
+  quad, each of which drives eight cells, are not timed either.
+* With ``--no-implicit-memories`` the memory limit of the flow no longer catches a large register
+  array outside the wrappers. Such an array shows up as flops in the unit's area instead.
 * Even at D = 4 the block is far beyond the 40,000 cells at which layout must go unit by unit, so
   ``make pnr`` at D = 4 is not expected to finish in about an hour. The unit split for layout is
   not defined yet.
-* Timing of a synthesized netlist has no wires and unbuffered high-fanout nets, and it is slow on
-  these netlists.
+* Timing of a synthesized netlist has no wires and ideal clocks, and its high-fanout nets carry
+  only the buffers that ABC inserts. OpenSTA takes tens of minutes over the larger array units.
 * The fakeregfile Liberty files have one typical characterisation (25 C), which is used at both
   corners. The fake macros' timing is not physical.
 * The repository has no simulation models of the macros, which the gate-level test of a netlist
