@@ -258,6 +258,20 @@ follow only at floorplan. Area is the OpenROAD design area, including macros.
      - +1,084.3 / 0.0
      - +1,481.7 / 0.0
      - +17.8 / +3.4
+   * - ``sq_array_stage``
+     - 441,078
+     - 54,956
+     - none
+     - not timed
+     - not timed
+     - not timed
+   * - ``sq_array_drain``
+     - 171,783
+     - 17,984
+     - none
+     - +759.8 / 0.0
+     - +998.0 / 0.0
+     - +71.4 / +36.7
    * - ``sq_array_coef``
      - 22,469
      - 3,166
@@ -315,11 +329,11 @@ follow only at floorplan. Area is the OpenROAD design area, including macros.
      - +913.8 / 0.0
      - +25.9 / -2.0
 
-``sq_array_stage`` and ``sq_array_drain`` are not in the table. The stage's synthesis was still in
-ABC after 100 minutes, and the drain's netlist (169,000 cells) was still being timed after
-20 minutes, when the figures above were taken.
+The timing run of ``sq_array_stage`` did not finish in the time available. Its synthesis took
+107 minutes on the shared machine, and OpenSTA had not finished with the 441,078-cell netlist
+when the figures were taken, so its cells and area are those of Yosys.
 
-No setup path of the units in the table fails at either corner. The tightest is in ``sq_cvt`` at WC
+No setup path of the units timed fails at either corner. The tightest is in ``sq_cvt`` at WC
 (+19.9 ps), from the port ``i_gram`` into the first stage of the diagonal converter
 (``u_load.u_diag_fix2f.s1_mag_r``). Half a nanosecond of that path is the unbuffered port net,
 which drives 34 loads from the modelled ``BUFx2`` driver. Elsewhere the worst paths also start at

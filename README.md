@@ -104,9 +104,9 @@ on RTL output; the top-level tests show that the RTL matches the model bit for b
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
 | Array pass lengths differ from the admission formula outside L = 8 | The admission cost equals the array cycles only for the reference shape; see the array chapter. |
 | Eight surviving mutants | M07, M09, M14, M17, M19, M23, M24 and M25 survive their tests (22 of 30 killed); none has a new test or an equivalence proof yet. |
-| `make synth` does not finish | The whole top at D = 16 (about three million cells) does not fit one synthesis run, so the full-size figures come from `make synth-units`. The array's quads and its top module `sq_array` are not synthesized at D = 16, and the runs of `sq_array_stage` and `sq_array_drain` did not finish. |
+| `make synth` does not finish | The whole top at D = 16 (about three million cells) does not fit one synthesis run, so the full-size figures come from `make synth-units`. The array's quads and its top module `sq_array` are not synthesized at D = 16, and the timing run of `sq_array_stage` did not finish. |
 | `make pnr` not completed | Even the D = 4 build is far over 40,000 cells because every buffer keeps its full size; the layout needs a split by unit that is not defined yet. |
-| Full-size timing known only per unit | Every unit synthesized by `make synth-units` meets setup at WC and BC (worst +19.9 ps, `sq_cvt`, from a port). No path between units is timed. `sq_cvt` and `sq_post` miss hold at BC by 2.8 ps and 2.0 ps on register-file write data, which the flow's hold repair after clock-tree synthesis is expected to fix. |
+| Full-size timing known only per unit | Every unit timed by `make synth-units` meets setup at WC and BC (worst +19.9 ps, `sq_cvt`, from a port). No path between units is timed. `sq_cvt` and `sq_post` miss hold at BC by 2.8 ps and 2.0 ps on register-file write data, which the flow's hold repair after clock-tree synthesis is expected to fix. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | Coverage and formal proofs | Not run. The admission proof exists as `dv/jobq/prove.sh` but is not part of CI. |
 | CI time | About 25 minutes on 8 cores (lint, test and elab about 7, the mutants about 17), above the ten-minute aim. |
