@@ -4,6 +4,7 @@ module sq_cvt
     input logic i_clk,
     input logic i_rst_n,
     input job_t i_job,
+    input logic i_job_start,
     input cfg_t i_cfg,
     input logic i_term,
 
@@ -42,6 +43,12 @@ module sq_cvt
     input logic i_fpu_req_ready,
     input fpu_rsp_t i_fpu_rsp,
 
+    // downlink column-scale floor and record shifts to the factor unit
+    output logic o_dmax_valid,
+    output dl_dmax_t o_dmax,
+    output logic o_shift_valid,
+    output dl_shift_t o_shift,
+
     output logic o_idle
 );
 
@@ -66,12 +73,16 @@ module sq_cvt
       .o_fpu_req(o_fpu_req),
       .i_fpu_req_ready(i_fpu_req_ready),
       .i_fpu_rsp(i_fpu_rsp),
+      .o_dmax_valid(o_dmax_valid),
+      .o_dmax(o_dmax),
       .o_idle(load_idle)
   );
 
   sq_cvt_coef u_coef (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_job(i_job),
+      .i_job_start(i_job_start),
       .i_term(i_term),
       .i_rd_valid(i_rd_valid),
       .i_rd(i_rd),
@@ -84,6 +95,8 @@ module sq_cvt
       .i_coef_ready(i_coef_ready),
       .o_coef_done_valid(o_coef_done_valid),
       .o_coef_done_group(o_coef_done_group),
+      .o_shift_valid(o_shift_valid),
+      .o_shift(o_shift),
       .o_idle(coef_idle)
   );
 

@@ -3,6 +3,11 @@ module sq_cvt_coef
 (
     input logic i_clk,
     input logic i_rst_n,
+    // the job carries fields of every unit, only the direction is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_t i_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_job_start,
     input logic i_term,
 
     input  logic   i_rd_valid,
@@ -22,6 +27,10 @@ module sq_cvt_coef
     output logic o_coef_done_valid,
     output logic [GROUP_W-1:0] o_coef_done_group,
 
+    // write-pass filter shifts for the downlink record
+    output logic o_shift_valid,
+    output dl_shift_t o_shift,
+
     output logic o_idle
 );
 
@@ -34,6 +43,8 @@ module sq_cvt_coef
   localparam int unsigned EXP_ARITH_W = 10;
   localparam int signed SHIFT_MIN = -16;
   localparam int signed SHIFT_MAX = 63;
+  localparam int signed NORM_SHIFT_MIN = -128;
+  localparam int signed NORM_SHIFT_MAX = 127;
   localparam int signed COEF_BIAS = 15;
   localparam int unsigned EMAX_TOP = FP_BIAS - 1;
 
@@ -44,6 +55,8 @@ module sq_cvt_coef
     logic row_last;
     logic last;
     logic singular;
+    logic norm;
+    logic dl_write;
     logic signed [SHIFT_W-1:0] filter_exp;
   } mul_meta_t;
 
@@ -69,6 +82,17 @@ module sq_cvt_coef
     logic signed [SHIFT_W-1:0] row_shift;
   } fix_meta_t;
 
+  // A downlink inverse arrives twice in a row, first for the norm load and then for the write load.
+  // The norm load takes no factor.
+  logic dl_job;
+  logic write_load_r;
+  logic norm_load;
+  logic use_fac;
+
+  assign dl_job = i_job.dir == DIR_DL;
+  assign norm_load = dl_job && !write_load_r;
+  assign use_fac = !norm_load;
+
   // factors, kept per group until the second read-out
   logic fac_push;
   logic fac_pop;
@@ -80,7 +104,7 @@ module sq_cvt_coef
 
   assign o_fac_ready = !i_term && 32'(fac_count) < FAC_DEPTH;
   assign fac_push = i_fac_valid && o_fac_ready;
-  assign fac_pop = rd_fire && i_rd.row_last;
+  assign fac_pop = rd_fire && i_rd.row_last && use_fac;
 
   sq_cvt_fifo #(
       .DEPTH(FAC_DEPTH),
@@ -102,7 +126,15 @@ module sq_cvt_coef
       fac_groups_r <= '0;
     end else begin
       fac_groups_r <= fac_groups_r + FAC_COUNT_W'(fac_push && i_fac.last)
-          - FAC_COUNT_W'(rd_fire && i_rd.last);
+          - FAC_COUNT_W'(rd_fire && i_rd.last && use_fac);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term || i_job_start) begin
+      write_load_r <= 1'b0;
+    end else if (rd_fire && i_rd.last && dl_job) begin
+      write_load_r <= !write_load_r;
     end
   end
 
@@ -111,7 +143,7 @@ module sq_cvt_coef
   logic [ELEM_COUNT_W-1:0] scale_inflight_r;
   logic elem_push;
 
-  assign o_rd_ready = !i_term && fac_head_valid && fac_groups_r != '0
+  assign o_rd_ready = !i_term && (norm_load || fac_head_valid && fac_groups_r != '0)
       && 32'(elem_count) + 32'(scale_inflight_r) < ELEM_DEPTH;
   assign rd_fire = i_rd_valid && o_rd_ready;
 
@@ -122,7 +154,10 @@ module sq_cvt_coef
   logic mul_valid_im;
   logic [FP_W-1:0] mul_re;
   logic [FP_W-1:0] mul_im;
+  logic [FP_W-1:0] row_scale;
 
+  // a product with 1 has the bits that the norm coefficients need
+  assign row_scale = use_fac ? fac_head.scale : FP_ONE;
   assign mul_meta_in = '{
           group: i_rd.group,
           row: i_rd.row,
@@ -130,7 +165,9 @@ module sq_cvt_coef
           row_last: i_rd.row_last,
           last: i_rd.last,
           singular: i_rd.singular,
-          filter_exp: fac_head.filter_exp
+          norm: norm_load,
+          dl_write: dl_job && write_load_r,
+          filter_exp: use_fac ? fac_head.filter_exp : '0
       };
 
   sq_fp_mul u_scale_re (
@@ -138,7 +175,7 @@ module sq_cvt_coef
       .i_rst_n(i_rst_n),
       .i_valid(rd_fire),
       .i_a(i_rd.value[FP_W-1:0]),
-      .i_b(fac_head.scale),
+      .i_b(row_scale),
       .o_valid(mul_valid_re),
       .o_y(mul_re)
   );
@@ -148,7 +185,7 @@ module sq_cvt_coef
       .i_rst_n(i_rst_n),
       .i_valid(rd_fire),
       .i_a(i_rd.value[CPLX_FP_W-1:FP_W]),
-      .i_b(fac_head.scale),
+      .i_b(row_scale),
       .o_valid(mul_valid_im),
       .o_y(mul_im)
   );
@@ -183,7 +220,15 @@ module sq_cvt_coef
   assign row_shift_wide = EXP_ARITH_W'(COEF_BIAS) + row_exp - EXP_ARITH_W'(scaled_meta.filter_exp);
 
   always_comb begin
-    if (row_shift_wide < EXP_ARITH_W'(SHIFT_MIN)) begin
+    if (scaled_meta.norm) begin
+      if (row_exp < EXP_ARITH_W'(NORM_SHIFT_MIN)) begin
+        row_shift = SHIFT_W'(NORM_SHIFT_MIN);
+      end else if (row_exp > EXP_ARITH_W'(NORM_SHIFT_MAX)) begin
+        row_shift = SHIFT_W'(NORM_SHIFT_MAX);
+      end else begin
+        row_shift = SHIFT_W'(row_exp);
+      end
+    end else if (row_shift_wide < EXP_ARITH_W'(SHIFT_MIN)) begin
       row_shift = SHIFT_W'(SHIFT_MIN);
     end else if (row_shift_wide > EXP_ARITH_W'(SHIFT_MAX)) begin
       row_shift = SHIFT_W'(SHIFT_MAX);
@@ -369,8 +414,32 @@ module sq_cvt_coef
   assign o_coef_done_valid = done_valid_r;
   assign o_coef_done_group = done_group_r;
 
+  // filter shift of each write-load row, in row order
+  logic shift_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      shift_valid_r <= 1'b0;
+    end else begin
+      shift_valid_r <= elem_push && scaled_meta.row_last && scaled_meta.dl_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (elem_push && scaled_meta.row_last) begin
+      o_shift <= '{
+          group: scaled_meta.group,
+          row: scaled_meta.row,
+          last: scaled_meta.last,
+          shift: row_shift
+      };
+    end
+  end
+
+  assign o_shift_valid = shift_valid_r;
+
   assign o_idle = fac_count == '0 && scale_inflight_r == '0 && elem_count == '0
-      && fix_inflight_r == '0 && out_count == '0 && !done_valid_r;
+      && fix_inflight_r == '0 && out_count == '0 && !done_valid_r && !shift_valid_r;
 
 `ifndef SYNTHESIS
   coef_stable :
@@ -381,7 +450,7 @@ module sq_cvt_coef
   else $error("sq_cvt_coef: coefficient changed while waiting");
   factor_matches_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      rd_fire |-> fac_head.group == i_rd.group && fac_head.row == i_rd.row
+      rd_fire && use_fac |-> fac_head.group == i_rd.group && fac_head.row == i_rd.row
       && (fac_head.last == i_rd.last || !i_rd.row_last))
   else $error("sq_cvt_coef: read-out row without its factor");
   rows_follow_elements :

@@ -25,6 +25,8 @@ module sq_cvt_load
     input logic i_fpu_req_ready,
     input fpu_rsp_t i_fpu_rsp,
 
+    output logic o_dmax_valid,
+    output dl_dmax_t o_dmax,
     output logic o_idle
 );
 
@@ -305,7 +307,7 @@ module sq_cvt_load
   logic hdr_take;
   logic load_we;
 
-  assign lambda0  = i_job.mode == MODE_MMSE ? fp_flush(i_job.noise) : FP_ZERO;
+  assign lambda0  = i_job.mode == MODE_ZF ? FP_ZERO : fp_flush(i_job.noise);
   assign fpu_fire = o_fpu_req_valid && i_fpu_req_ready;
   assign rsp_take = i_fpu_rsp.valid && !i_term && hdr_state_r != HDR_IDLE;
   assign mat_pop  = hdr_state_r == HDR_IDLE && mat_head_valid && !i_term;
@@ -676,6 +678,14 @@ module sq_cvt_load
   assign o_idle = !gram_take && diag_busy_r == '0 && !diag_valid && mat_count == '0
       && hdr_state_r == HDR_IDLE && stream_state_r == STREAM_IDLE && !read_valid_r
       && inflight_r == '0 && out_count == '0 && outstanding_r == '0;
+
+  // the column-scale floor of the downlink reads dmax by matrix slot
+  assign o_dmax_valid = mat_push;
+  assign o_dmax = '{
+          mat_slot: mat_push_entry.mat_slot,
+          group: mat_push_entry.group,
+          dmax: dmax_nxt
+      };
 
 `ifndef SYNTHESIS
   mat_stable :

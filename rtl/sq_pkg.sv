@@ -519,6 +519,13 @@ package sq_pkg;
     logic signed [SHIFT_W-1:0] shift;
   } dl_shift_t;
 
+  // largest gram diagonal of a matrix slot, conversion to the column-scale floor
+  typedef struct packed {
+    logic [MAT_SLOT_W-1:0] mat_slot;
+    logic [GROUP_W-1:0] group;
+    logic [FP_W-1:0] dmax;
+  } dl_dmax_t;
+
   // downlink record fields kept per group until the record is issued
   typedef struct packed {
     logic [RF_W-1:0] flags;

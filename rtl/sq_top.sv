@@ -500,10 +500,16 @@ module sq_top
       .o_idle(array_idle)
   );
 
+  logic dmax_valid;
+  dl_dmax_t dmax;
+  logic dl_shift_valid;
+  dl_shift_t dl_shift;
+
   sq_cvt u_cvt (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_job(job),
+      .i_job_start(job_start),
       .i_cfg(cfg),
       .i_term(term),
       .i_gram_valid(gram_valid),
@@ -529,6 +535,10 @@ module sq_top
       .o_fpu_req(fpu_req[0]),
       .i_fpu_req_ready(fpu_req_ready[0]),
       .i_fpu_rsp(fpu_rsp[0]),
+      .o_dmax_valid(dmax_valid),
+      .o_dmax(dmax),
+      .o_shift_valid(dl_shift_valid),
+      .o_shift(dl_shift),
       .o_idle(cvt_idle)
   );
 

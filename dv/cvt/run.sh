@@ -6,11 +6,13 @@ mkdir -p "${BUILD:-$root/build}"
 build="$(cd "${BUILD:-$root/build}" && pwd)/dv_cvt"
 mkdir -p "$build"
 make -s -C "$root/dv/model" lib BUILD="$build/model"
+gcc -std=c99 -O2 -Wall -Wextra -Werror -ffp-contract=off -I"$root/dv/model" \
+  -c "$root/dv/cvt/tb_dl_group.c" -o "$build/tb_dl_group.o"
 rtl="${RTL_DIR:-$root/rtl}"
 verilator --binary --timing --assert -O2 --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-UNUSEDSIGNAL \
-  --top-module tb_cvt --Mdir "$build/obj" -o tb_cvt -j "$(nproc)" \
-  -LDFLAGS "$build/model/libsq_model.a -lm" \
+  --top-module tb_cvt --Mdir "$build/obj" -o tb_cvt -j "${JOBS:-2}" \
+  -LDFLAGS "$build/tb_dl_group.o $build/model/libsq_model.a -lm" \
   "$rtl/sq_pkg.sv" "$rtl/sq_ram_1r1w.sv" "$rtl/sq_fp_round.sv" "$rtl/sq_fp_add.sv" "$rtl/sq_fp_mul.sv" \
   "$rtl/sq_fp_recip_seed.sv" "$rtl/sq_fp_recip.sv" "$rtl/sq_fp_rsqrt_seed.sv" "$rtl/sq_fp_rsqrt.sv" \
   "$rtl/sq_fpu.sv" "$rtl/sq_cvt_fifo.sv" "$rtl/sq_cvt_fix2f.sv" "$rtl/sq_cvt_f2fix.sv" \

@@ -27,6 +27,68 @@ module tb_cvt;
   );
   import "DPI-C" function int unsigned sq_flush(input int unsigned x);
 
+  // downlink groups worked out by the reference model
+  import "DPI-C" function void tbd_seed(input int seed);
+  import "DPI-C" function int tbd_make(
+    input int g,
+    input int kind,
+    input int mode,
+    input int antennas,
+    input int layers,
+    input int unsigned rho,
+    input int unsigned pivot_thresh,
+    input int unsigned retry_load,
+    input int unsigned ref_floor
+  );
+  import "DPI-C" function longint tbd_acc(
+    input int g,
+    input int i,
+    input int j,
+    input int imag
+  );
+  import "DPI-C" function int tbd_attempts(input int g);
+  import "DPI-C" function int unsigned tbd_lambda(
+    input int g,
+    input int attempt
+  );
+  import "DPI-C" function int unsigned tbd_thresh(
+    input int g,
+    input int attempt
+  );
+  import "DPI-C" function int unsigned tbd_dmax(input int g);
+  import "DPI-C" function int tbd_singular(input int g);
+  import "DPI-C" function int tbd_ref_floor(input int g);
+  import "DPI-C" function int tbd_retried(input int g);
+  import "DPI-C" function int unsigned tbd_b(
+    input int g,
+    input int j,
+    input int l,
+    input int imag
+  );
+  import "DPI-C" function int tbd_e0(
+    input int g,
+    input int j
+  );
+  import "DPI-C" function int unsigned tbd_bq0(
+    input int g,
+    input int j,
+    input int l
+  );
+  import "DPI-C" function int unsigned tbd_scale(
+    input int g,
+    input int j
+  );
+  import "DPI-C" function int tbd_shift(
+    input int g,
+    input int j
+  );
+  import "DPI-C" function int unsigned tbd_bq1(
+    input int g,
+    input int j,
+    input int l
+  );
+  import "DPI-C" function int unsigned tbd_floor_mask(input int g);
+
   localparam int MAX_N = MAX_LAYERS;
   localparam int TIMEOUT = 400000;
 
@@ -61,6 +123,11 @@ module tb_cvt;
   logic coef_ready;
   logic coef_done_valid;
   logic [GROUP_W-1:0] coef_done_group;
+  logic job_start;
+  logic dmax_valid;
+  dl_dmax_t dmax;
+  logic shift_valid;
+  dl_shift_t shift;
   logic [FPU_CLIENTS-1:0] fpu_req_valid;
   fpu_req_t [FPU_CLIENTS-1:0] fpu_req;
   logic [FPU_CLIENTS-1:0] fpu_req_ready;
@@ -91,6 +158,7 @@ module tb_cvt;
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_job(job),
+      .i_job_start(job_start),
       .i_cfg(cfg),
       .i_term(term),
       .i_gram_valid(gram_valid),
@@ -116,6 +184,10 @@ module tb_cvt;
       .o_fpu_req(fpu_req[0]),
       .i_fpu_req_ready(fpu_req_ready[0]),
       .i_fpu_rsp(fpu_rsp[0]),
+      .o_dmax_valid(dmax_valid),
+      .o_dmax(dmax),
+      .o_shift_valid(shift_valid),
+      .o_shift(shift),
       .o_idle(idle)
   );
 
@@ -164,14 +236,37 @@ module tb_cvt;
     int slot;
     int group;
     bit retry;
+    int unsigned dmax;
     longint acc_re[MAX_N][MAX_N];
     longint acc_im[MAX_N][MAX_N];
     gj_mat_t header;
     logic [CPLX_FP_W-1:0] value[MAX_N][MAX_N];
   } gram_case_t;
 
-  gram_case_t gram_q[$];
+  gram_case_t gram_q  [$];
   gram_case_t expect_q[$];
+  dl_dmax_t   dmax_q  [$];
+  dl_shift_t  shift_q [$];
+
+  // dmax leaves with the last row of every matrix, in drain order
+  always @(posedge clk) begin
+    if (rst_n && !term && dmax_valid) begin
+      if (dmax_q.size() == 0) begin
+        check(0, "dmax without a gram");
+      end else begin
+        check(dmax === dmax_q[0], $sformatf("dmax got %h want %h", dmax, dmax_q[0]));
+        void'(dmax_q.pop_front());
+      end
+    end
+    if (rst_n && !term && shift_valid) begin
+      if (shift_q.size() == 0) begin
+        check(0, "filter shift without a write load");
+      end else begin
+        check(shift === shift_q[0], $sformatf("filter shift got %h want %h", shift, shift_q[0]));
+        void'(shift_q.pop_front());
+      end
+    end
+  end
   int mats_out;
   int mats_done;
   int drained_at[1024];
@@ -231,7 +326,10 @@ module tb_cvt;
       for (int j = 0; j < MAX_N; j++) begin
         gc.acc_re[i][j] = random_acc(48);
         gc.acc_im[i][j] = random_acc(48);
-        if (j >= i && j < n) begin
+        if (j >= i && j < n && kind == 8) begin
+          gc.acc_re[i][j] = tbd_acc(group, i, j, 0);
+          gc.acc_im[i][j] = tbd_acc(group, i, j, 1);
+        end else if (j >= i && j < n) begin
           if (kind == 2 && j != i) begin
             gc.acc_re[i][j] = random_acc($urandom_range(1, 48));
             gc.acc_im[i][j] = random_acc($urandom_range(1, 48));
@@ -257,7 +355,8 @@ module tb_cvt;
     end
     dmax = g_re[0][0];
     for (int i = 1; i < n; i++) if (sq_flt(dmax, g_re[i][i]) != 0) dmax = g_re[i][i];
-    lambda0 = job.mode == MODE_MMSE ? sq_flush(job.noise) : 0;
+    gc.dmax = dmax;
+    lambda0 = job.mode == MODE_ZF ? 0 : sq_flush(job.noise);
     lambda = retry ? sq_fadd(lambda0, sq_fmul(cfg.retry_load, dmax)) : lambda0;
     ref_value = 0;
     for (int i = 0; i < n; i++) begin
@@ -283,19 +382,46 @@ module tb_cvt;
         thresh: thresh,
         lambda: lambda
     };
+    if (kind == 8) begin
+      check(dmax == tbd_dmax(group), "model dmax");
+      check(lambda == tbd_lambda(group, int'(retry)) && thresh == tbd_thresh(group, int'(retry)),
+            $sformatf("group %0d loading against the model", group));
+      check(floor_hit == (tbd_ref_floor(group) != 0 && int'(retry) + 1 == tbd_attempts(group)),
+            $sformatf("group %0d reference floor against the model", group));
+    end
   endtask
 
   // gram rows, one per cycle, at most eight matrices between drain and read-out
-  task automatic drive_grams(input int count, input int n, input int burst);
+  task automatic drive_grams(input int count, input int n, input int burst, input bit dl = 0);
     gram_case_t gc;
     int kind;
+    int group;
+    int attempt;
+    group   = 0;
+    attempt = 0;
     for (int m = 0; m < count; m++) begin
       kind = $urandom_range(0, 9) == 0 ? 1 :
           $urandom_range(0, 4) == 0 ? 2 : $urandom_range(0, 9) == 0 ? 3 : 0;
-      build_gram(n, m, m % MAT_SLOTS, $urandom_range(0, 3) == 0, kind, gc);
+      if (dl) begin
+        build_gram(n, group, group % MAT_SLOTS, attempt == 1, 8, gc);
+        if (attempt + 1 < tbd_attempts(group)) begin
+          attempt++;
+        end else begin
+          attempt = 0;
+          group++;
+        end
+      end else begin
+        build_gram(n, m, m % MAT_SLOTS, $urandom_range(0, 3) == 0, kind, gc);
+      end
       while (mats_out - mats_done >= MAT_SLOTS) @(posedge clk);
+      // a retry gram reuses its matrix slot, so it comes only after the failed matrix has left
+      if (gc.retry) begin
+        while (mats_out != mats_done) @(posedge clk);
+      end
       if (!burst) repeat ($urandom_range(0, 60)) @(posedge clk);
       expect_q.push_back(gc);
+      dmax_q.push_back('{mat_slot: MAT_SLOT_W'(gc.slot), group: GROUP_W'(gc.group), dmax: gc.dmax
+                       });
       mats_out++;
       for (int i = 0; i < n; i++) begin
         @(negedge clk);
@@ -310,7 +436,7 @@ module tb_cvt;
           gram.values[j] = {gc.acc_im[i][j][ACC_W-1:0], gc.acc_re[i][j][ACC_W-1:0]};
         end
       end
-      drained_at[m] = cycle;
+      drained_at[gc.group] = cycle;
       @(negedge clk);
       gram_valid = 1'b0;
       // a row of another job is dropped
@@ -371,6 +497,7 @@ module tb_cvt;
     int n;
     int group;
     bit singular;
+    bit takes_factor;
     int unsigned scale[MAX_N];
     int filter_exp[MAX_N];
     int unsigned b_re[MAX_N][MAX_N];
@@ -391,6 +518,7 @@ module tb_cvt;
     cc.n = n;
     cc.group = group;
     cc.singular = $urandom_range(0, 7) == 0;
+    cc.takes_factor = 1'b1;
     centre = $urandom_range(100, 150);
     for (int k = 0; k < n; k++) begin
       cc.scale[k] = $urandom_range(0, 9) == 0 ? 0 : random_float(3, 127);
@@ -424,9 +552,45 @@ module tb_cvt;
     end
   endtask
 
+  // a downlink group loads twice: Bq0 without a factor, then Bq1 with the column scale
+  task automatic build_dl_loads(input int n, input int group);
+    coef_case_t norm;
+    coef_case_t write;
+    norm.n = n;
+    norm.group = group;
+    norm.singular = tbd_singular(group) != 0;
+    norm.takes_factor = 1'b0;
+    for (int j = 0; j < n; j++) begin
+      int e0;
+      e0 = tbd_e0(group, j);
+      norm.row_shift[j] = e0 < -128 ? -128 : e0 > 127 ? 127 : e0;
+      norm.scale[j] = 0;
+      norm.filter_exp[j] = 0;
+      for (int l = 0; l < n; l++) begin
+        norm.b_re[j][l] = tbd_b(group, j, l, 0);
+        norm.b_im[j][l] = tbd_b(group, j, l, 1);
+        norm.coef[j][l] = tbd_bq0(group, j, l);
+      end
+    end
+    write = norm;
+    write.takes_factor = 1'b1;
+    for (int j = 0; j < n; j++) begin
+      write.row_shift[j] = tbd_shift(group, j);
+      write.scale[j] = tbd_scale(group, j);
+      for (int l = 0; l < n; l++) begin
+        write.coef[j][l] = tbd_bq1(group, j, l);
+      end
+      shift_q.push_back('{group: GROUP_W'(group), row: MAT_IDX_W'(j), last: j == n - 1,
+                        shift: SHIFT_W'(tbd_shift(group, j))});
+    end
+    coef_cases.push_back(norm);
+    coef_cases.push_back(write);
+  endtask
+
   task automatic drive_factors(input int count);
     for (int g = 0; g < count; g++) begin
       while (coef_cases.size() <= g) @(posedge clk);
+      if (!coef_cases[g].takes_factor) continue;
       for (int k = 0; k < coef_cases[g].n; k++) begin
         @(negedge clk);
         while ($urandom_range(
@@ -534,6 +698,9 @@ module tb_cvt;
   task automatic reset_dut();
     rst_n = 1'b0;
     term = 1'b0;
+    job_start = 1'b0;
+    dmax_q.delete();
+    shift_q.delete();
     gram_valid = 1'b0;
     rd_valid = 1'b0;
     fac_valid = 1'b0;
@@ -585,6 +752,115 @@ module tb_cvt;
     $display(
         "  header %0d to %0d cycles after the last gram row, coefficients %0d to %0d cycles after the last read-out",
         header_min, header_max, tail_min, tail_max);
+  endtask
+
+  // downlink groups from the reference model; every layer count and kind is checked against the
+  // model's loading, norm and write coefficients and filter shifts
+  int dl_retried;
+  int dl_singular;
+  int dl_floored;
+  int dl_zero;
+
+  task automatic run_dl(input int n, input int antennas, input mode_e mode, input int unsigned rho,
+                        input int count, input int stall, input int burst, input bit fresh = 1);
+    int mats;
+    int kind;
+    if (fresh) begin
+      job = '0;
+      job.epoch = EPOCH_W'($urandom_range(0, 15));
+      job.dir = DIR_DL;
+      job.mode = mode;
+      job.layers = LAYER_W'(n);
+      job.antennas = ANT_W'(antennas);
+      job.noise = rho;
+      reset_dut();
+      @(negedge clk);
+      job_start = 1'b1;
+      @(negedge clk);
+      job_start = 1'b0;
+    end
+    mats_out = 0;
+    mats_done = 0;
+    mats_started = 0;
+    idle_watch = 1'b1;
+    header_min = 1 << 30;
+    header_max = 0;
+    tail_min = 1 << 30;
+    tail_max = 0;
+    expect_q.delete();
+    coef_cases.delete();
+    dmax_q.delete();
+    shift_q.delete();
+    mats = 0;
+    for (int g = 0; g < count; g++) begin
+      kind = g % 7 == 3 ? 1 : g % 7 == 5 ? 4 : g % 7 == 6 ? 2 : g % 11 == 9 ? 5 : 0;
+      check(tbd_make(
+            g, kind, int'(mode), antennas, n, rho, cfg.pivot_thresh, cfg.retry_load, cfg.ref_floor
+            ) == 0, $sformatf("group %0d worked out against the model", g));
+      mats += tbd_attempts(g);
+      dl_retried += tbd_retried(g);
+      dl_singular += tbd_singular(g) != 0 && tbd_ref_floor(g) == 0;
+      dl_zero += kind == 1;
+      dl_floored += tbd_floor_mask(g) != 0;
+      build_dl_loads(n, g);
+    end
+    fork
+      drive_grams(mats, n, burst, 1'b1);
+      sink_grams(mats, stall);
+      drive_factors(2 * count);
+      drive_readout(2 * count);
+      sink_coefs(2 * count, stall);
+    join
+    repeat (20) @(posedge clk);
+    check(idle, "idle after the downlink run");
+    check(dmax_q.size() == 0 && shift_q.size() == 0, "every dmax and filter shift seen");
+    $display("downlink n=%0d N=%0d mode=%0d stall=%0d burst=%0d done at cycle %0d", n, antennas,
+             mode, stall, burst, cycle);
+  endtask
+
+  // termination between the two loads of a group; the next group must start with a norm load
+  task automatic run_dl_term(input int n);
+    run_dl(n, 16, MODE_RZF, 32'h3800_0000, 0, 0, 1);
+    for (int g = 0; g < 3; g++) begin
+      check(tbd_make(
+            g,
+            0,
+            int'(MODE_RZF),
+            16,
+            n,
+            32'h3800_0000,
+            cfg.pivot_thresh,
+            cfg.retry_load,
+            cfg.ref_floor
+            ) == 0, "terminated group");
+      build_dl_loads(n, g);
+    end
+    fork
+      begin
+        fork
+          drive_factors(6);
+          drive_readout(6);
+        join_none
+        @(negedge clk);
+        coef_ready = 1'b1;
+        while (!(rd_valid && rd_ready && rd.last)) @(posedge clk);
+        repeat ($urandom_range(0, 3 * n)) @(posedge clk);
+        @(negedge clk);
+        term = 1'b1;
+        repeat (40) @(posedge clk);
+        disable fork;
+      end
+    join
+    @(negedge clk);
+    rd_valid   = 1'b0;
+    fac_valid  = 1'b0;
+    coef_ready = 1'b1;
+    repeat (40) @(posedge clk);
+    check(idle && !coef_valid, "idle after a downlink termination");
+    @(negedge clk);
+    term = 1'b0;
+    run_dl(n, 16, MODE_RZF, 32'h3800_0000, 4, 10, 1, 1'b0);
+    $display("downlink termination n=%0d done at cycle %0d", n, cycle);
   endtask
 
   // isolated matrices without coefficient traffic, so the idle flag is seen between them
@@ -696,6 +972,34 @@ module tb_cvt;
     run_config(8, MODE_MMSE, 32'h3a83_126f, 16, 10, 1);
     run_reset_in_traffic(16, 500);
     run_config(4, MODE_ZF, 32'h0, 16, 10, 0);
+    tbd_seed(7);
+    cfg.ref_floor = REF_FLOOR_RESET;
+    dl_retried = 0;
+    dl_singular = 0;
+    dl_floored = 0;
+    dl_zero = 0;
+    run_dl(1, 8, MODE_ZF, 32'h0, 14, 20, 0);
+    run_dl(1, 64, MODE_RZF, 32'h3800_0000, 14, 0, 1);
+    run_dl(4, 8, MODE_RZF, 32'h3a00_0000, 14, 20, 1);
+    run_dl(4, 32, MODE_ZF, 32'h0, 14, 40, 0);
+    run_dl(8, 16, MODE_ZF, 32'h0, 14, 10, 1);
+    run_dl(8, 64, MODE_RZF, 32'h3400_0000, 14, 30, 0);
+    run_dl(9, 16, MODE_RZF, 32'h3800_0000, 10, 0, 1);
+    run_dl(9, 32, MODE_ZF, 32'h0, 10, 25, 0);
+    run_dl(16, 16, MODE_ZF, 32'h0, 10, 20, 1);
+    run_dl(16, 64, MODE_RZF, 32'h3c00_0000, 10, 0, 0);
+    // without retry loading two identical users fail twice and the group is singular
+    cfg.retry_load = 32'h0;
+    run_dl(4, 16, MODE_ZF, 32'h0, 7, 10, 1);
+    cfg.retry_load = RETRY_LOAD_RESET;
+    run_dl_term(8);
+    run_dl_term(16);
+    run_config(8, MODE_MMSE, 32'h3a83_126f, 8, 10, 1);
+    $display(
+        "downlink groups: %0d retried, %0d singular after the retry, %0d all-zero, %0d with a floored column",
+        dl_retried, dl_singular, dl_zero, dl_floored);
+    check(dl_retried > 0 && dl_singular > 0 && dl_zero > 0 && dl_floored > 0,
+          "downlink corner cases reached");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "tb_cvt failed");
     $finish;
