@@ -61,6 +61,7 @@ module sq_post_record
   localparam int unsigned ACC_PTR_W = $clog2(ACC_DEPTH);
   localparam int unsigned REC_SHIFT = $clog2(REC_BYTES);
   localparam int unsigned SHIFT_BYTE = 16;
+  localparam int unsigned UL_READS = MAX_UL_LAYERS;
 
   typedef enum logic [2:0] {
     REC_IDLE,
@@ -86,6 +87,11 @@ module sq_post_record
   logic all_issued;
 
   assign all_issued = next_group_r == i_job.groups;
+
+  // an uplink record reads its eight layers only, so its timing does not depend on the table size
+  logic [LAYER_W_IDX:0] read_layers;
+
+  assign read_layers = i_job.dir == DIR_DL ? (LAYER_W_IDX + 1)'(LAYERS) : (LAYER_W_IDX + 1)'(UL_READS);
 
   // record builder
   rec_state_e rec_state_r;
@@ -124,7 +130,7 @@ module sq_post_record
         REC_READ: begin
           if (i_term) begin
             rec_state_r <= REC_IDLE;
-          end else if (32'(read_count_r) + 1 == LAYERS) begin
+          end else if (read_count_r + 1'b1 == read_layers) begin
             rec_state_r <= REC_CAPTURE;
           end
         end
@@ -178,7 +184,9 @@ module sq_post_record
       end
       rec_beat1_r <= '0;
       for (int layer = 0; layer < LAYERS; layer++) begin
-        rec_beat1_r[layer*FP_W+:FP_W] <= sinr_r[layer];
+        if (32'(layer) < 32'(i_job.layers)) begin
+          rec_beat1_r[layer*FP_W+:FP_W] <= sinr_r[layer];
+        end
       end
       rec_flags_r <= i_entry_flags;
       rec_term_r  <= 1'b0;

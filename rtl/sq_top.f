@@ -51,6 +51,7 @@ rtl/sq_post_factor.sv
 rtl/sq_post_pack.sv
 rtl/sq_post_record.sv
 rtl/sq_post_round.sv
+rtl/sq_post_scale.sv
 rtl/sq_ram_1r1w.sv
 rtl/sq_ram_sp.sv
 rtl/sq_sched.sv
