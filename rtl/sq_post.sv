@@ -438,6 +438,7 @@ module sq_post
       .i_beat_flush(beat_flush),
       .i_valid(round_valid),
       .i_group(round_group),
+      .i_plane(round_plane),
       .i_elem(round_elem),
       .i_elem_valid(round_elem_valid),
       .i_pass_last(round_pass_last),

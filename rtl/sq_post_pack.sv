@@ -19,6 +19,7 @@ module sq_post_pack
     // rounded elements
     input logic i_valid,
     input logic [GROUP_W-1:0] i_group,
+    input logic [PLANE_W-1:0] i_plane,
     input logic [ELEM_W-1:0] i_elem,
     input logic [ELEMS-1:0] i_elem_valid,
     input logic i_pass_last,
@@ -70,13 +71,21 @@ module sq_post_pack
     logic group_last;
   } req_entry_t;
 
-  // layout of the job
+  // layout of the job; a downlink element is one antenna plane of z, an uplink one the layers of x
+  logic dl_job;
   logic [1:0] group_shift;
   logic [1:0] layer_shift;
+  logic [2:0] elem_shift;
+  logic [ADDR_W-1:0] sym_stride;
   logic [SYM_W-1:0] last_symbol;
+  logic [PLANE_W-1:0] last_plane;
 
+  assign dl_job = i_job.dir == DIR_DL;
   assign group_shift = i_job.group_prb == 3'd4 ? 2'd2 : i_job.group_prb == 3'd2 ? 2'd1 : 2'd0;
   assign last_symbol = i_job.symbols - 1'b1;
+  assign last_plane = dl_job ? PLANE_W'(i_job.planes - 1'b1) : '0;
+  assign elem_shift = !dl_job ? {1'b0, layer_shift} : i_job.antennas == ANT_W'(8) ? 3'd3 : 3'd4;
+  assign sym_stride = ADDR_W'(dl_job ? i_job.ant_sym_stride : i_job.lay_sym_stride);
 
   always_comb begin
     case (i_job.layers_pad)
@@ -98,6 +107,7 @@ module sq_post_pack
   logic [RUN_W-1:0] p4_run_r;
   logic [ADDR_W-1:0] p4_base_r;
   logic [2:0] group_blocks;
+  logic [ADDR_W-1:0] plane_offset_r[MAX_PLANES];
 
   assign group_blocks = p2_rb_avail_r < RB_W'(i_job.group_prb) ? 3'(p2_rb_avail_r)
       : i_job.group_prb;
@@ -107,20 +117,32 @@ module sq_post_pack
     p2_rb_avail_r <= RB_W'(i_job.prb_last) + 1'b1 - p1_rb_first_r;
     p2_rb48_r <= (RB_W + 6)'(p1_rb_first_r) * (RB_W + 6)'(SC_PER_PRB * WORD_BYTES);
     p3_run_r <= RUN_W'(group_blocks) * RUN_W'(SC_PER_PRB);
-    p3_base_off_r <= BASE_OFF_W'(p2_rb48_r) << layer_shift;
+    p3_base_off_r <= BASE_OFF_W'(p2_rb48_r) << elem_shift;
     p4_run_r <= p3_run_r;
     p4_base_r <= i_job.out_addr + ADDR_W'(p3_base_off_r);
   end
 
-  // element position within the group
+  always_ff @(posedge i_clk) begin
+    for (int plane = 0; plane < MAX_PLANES; plane++) begin
+      plane_offset_r[plane] <= ADDR_W'(plane) * ADDR_W'(i_job.ant_plane_stride);
+    end
+  end
+
+  // element position within the group, kept per plane because every plane replays its window
   logic group_start;
   logic take;
   logic beat_in;
   logic [1:0] elem_count;
-  logic [RUN_W-1:0] run_elems_r;
-  logic [RUN_W-1:0] col_r;
-  logic [SYM_W-1:0] symbol_r;
-  logic [ADDR_W-1:0] run_base_r;
+  logic [RUN_W-1:0] run_elems_r[MAX_PLANES];
+  logic [RUN_W-1:0] col_r[MAX_PLANES];
+  logic [SYM_W-1:0] symbol_r[MAX_PLANES];
+  logic [ADDR_W-1:0] run_base_r[MAX_PLANES];
+  logic [GROUP_W-1:0] cur_group_r;
+  logic [ADDR_W-1:0] cur_base_r;
+  logic [RUN_W-1:0] cur_run_r;
+  logic [ADDR_W-1:0] start_base;
+  logic [RUN_W-1:0] start_run;
+  logic first_plane;
   logic [RUN_W-1:0] beat_col;
   logic [SYM_W-1:0] beat_symbol;
   logic [ADDR_W-1:0] beat_run_base;
@@ -134,20 +156,24 @@ module sq_post_pack
   assign take = beat_in && i_elem_valid != '0;
   assign group_start = i_elem == '0;
   assign elem_count = i_elem_valid == 2'b11 ? 2'd2 : 2'd1;
-  assign beat_col = group_start ? '0 : col_r;
-  assign beat_symbol = group_start ? '0 : symbol_r;
-  assign beat_run_base = group_start ? p4_base_r : run_base_r;
-  assign beat_run_elems = group_start ? p4_run_r : run_elems_r;
-  assign beat_addr = beat_run_base + (ADDR_W'(beat_col) << (3'(layer_shift) + 3'd2));
+  assign first_plane = i_plane == '0;
+  assign start_base = (first_plane ? p4_base_r : cur_base_r) + plane_offset_r[i_plane];
+  assign start_run = first_plane ? p4_run_r : cur_run_r;
+  assign beat_col = group_start ? '0 : col_r[i_plane];
+  assign beat_symbol = group_start ? '0 : symbol_r[i_plane];
+  assign beat_run_base = group_start ? start_base : run_base_r[i_plane];
+  assign beat_run_elems = group_start ? start_run : run_elems_r[i_plane];
+  assign beat_addr = group_start ? start_base
+      : run_base_r[i_plane] + (ADDR_W'(col_r[i_plane]) << (elem_shift + 3'd2));
   assign run_end = beat_col + RUN_W'(elem_count) == beat_run_elems;
-  assign group_end = run_end && beat_symbol == last_symbol;
+  assign group_end = run_end && beat_symbol == last_symbol && i_plane == last_plane;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_job_start) begin
       expect_group_r <= '0;
       param_age_r <= '0;
     end else begin
-      if (take && group_start) begin
+      if (take && group_start && first_plane) begin
         expect_group_r <= expect_group_r + 1'b1;
         param_age_r <= '0;
       end else if (param_age_r != 3'(PARAM_LAT)) begin
@@ -159,15 +185,20 @@ module sq_post_pack
   always_ff @(posedge i_clk) begin
     if (take) begin
       if (run_end) begin
-        col_r <= '0;
-        symbol_r <= beat_symbol + 1'b1;
-        run_base_r <= beat_run_base + ADDR_W'(i_job.lay_sym_stride);
+        col_r[i_plane] <= '0;
+        symbol_r[i_plane] <= beat_symbol + 1'b1;
+        run_base_r[i_plane] <= beat_run_base + sym_stride;
       end else begin
-        col_r <= beat_col + RUN_W'(elem_count);
-        symbol_r <= beat_symbol;
-        run_base_r <= beat_run_base;
+        col_r[i_plane] <= beat_col + RUN_W'(elem_count);
+        symbol_r[i_plane] <= beat_symbol;
+        run_base_r[i_plane] <= beat_run_base;
       end
-      run_elems_r <= beat_run_elems;
+      run_elems_r[i_plane] <= beat_run_elems;
+    end
+    if (take && group_start && first_plane) begin
+      cur_group_r <= i_group;
+      cur_base_r  <= p4_base_r;
+      cur_run_r   <= p4_run_r;
     end
   end
 
@@ -177,7 +208,8 @@ module sq_post_pack
   logic [LINE_W-1:0] a_line_r;
   logic [OFFSET_W-1:0] a_offset_r;
   logic [BYTES_W-1:0] a_bytes_r;
-  logic [1:0] a_layer_shift_r;
+  logic [2:0] a_elem_shift_r;
+  logic a_whole_r;
   logic [ELEMS*LAYERS-1:0][CPLX16_W-1:0] a_words_r;
   logic [GROUP_W-1:0] a_group_r;
   logic a_run_end_r;
@@ -196,8 +228,9 @@ module sq_post_pack
     a_empty_r <= !take;
     a_line_r <= beat_addr[ADDR_W-1:OFFSET_W];
     a_offset_r <= beat_addr[OFFSET_W-1:0];
-    a_bytes_r <= BYTES_W'(elem_count) << (3'(layer_shift) + 3'd2);
-    a_layer_shift_r <= layer_shift;
+    a_bytes_r <= BYTES_W'(elem_count) << (elem_shift + 3'd2);
+    a_elem_shift_r <= elem_shift;
+    a_whole_r <= dl_job;
     a_words_r <= i_words;
     a_group_r <= i_group;
     a_run_end_r <= take && run_end;
@@ -219,12 +252,17 @@ module sq_post_pack
   logic b_group_end_r;
   logic b_pass_last_r;
 
+  // a precoding beat already holds its line in antenna order
   always_comb begin
     piece = '0;
-    for (int elem = 0; elem < ELEMS; elem++) begin
-      for (int layer = 0; layer < LAYERS; layer++) begin
-        if (layer < (1 << a_layer_shift_r)) begin
-          piece[((elem<<a_layer_shift_r)+layer)*CPLX16_W+:CPLX16_W] = a_words_r[elem*LAYERS+layer];
+    if (a_whole_r) begin
+      piece = a_words_r;
+    end else begin
+      for (int elem = 0; elem < ELEMS; elem++) begin
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          if (layer < (1 << a_elem_shift_r)) begin
+            piece[((elem<<a_elem_shift_r)+layer)*CPLX16_W+:CPLX16_W] = a_words_r[elem*LAYERS+layer];
+          end
         end
       end
     end
@@ -460,16 +498,21 @@ module sq_post_pack
 `ifndef SYNTHESIS
   logic [ADDR_W-1:0] region_end;
 
-  assign region_end = i_job.out_addr + ADDR_W'(i_job.symbols - 1'b1) * ADDR_W'(i_job.lay_sym_stride)
+  assign region_end = dl_job ? i_job.out_addr
+      + ADDR_W'(i_job.symbols - 1'b1) * ADDR_W'(i_job.ant_sym_stride)
+      + ADDR_W'(last_plane) * ADDR_W'(i_job.ant_plane_stride)
+      + (ADDR_W'(i_job.prb_last) + 1) * ADDR_W'(SC_PER_PRB * WORD_BYTES) * (ADDR_W'(1) << elem_shift)
+      : i_job.out_addr + ADDR_W'(i_job.symbols - 1'b1) * ADDR_W'(i_job.lay_sym_stride)
       + (ADDR_W'(i_job.prb_last) + 1) * ADDR_W'(SC_PER_PRB * WORD_BYTES) * ADDR_W'(i_job.layers_pad);
 
   group_params_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      take && group_start |-> param_age_r == 3'(PARAM_LAT) && i_group == expect_group_r)
+      take && group_start |-> first_plane && param_age_r == 3'(PARAM_LAT) && i_group == expect_group_r
+      || !first_plane && i_group == cur_group_r)
   else $error("sq_post_pack: group out of order or its placement not ready");
   elements_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      take |-> i_elem_valid[0] && (i_elem_valid != 2'b01 || run_end))
+      take |-> i_elem_valid[0] && (i_elem_valid != 2'b01 || run_end || dl_job))
   else $error("sq_post_pack: unexpected element pattern");
   logic [GROUP_W-1:0] in_group_r;
 
@@ -493,7 +536,8 @@ module sq_post_pack
   else $error("sq_post_pack: more bursts queued than four passes can close");
   bursts_in_group_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      req_push |-> req_entry.group == in_group_r && req_entry.len < AXI_LEN_W'(MAX_BURST_BEATS))
+      req_push |-> (req_entry.group == in_group_r || dl_job && req_entry.group == in_group_r + 1'b1)
+      && req_entry.len < AXI_LEN_W'(MAX_BURST_BEATS))
   else $error("sq_post_pack: burst out of group order");
   burst_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)

@@ -9,6 +9,8 @@ make -s -C "$root/dv/model" lib BUILD="$build/model"
 gcc -std=c99 -O2 -Wall -Wextra -Werror -ffp-contract=off -I"$root/dv/model" \
   -c "$root/dv/cvt/tb_dl_group.c" -o "$build/tb_dl_group.o"
 rtl="${RTL_DIR:-$root/rtl}"
+# the C objects are linked through LDFLAGS, which the generated makefile does not track
+rm -f "$build/obj/tb_cvt"
 verilator --binary --timing --assert -O2 --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-UNUSEDSIGNAL \
   --top-module tb_cvt --Mdir "$build/obj" -o tb_cvt -j "${JOBS:-2}" \

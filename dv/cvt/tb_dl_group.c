@@ -349,3 +349,60 @@ int tbd_precode(int g, int e)
 
 long long tbd_zacc(int a, int imag) { return zacc[a][imag]; }
 uint32_t tbd_z(int a) { return zout[a]; }
+
+/* Replaces the norm words of layer j so that en_j sits on the 2^42 * dmax floor (variant 0), one
+   unit in the last place above it (1) or at three quarters of it (2), and works out the column
+   scale, flags, mask and filter shift again by the numerics rules. Returns -1 for a singular group
+   or a floor outside the reach of one drain word. */
+int tbd_force_energy(int g, int j, int variant)
+{
+  tbd_group_t *t = grp_of(g);
+  uint32_t floor_value = sq_fmul(t->dmax, pow2f(42)), en, c = 0, scaled[TBD_N][2];
+  uint64_t mant = (floor_value & 0x7fffffu) | 0x800000u;
+  int q = exponent_of(floor_value) - 150, x, k, p, l, e1, sh, n = t->layers, floored;
+
+  if (t->singular || exponent_of(floor_value) == 0)
+    return -1;
+  x = (q - 9) / 2;
+  if (x < 0)
+    x = 0;
+  k = q - 2 * x;
+  if (k < 2 || k > 11)
+    return -1;
+  if (variant == 1)
+    mant++;
+  if (variant == 2)
+    mant *= 3;
+  if ((variant == 2 ? mant << (k - 2) : mant << k) >> 36 != 0)
+    return -1;
+  t->energy[0][j] = variant == 2 ? mant << (k - 2) : mant << k;
+  t->word_exp[0][j] = x;
+  for (p = 1; p < t->planes; p++) {
+    t->energy[p][j] = 0;
+    t->word_exp[p][j] = 0;
+  }
+  en = 0;
+  for (p = 0; p < t->planes; p++)
+    en = sq_fadd(en, sq_fix2f((int64_t)t->energy[p][j], -2 * t->word_exp[p][j]));
+  t->grp.energy[j] = en;
+  floored = sq_fle(en, floor_value);
+  if (!floored) {
+    c = sq_fmul(sq_rsqrt(en), pow2f(30 + t->e0[j]));
+    floored = exponent_of(c) == 0 || (c & 0x7fffffffu) == 0x7f800000u;
+  }
+  if (floored)
+    c = 0;
+  t->grp.scale[j] = c;
+  t->grp.floor_mask = (t->grp.floor_mask & ~(1u << j)) | ((uint32_t)floored << j);
+  t->grp.flags = (t->grp.flags & ~SQ_FLAG_LAYER_FLOOR) | (t->grp.floor_mask ? SQ_FLAG_LAYER_FLOOR : 0);
+  for (l = 0; l < n; l++) {
+    scaled[l][0] = sq_fmul(t->b[j][l][0], c);
+    scaled[l][1] = sq_fmul(t->b[j][l][1], c);
+  }
+  e1 = row_exp(scaled, n);
+  for (l = 0; l < n; l++)
+    t->bq1[j][l] = pack16(sq_f2fix(scaled[l][0], e1 + 15), sq_f2fix(scaled[l][1], e1 + 15));
+  sh = 15 + e1;
+  t->grp.filter_shift[j] = (int8_t)(sh < -16 ? -16 : sh > 63 ? 63 : sh);
+  return floored;
+}

@@ -47,6 +47,78 @@ module tb_post;
     input int shift
   );
 
+  // downlink groups worked out by the reference model
+  import "DPI-C" function void tbd_seed(input int seed);
+  import "DPI-C" function int tbd_make(
+    input int g,
+    input int kind,
+    input int mode,
+    input int antennas,
+    input int layers,
+    input int unsigned rho,
+    input int unsigned pivot_thresh,
+    input int unsigned retry_load,
+    input int unsigned ref_floor
+  );
+  import "DPI-C" function int tbd_attempts(input int g);
+  import "DPI-C" function int unsigned tbd_lambda(
+    input int g,
+    input int attempt
+  );
+  import "DPI-C" function int unsigned tbd_dmax(input int g);
+  import "DPI-C" function int tbd_singular(input int g);
+  import "DPI-C" function int tbd_ref_floor(input int g);
+  import "DPI-C" function int tbd_retried(input int g);
+  import "DPI-C" function int unsigned tbd_b(
+    input int g,
+    input int j,
+    input int l,
+    input int imag
+  );
+  import "DPI-C" function int tbd_e0(
+    input int g,
+    input int j
+  );
+  import "DPI-C" function int tbd_word_exp(
+    input int g,
+    input int p,
+    input int j
+  );
+  import "DPI-C" function longint tbd_energy(
+    input int g,
+    input int p,
+    input int j
+  );
+  import "DPI-C" function int unsigned tbd_scale(
+    input int g,
+    input int j
+  );
+  import "DPI-C" function int tbd_shift(
+    input int g,
+    input int j
+  );
+  import "DPI-C" function int unsigned tbd_flags(input int g);
+  import "DPI-C" function int unsigned tbd_floor_mask(input int g);
+  import "DPI-C" function int unsigned tbd_record_word(
+    input int g,
+    input int unsigned tag,
+    input int word
+  );
+  import "DPI-C" function int tbd_precode(
+    input int g,
+    input int e
+  );
+  import "DPI-C" function longint tbd_zacc(
+    input int a,
+    input int imag
+  );
+  import "DPI-C" function int unsigned tbd_z(input int a);
+  import "DPI-C" function int tbd_force_energy(
+    input int g,
+    input int j,
+    input int variant
+  );
+
   localparam int TIMEOUT = 3000000;
   localparam int PASS_BEATS = 16;
   localparam int QUAD_ELEMS = 8;
@@ -78,6 +150,14 @@ module tb_post;
   fpu_rsp_t [FPU_CLIENTS-1:0] fpu_rsp;
   logic det_valid;
   det_drain_t det;
+  logic dmax_valid;
+  dl_dmax_t dmax;
+  logic shift_valid;
+  dl_shift_t shift;
+  logic norm_valid;
+  norm_beat_t norm;
+  logic pre_valid;
+  pre_drain_t pre;
   logic out_free;
   logic wr_req_valid;
   wr_req_t wr_req;
@@ -132,6 +212,14 @@ module tb_post;
       .i_det_valid(det_valid),
       .i_det(det),
       .o_out_free(out_free),
+      .i_dmax_valid(dmax_valid),
+      .i_dmax(dmax),
+      .i_shift_valid(shift_valid),
+      .i_shift(shift),
+      .i_norm_valid(norm_valid),
+      .i_norm(norm),
+      .i_pre_valid(pre_valid),
+      .i_pre(pre),
       .o_wr_req_valid(wr_req_valid),
       .o_wr_req(wr_req),
       .i_wr_req_ready(wr_req_ready),
@@ -630,12 +718,14 @@ module tb_post;
       got = data[word/16][32*(word%16)+:32];
       if (aborted) begin
         want = word == 0 ? {8'h00, 8'(term_status), 16'(g)} : word == 2 ? job.tag : 0;
+      end else if (job.dir == DIR_DL) begin
+        want = tbd_record_word(g, job.tag, word);
       end else begin
         want = tbp_record_word(g, job.tag, word);
       end
       check(got == want, $sformatf("record %0d word %0d got %h want %h", g, word, got, want));
     end
-    if (!aborted) flags_expected |= RF_W'(tbp_flags(g));
+    if (!aborted) flags_expected |= RF_W'(job.dir == DIR_DL ? tbd_flags(g) : tbp_flags(g));
   endtask
 
   always @(posedge clk) begin
@@ -705,6 +795,14 @@ module tb_post;
     wr_ack = '0;
     rd = '0;
     det = '0;
+    dmax_valid = 1'b0;
+    shift_valid = 1'b0;
+    norm_valid = 1'b0;
+    pre_valid = 1'b0;
+    dmax = '0;
+    shift = '0;
+    norm = '0;
+    pre = '0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -848,6 +946,407 @@ module tb_post;
         layers, mode, first, last, gsize, syms, stall_pct, special, abort, groups, cycle);
   endtask
 
+  // downlink jobs: read-out, norm drain, filter shifts and precoding drain of every group
+  int planes;
+  int plane_ant;
+  int dl_kind[64];
+  int scaled_groups;
+  int shift_groups;
+  int dl_floored;
+  int dl_singular;
+  int unsigned z_expected[longint];
+  int edge_cases[3];
+
+  function automatic longint z_addr(input int g, input int e, input int p, input int a);
+    int run;
+    int s;
+    int c;
+    run = 12 * group_blocks(g);
+    s   = e / run;
+    c   = e % run;
+    return longint'(job.out_addr) + longint'(s) * longint'(job.ant_sym_stride)
+        + longint'(p) * longint'(job.ant_plane_stride)
+        + 4 * (plane_ant * (12 * (prb_first + g * group_prb) + c) + a);
+  endfunction
+
+  task automatic drive_dl_groups();
+    for (int g = 0; g < groups; g++) begin
+      while (scaled_groups < g && !(abort_run && term)) @(posedge clk);
+      if (abort_run && term) break;
+      repeat ($urandom_range(0, 12)) @(negedge clk);
+      @(negedge clk);
+      dmax_valid = 1'b1;
+      dmax = '{mat_slot: MAT_SLOT_W'(g % MAT_SLOTS), group: GROUP_W'(g), dmax: tbd_dmax(g)};
+      @(negedge clk);
+      dmax_valid = 1'b0;
+      for (int k = 0; k < n_layers; k++) begin
+        for (int j = 0; j < n_layers; j++) begin
+          @(negedge clk);
+          while ($urandom_range(
+              0, 99
+          ) < stall) begin
+            rd_valid = 1'b0;
+            @(negedge clk);
+          end
+          if (abort_run && term) begin
+            rd_valid = 1'b0;
+            return;
+          end
+          rd_valid = 1'b1;
+          rd = '0;
+          rd.epoch = job.epoch;
+          rd.tag = GTAG_W'(g);
+          rd.group = GROUP_W'(g);
+          rd.mat_slot = MAT_SLOT_W'(g % MAT_SLOTS);
+          rd.dim = MAT_DIM_W'(n_layers);
+          rd.row = MAT_IDX_W'(k);
+          rd.col = MAT_IDX_W'(j);
+          rd.value = {tbd_b(g, k, j, 1), tbd_b(g, k, j, 0)};
+          rd.row_last = j == n_layers - 1;
+          rd.last = k == n_layers - 1 && j == n_layers - 1;
+          rd.retried = tbd_retried(g) != 0;
+          rd.singular = tbd_singular(g) != 0;
+          rd.ref_floor = tbd_ref_floor(g) != 0;
+          rd.lambda = tbd_lambda(g, tbd_attempts(g) - 1);
+          @(posedge clk);
+          while (!rd_ready && !term) @(posedge clk);
+        end
+      end
+      @(negedge clk);
+      rd_valid = 1'b0;
+      // the norm drain has no ready; planes follow each other with short or no gaps
+      repeat ($urandom_range(1, 8)) @(negedge clk);
+      for (int p = 0; p < planes; p++) begin
+        for (int j = 0; j < n_layers; j++) begin
+          if (abort_run && term) break;
+          norm_valid = 1'b1;
+          norm = '{
+              epoch: job.epoch,
+              group: GROUP_W'(g),
+              plane: PLANE_W'(p),
+              layer: MAT_IDX_W'(j),
+              last: p == planes - 1 && j == n_layers - 1,
+              exp: NORM_EXP_W'(tbd_word_exp(g, p, j)),
+              coef_exp: SHIFT_W'(tbd_e0(g, j)),
+              energy: NORM_ENERGY_W'(tbd_energy(g, p, j))
+          };
+          @(negedge clk);
+        end
+        norm_valid = 1'b0;
+        repeat ($urandom_range(0, 2)) @(negedge clk);
+      end
+      norm_valid = 1'b0;
+    end
+  endtask
+
+  task automatic sink_scales();
+    int g;
+    int k;
+    factor_t want;
+    g = 0;
+    k = 0;
+    while (g < groups && !(abort_run && term)) begin
+      @(negedge clk);
+      fac_ready = $urandom_range(0, 99) >= stall;
+      @(posedge clk);
+      if (fac_valid && fac_ready) begin
+        want = '{
+            group: GROUP_W'(g),
+            row: MAT_IDX_W'(k),
+            last: k == n_layers - 1,
+            scale: tbd_scale(g, k),
+            filter_exp: '0
+        };
+        check(fac === want, $sformatf("column scale %0d,%0d got %h want %h", g, k, fac, want));
+        k++;
+        if (k == n_layers) begin
+          k = 0;
+          g++;
+          scaled_groups = g;
+        end
+      end
+    end
+  endtask
+
+  // the write load of a group follows its column scale and sends the filter shifts
+  task automatic drive_shifts();
+    for (int g = 0; g < groups; g++) begin
+      while (scaled_groups <= g && !(abort_run && term)) @(posedge clk);
+      if (abort_run && term) break;
+      repeat ($urandom_range(3, 30)) @(negedge clk);
+      for (int j = 0; j < n_layers; j++) begin
+        @(negedge clk);
+        shift_valid = 1'b1;
+        shift = '{
+            group: GROUP_W'(g),
+            row: MAT_IDX_W'(j),
+            last: j == n_layers - 1,
+            shift: SHIFT_W'(tbd_shift(g, j))
+        };
+        @(negedge clk);
+        shift_valid = 1'b0;
+      end
+      shift_groups = g + 1;
+    end
+  endtask
+
+  // one precoding beat: the exact sums of one element (N >= 16) or two (N = 8) in one plane
+  function automatic void fill_pre(input int g, input int e, input int p, input bit [1:0] valid);
+    for (int half = 0; half < 2; half++) begin
+      int elem;
+      elem = e + half;
+      if (plane_ant == 16 && half == 1) break;
+      if (!valid[half]) begin
+        for (int a = 0; a < plane_ant; a++) pre.values[half*8+a] = {$urandom, $urandom, $urandom};
+        continue;
+      end
+      void'(tbd_precode(g, elem));
+      for (int a = 0; a < plane_ant; a++) begin
+        longint re;
+        longint im;
+        re = tbd_zacc(p * plane_ant + a, 0);
+        im = tbd_zacc(p * plane_ant + a, 1);
+        pre.values[half*8+a] = {im[ACC_W-1:0], re[ACC_W-1:0]};
+        z_expected[z_addr(g, elem, p, a)] = tbd_z(p * plane_ant + a);
+      end
+    end
+  endfunction
+
+  // windows of D elements at N >= 16 (straddled by column halves) or 2D at N = 8 (by quadrants),
+  // one command of sixteen beats per plane
+  task automatic drive_precode();
+    int g;
+    int e;
+    int count;
+    int slice;
+    int window;
+    int slices;
+    int next_count;
+    bit straddle;
+    g = 0;
+    e = 0;
+    window = plane_ant == 16 ? 16 : 32;
+    slice = 8;
+    while (g < groups) begin
+      while (shift_groups <= g && !(abort_run && term)) @(posedge clk);
+      if (abort_run && term) break;
+      count = group_elems(g) - e > window ? window : group_elems(g) - e;
+      slices = (count + slice - 1) / slice;
+      straddle = $urandom_range(0, 3) != 0 && e + count == group_elems(g) &&
+          slices * slice < window && g + 1 < groups && shift_groups > g + 1;
+      next_count = 0;
+      if (straddle) begin
+        next_count = window - slices * slice;
+        if (next_count > group_elems(g + 1)) next_count = group_elems(g + 1);
+      end
+      for (int p = 0; p < planes; p++) begin
+        while (credits == 0 && !(abort_run && term)) @(posedge clk);
+        if (abort_run && term) break;
+        repeat ($urandom_range(0, 4)) @(negedge clk);
+        credits--;
+        passes_sent++;
+        for (int beat = 0; beat < PASS_BEATS; beat++) begin
+          int slot;
+          int bg;
+          int be;
+          int left;
+          bit [1:0] valid;
+          slot = plane_ant == 16 ? beat : 2 * beat;
+          if (slot >= slices * slice && next_count > 0) begin
+            bg   = g + 1;
+            be   = slot - slices * slice;
+            left = next_count - be;
+          end else begin
+            bg   = g;
+            be   = e + slot;
+            left = count - slot;
+          end
+          valid = plane_ant == 16 ? {1'b0, left > 0} : {left > 1, left > 0};
+          @(negedge clk);
+          pre_valid = 1'b1;
+          pre = '0;
+          pre.epoch = job.epoch;
+          pre.group = GROUP_W'(bg);
+          pre.plane = PLANE_W'(p);
+          pre.elem = ELEM_W'(be);
+          pre.elem_valid = valid;
+          pre.pass_last = beat == PASS_BEATS - 1;
+          fill_pre(bg, be, p, valid);
+          if (abort_run && cycle >= abort_after && !term) term = 1'b1;
+        end
+        @(negedge clk);
+        pre_valid = 1'b0;
+      end
+      e += count;
+      if (e == group_elems(g)) begin
+        g++;
+        e = next_count;
+        if (next_count > 0 && e == group_elems(g)) begin
+          g++;
+          e = 0;
+        end
+      end
+    end
+    @(negedge clk);
+    pre_valid = 1'b0;
+    // a beat of another job is dropped
+    pre_valid = 1'b1;
+    pre.epoch = job.epoch + 1'b1;
+    @(negedge clk);
+    pre_valid   = 1'b0;
+    det_stopped = 1'b1;
+  endtask
+
+  task automatic check_z();
+    int errors;
+    int checked;
+    errors  = 0;
+    checked = 0;
+    foreach (z_expected[addr]) begin
+      int unsigned got;
+      bit present;
+      present = mem.exists(addr) && mem.exists(addr + 1) && mem.exists(addr + 2) &&
+          mem.exists(addr + 3);
+      got = present ? {mem[addr+3], mem[addr+2], mem[addr+1], mem[addr]} : 32'hx;
+      if (!present || got != z_expected[addr]) begin
+        errors++;
+        if (errors < 6) $display("z addr %h got %h want %h", addr, got, z_expected[addr]);
+      end
+      checked++;
+    end
+    check(errors == 0, $sformatf("%0d of %0d precoded samples wrong", errors, checked));
+    $display("precoded samples checked: %0d", checked);
+    check(mem.size() == 4 * checked, $sformatf("bytes written %0d want %0d", mem.size(), 4 * checked
+          ));
+  endtask
+
+  task automatic run_dl_job(input int layers, input mode_e mode, input int unsigned rho,
+                            input int first, input int last, input int gsize, input int syms,
+                            input int ants, input int stall_pct, input bit abort,
+                            input bit floor_edges = 0);
+    n_layers = layers;
+    lp = layers <= 1 ? 1 : layers <= 2 ? 2 : layers <= 4 ? 4 : layers <= 8 ? 8 : 16;
+    prb_first = first;
+    prb_last = last;
+    group_prb = gsize;
+    symbols = syms;
+    antennas = ants;
+    plane_ant = ants < 16 ? ants : 16;
+    planes = ants / plane_ant;
+    stall = stall_pct;
+    groups = (last - first + gsize) / gsize;
+    job = '0;
+    job.epoch = EPOCH_W'($urandom_range(0, 15));
+    job.dir = DIR_DL;
+    job.mode = mode;
+    job.antennas = ANT_W'(ants);
+    job.planes = (PLANE_W + 1)'(planes);
+    job.layers = LAYER_W'(layers);
+    job.layers_pad = (LAYER_W + 1)'(lp);
+    job.prb_first = PRB_W'(first);
+    job.prb_last = PRB_W'(last);
+    job.group_prb = GSIZE_W'(gsize);
+    job.groups = GROUP_W'(groups);
+    job.symbols = SYM_W'(syms);
+    job.noise = rho;
+    job.tag = $urandom;
+    job.out_addr = 64'h0000_0012_3400_0000 + 64'(64 * $urandom_range(0, 200));
+    job.rec_addr = 64'h0000_0040_0000_0000 + 64'(64 * $urandom_range(0, 200));
+    job.ant_plane_stride =
+        32'(64 * ((plane_ant * 4 * 12 * (last + 1) + 63) / 64 + $urandom_range(0, 3)));
+    job.ant_sym_stride = job.ant_plane_stride * planes + 32'(64 * $urandom_range(0, 5));
+    for (int g = 0; g < groups; g++) begin
+      int kind;
+      kind = g % 7 == 3 ? 1 : g % 7 == 5 ? 4 : g % 9 == 6 ? 2 : 0;
+      check(tbd_make(
+            g, kind, int'(mode), ants, layers, rho, cfg.pivot_thresh, cfg.retry_load, cfg.ref_floor
+            ) == 0, $sformatf("group %0d worked out against the model", g));
+      // column energies on and next to the floor, against the numerics rules
+      if (floor_edges) begin
+        int floored;
+        floored = tbd_force_energy(g, g % layers, g % 3);
+        if (floored >= 0) edge_cases[g%3] += floored == (g % 3 != 1);
+      end
+      dl_floored += tbd_floor_mask(g) != 0;
+      dl_singular += tbd_singular(g) != 0;
+    end
+    reset_dut();
+    mem.delete();
+    z_expected.delete();
+    records_seen = 0;
+    sample_groups_acked = 0;
+    job_end_seen = 0;
+    flags_expected = '0;
+    scaled_groups = 0;
+    shift_groups = 0;
+    credits = OUT_CREDITS;
+    passes_sent = 0;
+    frees = 0;
+    burst_q.delete();
+    ack_q.delete();
+    ack_delay_q.delete();
+    abort_run   = abort;
+    abort_after = cycle + $urandom_range(300, 3000);
+    term_status = $urandom_range(0, 1) ? ST_ABORTED : ST_BUS_ERROR;
+    term_from   = -1;
+    det_stopped = 0;
+    @(negedge clk);
+    job_start = 1'b1;
+    @(negedge clk);
+    job_start = 1'b0;
+    fork
+      begin
+        fork
+          serve_writes();
+          send_acks();
+        join_none
+        fork
+          drive_dl_groups();
+          sink_scales();
+          drive_shifts();
+          drive_precode();
+        join
+        if (abort) begin
+          if (!term) begin
+            @(negedge clk);
+            term = 1'b1;
+          end
+          rd_valid = 1'b0;
+          norm_valid = 1'b0;
+          shift_valid = 1'b0;
+          pre_valid = 1'b0;
+          fac_ready = 1'b1;
+          while (!(idle && burst_q.size() == 0)) @(posedge clk);
+          repeat ($urandom_range(1, 20)) @(posedge clk);
+          @(negedge clk);
+          flush_done = 1'b1;
+          @(negedge clk);
+          flush_done = 1'b0;
+        end
+        while (!job_end_seen && cycle < TIMEOUT) @(posedge clk);
+        repeat (10) @(posedge clk);
+        disable fork;
+      end
+    join
+    check(job_end_seen, "downlink job end seen");
+    check(records_seen == groups, $sformatf("records %0d of %0d", records_seen, groups));
+    check(job_end_flags == flags_expected, $sformatf(
+          "job end flags got %h want %h", job_end_flags, flags_expected));
+    if (!abort) begin
+      check(frees == passes_sent, $sformatf("credits returned %0d of %0d", frees, passes_sent));
+      check_z();
+    end else begin
+      check(term_from >= 0, "termination records written");
+      $display("terminated: done records 0 to %0d, then status %0d", term_from - 1, term_status);
+    end
+    check(idle, "idle at the end");
+    @(negedge clk);
+    term = 1'b0;
+    $display(
+        "downlink job L=%0d N=%0d mode=%0d prb %0d-%0d G=%0d S=%0d stall=%0d abort=%0d: %0d groups, cycle %0d",
+        layers, ants, mode, first, last, gsize, syms, stall_pct, abort, groups, cycle);
+  endtask
+
   // reset in the middle of a job; the next job must run cleanly from the first cycle after it
   task automatic run_reset_in_job(input int reset_after);
     fork
@@ -908,6 +1407,30 @@ module tb_post;
     check(markers_in_record > markers_before, "pass marker returned while a record is half sent");
     $display("pass markers returned during a record: %0d", markers_in_record - markers_before);
     array_passes = 1'b0;
+
+    // downlink jobs at N = 8, 16, 32 and 64
+    tbd_seed(11);
+    dl_floored  = 0;
+    dl_singular = 0;
+    run_dl_job(4, MODE_ZF, 32'h0, 0, 9, 1, 2, 16, 0, 0);
+    run_dl_job(1, MODE_RZF, 32'h3800_0000, 3, 14, 1, 3, 64, 20, 0);
+    run_dl_job(4, MODE_RZF, 32'h3a00_0000, 0, 11, 2, 2, 8, 30, 0);
+    run_dl_job(8, MODE_ZF, 32'h0, 5, 25, 1, 1, 16, 25, 0);
+    run_dl_job(9, MODE_RZF, 32'h3800_0000, 0, 7, 1, 2, 32, 10, 0);
+    run_dl_job(16, MODE_ZF, 32'h0, 0, 10, 1, 1, 64, 30, 0);
+    run_dl_job(16, MODE_RZF, 32'h3c00_0000, 2, 13, 4, 1, 16, 10, 0);
+    run_dl_job(2, MODE_ZF, 32'h0, 20, 59, 1, 1, 8, 50, 0);
+    run_dl_job(8, MODE_RZF, 32'h3800_0000, 0, 40, 1, 2, 64, 15, 1);
+    run_dl_job(16, MODE_ZF, 32'h0, 0, 20, 2, 1, 32, 20, 1);
+    run_dl_job(4, MODE_ZF, 32'h0, 0, 9, 1, 2, 16, 10, 0);
+    edge_cases = '{0, 0, 0};
+    run_dl_job(4, MODE_RZF, 32'h3800_0000, 0, 23, 1, 1, 32, 10, 0, 1);
+    run_dl_job(16, MODE_ZF, 32'h0, 0, 11, 1, 1, 64, 10, 0, 1);
+    $display("floor edges: %0d on the floor, %0d just above, %0d at three quarters", edge_cases[0],
+             edge_cases[1], edge_cases[2]);
+    check(edge_cases[0] > 0 && edge_cases[1] > 0 && edge_cases[2] > 0, "floor edges reached");
+    $display("downlink groups: %0d singular, %0d with a floored column", dl_singular, dl_floored);
+    check(dl_singular > 0 && dl_floored > 0, "downlink corner cases reached");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "tb_post failed");
     $finish;
