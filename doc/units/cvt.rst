@@ -267,22 +267,18 @@ that ``o_idle`` stays low from the first Gram row of a matrix until its last ele
 taken, and two runs of isolated matrices with L = 1 and 2, without coefficient traffic, expose the
 cycles right after a row. Run it with ``dv/cvt/run.sh``.
 
-Known limitations
------------------
-
-Downlink column scaling and the precoding side are not built.
-
 Downlink
 --------
 
 The loading path serves the downlink unchanged for L up to 16. ``lambda0`` is +0 for ZF and the
-flushed regularization of the descriptor for RZF, and the retry loading, the reference and the
-floor are those of the uplink.
+flushed regularization of the descriptor (the noise field of ``job_t``) for RZF, and the retry
+loading, the reference and the floor are those of the uplink. With the last Gram row of every
+matrix the unit sends ``dmax`` to ``sq_post`` for the column-scale floor.
 
 The coefficient path converts each downlink inverse twice, because the engine sends both of its
-read-outs to ``sq_cvt`` in a downlink job. The two passes of a group arrive one after the other,
+read-outs to ``sq_cvt`` in a downlink job. The two read-outs of a group arrive one after the other,
 so the unit tells them apart by order: the first read-out of a group is the norm load, the second
-the write load. ``i_term`` and ``i_job_start`` reset that order.
+the write load. ``i_term`` and ``i_job_start`` reset that order to a norm load.
 
 .. list-table::
    :header-rows: 1
@@ -301,16 +297,78 @@ the write load. ``i_term`` and ``i_job_start`` reset that order.
      - ``Bq1 = f2fix(cscale(B, c_j), e1_j + 15)``
      - ``sh_j = clamp(15 + e1_j, -16, 63)``
 
-Skipping the multiplication by 1 gives the same bits as performing it, because ``f2fix`` already
-treats a subnormal as zero and a NaN as 0. A singular group gives zero coefficients, ``e0_j = 0``
-and ``sh_j = 15``. The row shift of a write load is the uplink shift with ``g_j = 0``, so the
-drain removes the row exponent ``e1_j`` and every column of ``W`` leaves the array in Q1.15.
+A norm load sends its elements through the scaling multipliers with a factor of 1. The product
+has the bits that the numerics chapter asks for, because a multiplication by 1 flushes a subnormal
+part to zero and turns a NaN into the canonical NaN, and neither changes the row exponent or the
+16-bit result. A singular group gives zero coefficients, ``e0_j = 0`` and ``sh_j = 15``. The row
+shift of a write load is the uplink shift with ``g_j = 0``, so the drain removes the row exponent
+``e1_j`` and every column of ``W`` leaves the array in Q1.15.
 
 ``o_coef_done_valid`` pulses once per load, so a downlink group gives two pulses in group order.
 For each row of a write load the unit also sends ``dl_shift_t`` (group, row, ``sh_j``) to
-``sq_post`` for the record, in row order, with ``last`` on row ``L - 1``.
+``sq_post`` for the record, in row order, with ``last`` on row ``L - 1``. It leaves two cycles
+after the row's last element has passed the multipliers.
 
 The write load of a group cannot start before ``sq_post`` has delivered its ``c_j``, which comes
 after the norm pass in the array. The engine's read-out port stays on that group meanwhile, so
 later inverses wait in their slots. The 32-entry factor queue holds the factors of two 16-layer
-groups, which is more than one write load needs.
+groups, which is more than one write load needs. A factor that arrives before the norm load of its
+group stays queued, because the norm load does not pop the queue.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 16 50
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``i_job_start``
+     - in
+     - 1
+     - Start of a job. Resets the read-out order to a norm load.
+   * - ``o_dmax_valid``, ``o_dmax``
+     - out
+     - ``dl_dmax_t``
+     - Matrix slot, group and ``dmax`` of every Gram matrix, one cycle after its last row has been
+       converted, without ready. Sent in both directions.
+   * - ``o_shift_valid``, ``o_shift``
+     - out
+     - ``dl_shift_t``
+     - Filter shift ``sh_j`` of each row of a write load, without ready.
+
+``dmax`` is sent per matrix slot rather than per group, so ``sq_post`` keeps it by slot. A slot is
+held from its Gram until after the write load, which follows the column scale, so the value stays
+in place for as long as the column scale needs it. The retry Gram of a group rewrites the same
+slot with the same value.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench builds each downlink group from a random channel with the helper
+``dv/cvt/tb_dl_group.c``. The helper forms the Gram, the loading, the inversion with the retry,
+``Bq0``, the drain words, ``en_j``, ``Bq1`` and ``Wq`` from the numerics chapter and the model's
+operators, and it fails the group unless ``e0_j``, the word exponents, ``en_j``, ``c_j``, ``sh_j``,
+the flags, ``lambda`` and ``Wq`` equal those of ``sq_model_dl_filter``. The testbench then drives
+the group's Gram rows (twice after a retry), both read-outs and ``c_j``, and checks every header,
+element, ``dmax``, coefficient, row shift, done pulse and filter shift.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Runs
+     - Content
+   * - L = 1, 4, 8, 9, 16
+     - ZF and RZF, N from 8 to 64, random backpressure and gaps, 10 to 14 groups each
+   * - Group kinds
+     - Random, all-zero (REF_FLOOR under ZF, a floored column under RZF), two identical users
+       (retry), nearly identical users, and a last layer 72 dB down (floored by ``2^42 * dmax``)
+   * - Singular after the retry
+     - Two identical users with RETRY_LOAD = 0
+   * - Termination
+     - Between the norm and the write load of a group at L = 8 and 16, followed by a run without
+       reset that must start with a norm load

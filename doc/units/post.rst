@@ -344,25 +344,57 @@ last factor of an 8 x 8 group leaves 185 cycles after its first read-out element
 passes every 244 cycles (360 are budgeted). Four row contexts are the limit: the read-out stalls
 while all four rows wait for their programs. With read-outs back to back the engine finishes one
 8 x 8 group every 158 cycles. The table keeps
-eight layers per group, which is the uplink maximum. The downlink column scale ``c_j`` and the
-precoded output are not built.
+eight layers per uplink group, which is the uplink maximum.
 
 Downlink
 --------
 
 In a downlink job ``sq_post`` computes the column scales from the norm drain, packs the precoded
 antenna samples ``z`` and writes one record per group. The uplink factor program and the SINR are
-not used.
+not used, and the operator port, the factor output and the table serve the downlink path.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 16 48
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``i_dmax_valid``, ``i_dmax``
+     - in
+     - ``dl_dmax_t``
+     - ``dmax`` of each Gram matrix from ``sq_cvt``, kept per matrix slot.
+   * - ``i_shift_valid``, ``i_shift``
+     - in
+     - ``dl_shift_t``
+     - Filter shift ``sh_j`` of each row of a write load from ``sq_cvt``, for the record.
+   * - ``i_norm_valid``, ``i_norm``
+     - in
+     - ``norm_beat_t``
+     - Norm drain from the array, taken in the cycle it is valid. Beats of another epoch are
+       dropped.
+   * - ``i_pre_valid``, ``i_pre``
+     - in
+     - ``pre_drain_t``
+     - Precoding drain from the array, taken in the cycle it is valid. Beats of another epoch are
+       dropped.
+
+None of the four has a ready. In a downlink job ``i_rd`` carries the first read-out, which the
+engine sends to ``sq_post`` and ``sq_cvt`` together, and ``o_fac`` carries ``c_j``.
 
 Read-out and group table
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The engine sends the first read-out of a downlink group to ``sq_post`` and ``sq_cvt`` together.
-``sq_post`` claims the group's table entry with the first element, takes ``lambda`` and the flags
-RETRIED, SINGULAR and REF_FLOOR, and discards the values. A downlink entry holds 16 layers, so
-the table has eight downlink entries (group index modulo 8) in the storage of the sixteen uplink
-entries, and a read-out stalls while its entry is held by the group eight earlier. Because the
-norm pass of a group runs only after its first read-out, every norm beat finds its entry claimed.
+``sq_post`` claims the group's table entry with the first element of the first read-out, takes
+``lambda``, the flags RETRIED, SINGULAR and REF_FLOOR and the matrix slot, and discards the values.
+A downlink entry holds 16 layers, so the table has eight downlink entries (group index modulo 8)
+in the storage of the sixteen uplink entries, and a read-out stalls while its entry is held by the
+group eight earlier. Because the norm pass of a group runs only after its first read-out, every
+norm beat finds its entry claimed.
 
 .. list-table::
    :header-rows: 1
@@ -370,45 +402,160 @@ norm pass of a group runs only after its first read-out, every norm beat finds i
 
    * - Field
      - Downlink content
+   * - busy, done, acked
+     - Bit ``e`` of the uplink vectors for entry ``e``; done is set by the last ``c_j``
    * - ``c_j``
-     - The RAM of ``sinr_k``, 16 words per entry
+     - The RAM of ``sinr_k``, word ``16 * e + j``
    * - ``sh_j``
-     - 16 signed bytes in the storage of ``r_k``, from ``dl_shift_t``
+     - The shift bytes of uplink entry ``2e + j[3]``, byte ``j[2:0]``, from ``dl_shift_t``
    * - lambda, flags, floor mask
      - As uplink; LAYER_FLOOR and the mask bits come from the column scale
+   * - matrix slot
+     - Three bits per entry, selecting one of eight ``dmax`` registers kept per matrix slot
 
 Column scale
 ~~~~~~~~~~~~
 
+``sq_post_scale`` works on one group at a time, which the order of the chain guarantees: the norm
+pass of group ``g + 1`` needs its norm load, which follows the write load of group ``g``, which
+waits for every ``c_j`` of group ``g``.
+
 A norm beat (``norm_beat_t``) arrives in every cycle of a norm drain, plane by plane and within a
-plane layer by layer, without ready. For each beat the engine forms ``t = fix2f(energy, -2 *
-exp)`` (a 36-bit conversion followed by an exponent add, always exact in range) and adds it to the
-layer's sum in plane order, starting from +0. Beats of one layer can arrive one cycle apart when
-L is small, so the terms are held per plane and layer until the add of the previous plane has
-returned. After the last plane the engine computes, per layer, ``rsqrt(en_j)`` and
-``fmul(r_j, pow2(30 + coef_exp))`` on the shared operator port, applies the floors of the numerics
-chapter (section Column scale), writes ``c_j`` and the flags into the table and sends ``factor_t``
-with ``scale = c_j`` and ``filter_exp = 0`` to ``sq_cvt`` in row order. The beats carry ``e0_j``
-in ``coef_exp`` (equal for every plane of a layer).
+plane layer by layer. The energy goes through a 37-bit ``sq_cvt_fix2f`` with no fraction bits, and
+``2 * exp`` is added to the exponent of a nonzero result, which gives ``t = fix2f(energy, -2 *
+exp)`` exactly. A plane-0 term is written straight into the layer's sum, because an addition to
++0 leaves a non-negative term unchanged. Terms of later planes enter a 64-entry queue (four planes
+of 16 layers) and are added in queue order on the shared operator port. The head term waits while
+the add of the same layer's previous plane is in flight, so each sum is formed in plane order even
+when L is small and the beats of one layer arrive one cycle apart.
+
+When the last beat has been summed the engine issues ``rsqrt(en_j)`` for every layer in order and,
+as each result returns, ``fmul(r_j, pow2(30 + coef_exp))``. The operator tag holds the operation
+and the layer. The floor ``en_j <= fmul(dmax, 2^42)`` is compared when ``rsqrt`` is issued, with
+the product formed by an exponent add that equals ``fmul`` for every input. The result is then sent
+to ``sq_cvt`` as ``factor_t`` (``scale = c_j``, ``filter_exp = 0``) in row order and written into
+the table:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Condition
+     - ``c_j``
+     - Flags
+   * - Singular group
+     - 0
+     - None
+   * - ``en_j <= fmul(dmax, 2^42)``
+     - 0
+     - LAYER_FLOOR, mask bit ``j``
+   * - Product zero or infinite
+     - 0
+     - LAYER_FLOOR, mask bit ``j``
+   * - Otherwise
+     - the product
+     - None
+
+The beats carry ``e0_j`` in ``coef_exp`` (equal for every plane of a layer). The engine counts
+operator requests in flight and drops their responses after a termination.
 
 Output path
 ~~~~~~~~~~~
 
-Each precoding beat (``pre_drain_t``) is rounded by 15 bits with saturation in ``sq_post_round``
-and fills one whole 64-byte line. At ``N >= 16`` the line of pass element ``e`` (symbol ``s``,
-subcarrier ``k``) in plane ``p`` is at ``out + s * ant_sym_stride + p * ant_plane_stride + 64 *
-k``. At ``N = 8`` a beat holds the even element and the next one, which share a line. The
-symbol and subcarrier of an element come from the same counters as in the uplink. Lines of one
-plane, one symbol and one group are contiguous and form bursts, closed at 16 beats, before a 4 KB
-page, at the end of a symbol run and at the end of a command. Every strobe is set. A beat whose
-elements are not valid writes nothing, and a command that writes nothing leaves a marker as in
-the uplink. One output credit covers one precoding command (at most 16 lines), so the 64-entry
-beat queue holds the four credits.
+Each precoding beat (``pre_drain_t``) is rounded by 15 bits with saturation in ``sq_post_round``,
+whose 16 word lanes take the 16 values of the beat, and fills one whole 64-byte line. The beat
+encodes its elements as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 35 50
+
+   * - N
+     - ``elem``, ``elem_valid``
+     - ``values``
+   * - 16 to 64
+     - Element ``elem`` of ``group``, valid when ``elem_valid[0]``; ``elem_valid[1]`` is 0
+     - Antennas 0 to 15 of plane ``plane``
+   * - 8
+     - Elements ``elem`` (even) and ``elem + 1``, valid by ``elem_valid[0]`` and ``[1]``
+     - ``values[0..7]`` for ``elem``, ``values[8..15]`` for ``elem + 1``
+
+At ``N >= 16`` the line of pass element ``e`` (symbol ``s``, subcarrier ``k``) in plane ``p`` is at
+``out + s * ant_sym_stride + p * ant_plane_stride + 64 * k``. At ``N = 8`` the two elements of a
+beat share a line. The placement reuses the uplink packer with an element of ``A`` antennas instead
+of ``Lp`` layers and ``ant_sym_stride`` as the symbol stride. Because every plane of a window
+replays the same elements, the packer keeps its subcarrier, symbol and run counters per plane. The
+run parameters of a new group are taken from the parameter pipeline by plane 0 and kept for the
+other planes of the same window, and the plane offset is added when a group starts.
+
+Lines of one plane, one symbol and one group are contiguous and form bursts, closed at 16 beats,
+before a 4 KB page, at the end of a symbol run and at the end of a command. Every strobe is set.
+A beat whose elements are not valid writes nothing, and a command that writes nothing leaves a
+marker as in the uplink. One output credit covers one precoding command (at most 16 lines), so the
+64-entry beat queue holds the four credits.
+
+``group_last`` is set on the burst that carries the last element of a group in the last plane, so
+each group has exactly one. The group that the request queue output assigns to a burst counts
+these flags, so the first bursts of group ``g + 1`` in a window that straddles two groups are
+written under group ``g`` when they precede the last plane of group ``g``. The DMA then
+acknowledges them with group ``g``, which is earlier than their own record needs, so a record in
+memory still implies that its group's samples are in memory.
 
 Record
 ~~~~~~
 
 A downlink DONE record holds the group index, status 1, the flags, ``lambda``, the tag and the
 floor mask as in the uplink, ``sh_j`` at byte ``0x10 + j`` and ``c_j`` at byte ``0x40 + 4j`` for
-``j < L``, and zeros elsewhere. The sequencer issues it once the group's sample writes are
-acknowledged, exactly as in the uplink, and termination records are unchanged.
+``j < L``, and zeros elsewhere. The sequencer reads the 16 words of the entry in 16 cycles (eight
+in the uplink) and issues the record once the group's sample writes are acknowledged, exactly as
+in the uplink. Termination records are unchanged.
+
+Assertions
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``dl_entry_free``
+     - A downlink read-out never claims an entry whose record has not been issued.
+   * - ``norm_group_known``, ``pre_group_known``, ``shift_group_known``
+     - Norm beats and filter shifts belong to a claimed group, and precoding beats to a group
+       whose column scale is done.
+   * - ``beats_one_group``, ``beats_in_order``
+     - Norm beats of one group only, inside the job's planes and layers, ``last`` on the last one.
+   * - ``dmax_slot_steady``
+     - ``dmax`` of the slot being scaled is not replaced.
+   * - ``fac_stable``, ``fpu_stable``, ``response_expected`` (``sq_post_scale``)
+     - As in the factor engine.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench runs eleven downlink jobs after the uplink jobs, with groups built by the same
+helper as the conversion testbench, which checks every group against ``sq_model_dl_filter``. For
+each group it sends ``dmax``, the read-out, the norm beats (planes back to back or up to two
+cycles apart), the filter shifts after the group's ``c_j`` and the precoding drain in windows that
+straddle two groups as the array does. Expected values come from the model: ``c_j`` and the record
+image (``sq_model_dl_record``), and ``z`` from ``sq_model_dl_precode``. The exact sums that the
+drain carries are formed from the model's ``Wq`` and checked to round to the model's ``z``. Every
+written byte of ``z`` and every record word is compared, no byte may be written twice or outside
+the expected samples, and every output credit must return.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Jobs
+     - Content
+   * - Shapes
+     - L = 1, 2, 4, 8, 9 and 16 at N = 8, 16, 32 and 64, ZF and RZF, G = 1, 2 and 4, one to three
+       symbols, up to 41 groups (more than the eight entries), random backpressure up to 50%
+   * - Groups
+     - Random, all-zero, two identical users and a last layer 72 dB down, which covers singular
+       groups and columns floored by ``2^42 * dmax``
+   * - Termination
+     - Two jobs terminated at a random point, with one record per group in order and the
+       termination records only after the flush
