@@ -82,8 +82,8 @@ module sq_cvt_coef
     logic signed [SHIFT_W-1:0] row_shift;
   } fix_meta_t;
 
-  // A downlink inverse arrives twice in a row, first for the norm load and then for the write load.
-  // The norm load takes no factor.
+  // a downlink inverse arrives twice, for the norm load and then for the write load, and only the
+  // write load takes a factor
   logic dl_job;
   logic write_load_r;
   logic norm_load;

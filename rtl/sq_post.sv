@@ -72,8 +72,8 @@ module sq_post
   localparam int unsigned DL_LAYER_W = $clog2(MAX_DL_LAYERS);
   localparam int unsigned UL_LAYER_BANK = LAYER_SEL_W;
 
-  // A downlink entry holds 16 layers, so there are eight of them. Entry e keeps its flags in table
-  // bit e and its layers l in the storage of uplink entry 2e + l[3], layer l[2:0].
+  // a downlink entry holds 16 layers, so there are eight of them; entry e keeps its flags in table
+  // bit e and layer l in the storage of uplink entry 2e + l[3], layer l[2:0]
   logic dl_job;
 
   assign dl_job = i_job.dir == DIR_DL;

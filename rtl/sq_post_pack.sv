@@ -71,7 +71,7 @@ module sq_post_pack
     logic group_last;
   } req_entry_t;
 
-  // layout of the job; a downlink element is one antenna plane of z, an uplink one the layers of x
+  // layout of the job, where a downlink element is one antenna plane of z
   logic dl_job;
   logic [1:0] group_shift;
   logic [1:0] layer_shift;

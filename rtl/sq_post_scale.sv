@@ -196,7 +196,7 @@ module sq_post_scale
       .o_count(term_count)
   );
 
-  // operator requests: one register, filled by the adds while summing, then by the column program
+  // one request register, filled by the adds while summing and then by rsqrt and the scale multiply
   logic req_valid_r;
   fpu_req_t req_r;
   logic req_free;

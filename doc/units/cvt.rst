@@ -306,7 +306,7 @@ shift of a write load is the uplink shift with ``g_j = 0``, so the drain removes
 
 ``o_coef_done_valid`` pulses once per load, so a downlink group gives two pulses in group order.
 For each row of a write load the unit also sends ``dl_shift_t`` (group, row, ``sh_j``) to
-``sq_post`` for the record, in row order, with ``last`` on row ``L - 1``. It leaves two cycles
+``sq_post`` for the record, in row order, with ``last`` on row ``L - 1``. It leaves one cycle
 after the row's last element has passed the multipliers.
 
 The write load of a group cannot start before ``sq_post`` has delivered its ``c_j``, which comes

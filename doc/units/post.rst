@@ -534,7 +534,7 @@ Assertions
 Verification
 ~~~~~~~~~~~~
 
-The unit testbench runs eleven downlink jobs after the uplink jobs, with groups built by the same
+The unit testbench runs thirteen downlink jobs after the uplink jobs, with groups built by the same
 helper as the conversion testbench, which checks every group against ``sq_model_dl_filter``. For
 each group it sends ``dmax``, the read-out, the norm beats (planes back to back or up to two
 cycles apart), the filter shifts after the group's ``c_j`` and the precoding drain in windows that
@@ -556,6 +556,10 @@ the expected samples, and every output credit must return.
    * - Groups
      - Random, all-zero, two identical users and a last layer 72 dB down, which covers singular
        groups and columns floored by ``2^42 * dmax``
+   * - Floor edges
+     - Two jobs move one column of every group onto ``fmul(dmax, 2^42)``, one unit in the last
+       place above it, or to three quarters of it. The helper works out ``c_j``, the flags, the
+       mask and ``sh_j`` again by the numerics rules, and each case must occur.
    * - Termination
      - Two jobs terminated at a random point, with one record per group in order and the
        termination records only after the flush
