@@ -403,13 +403,13 @@ norm beat finds its entry claimed.
    * - Field
      - Downlink content
    * - busy, done, acked
-     - Bit ``e`` of the uplink vectors for entry ``e``; done is set by the last ``c_j``
+     - Bit ``e`` of the uplink vectors for entry ``e``. Done is set by the last ``c_j``.
    * - ``c_j``
      - The RAM of ``sinr_k``, word ``16 * e + j``
    * - ``sh_j``
      - The shift bytes of uplink entry ``2e + j[3]``, byte ``j[2:0]``, from ``dl_shift_t``
    * - lambda, flags, floor mask
-     - As uplink; LAYER_FLOOR and the mask bits come from the column scale
+     - As uplink. LAYER_FLOOR and the mask bits come from the column scale.
    * - matrix slot
      - Three bits per entry, selecting one of eight ``dmax`` registers kept per matrix slot
 
@@ -474,7 +474,7 @@ encodes its elements as follows.
      - ``elem``, ``elem_valid``
      - ``values``
    * - 16 to 64
-     - Element ``elem`` of ``group``, valid when ``elem_valid[0]``; ``elem_valid[1]`` is 0
+     - Element ``elem`` of ``group``, valid when ``elem_valid[0]``, with ``elem_valid[1]`` at 0
      - Antennas 0 to 15 of plane ``plane``
    * - 8
      - Elements ``elem`` (even) and ``elem + 1``, valid by ``elem_valid[0]`` and ``[1]``
