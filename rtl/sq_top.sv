@@ -505,10 +505,16 @@ module sq_top
       .o_idle(array_idle)
   );
 
+  logic dmax_valid;
+  dl_dmax_t dmax;
+  logic dl_shift_valid;
+  dl_shift_t dl_shift;
+
   sq_cvt u_cvt (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_job(job),
+      .i_job_start(job_start),
       .i_cfg(cfg),
       .i_term(term),
       .i_gram_valid(gram_valid),
@@ -534,6 +540,10 @@ module sq_top
       .o_fpu_req(fpu_req[0]),
       .i_fpu_req_ready(fpu_req_ready[0]),
       .i_fpu_rsp(fpu_rsp[0]),
+      .o_dmax_valid(dmax_valid),
+      .o_dmax(dmax),
+      .o_shift_valid(dl_shift_valid),
+      .o_shift(dl_shift),
       .o_idle(cvt_idle)
   );
 
@@ -596,6 +606,14 @@ module sq_top
       .i_det_valid(det_valid),
       .i_det(det),
       .o_out_free(out_free),
+      .i_dmax_valid(dmax_valid),
+      .i_dmax(dmax),
+      .i_shift_valid(dl_shift_valid),
+      .i_shift(dl_shift),
+      .i_norm_valid(1'b0),
+      .i_norm('0),
+      .i_pre_valid(1'b0),
+      .i_pre('0),
       .o_wr_req_valid(wr_req_valid),
       .o_wr_req(wr_req),
       .i_wr_req_ready(wr_req_ready),
