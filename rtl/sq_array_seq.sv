@@ -487,7 +487,10 @@ module sq_array_seq
   assign stage_pairs = n8 ? INDEX_W'(ELEMS / 2 - 1) : INDEX_W'(D / 2 - 1);
 
   always_comb begin
+    // only the group, element and sample fields of the command select staging words
+    // verilator lint_off UNUSEDSIGNAL
     array_cmd_t source;
+    // verilator lint_on UNUSEDSIGNAL
     logic [MAX_PASS_ELEMS-1:0] valid;
     logic [QUAD_W-1:0] qnext;
     int pair;

@@ -185,14 +185,15 @@ module sq_top
   // array
   logic cmd_valid;
   array_cmd_t cmd;
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the array's downlink modes, whose command port is not connected yet
   array_dl_cmd_t cmd_dl;
-  // verilator lint_on UNUSEDSIGNAL
   logic cmd_ready;
   pass_done_t pass_done;
   logic gram_valid;
   gram_row_t gram;
+  logic norm_valid;
+  norm_beat_t norm;
+  logic pre_valid;
+  pre_drain_t pre;
   logic det_valid;
   det_drain_t det;
   logic coef_valid;
@@ -478,6 +479,7 @@ module sq_top
       .i_term(term),
       .i_cmd_valid(cmd_valid),
       .i_cmd(cmd),
+      .i_dl_cmd(cmd_dl),
       .o_cmd_ready(cmd_ready),
       .o_pass_done(pass_done),
       .o_ch_rd_en(ch_rd_en),
@@ -502,6 +504,10 @@ module sq_top
       .o_gram(gram),
       .o_det_valid(det_valid),
       .o_det(det),
+      .o_norm_valid(norm_valid),
+      .o_norm(norm),
+      .o_pre_valid(pre_valid),
+      .o_pre(pre),
       .o_idle(array_idle)
   );
 
@@ -610,10 +616,10 @@ module sq_top
       .i_dmax(dmax),
       .i_shift_valid(dl_shift_valid),
       .i_shift(dl_shift),
-      .i_norm_valid(1'b0),
-      .i_norm('0),
-      .i_pre_valid(1'b0),
-      .i_pre('0),
+      .i_norm_valid(norm_valid),
+      .i_norm(norm),
+      .i_pre_valid(pre_valid),
+      .i_pre(pre),
       .o_wr_req_valid(wr_req_valid),
       .o_wr_req(wr_req),
       .i_wr_req_ready(wr_req_ready),
