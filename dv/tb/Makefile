@@ -19,19 +19,23 @@ RTL_ARGS := $(RTL_SV)
 RTL_DEPS := $(RTL_SV)
 endif
 
-TB_SV := $(TB_DIR)/sq_tb_apb.sv $(TB_DIR)/sq_tb_axi_mem.sv $(TB_DIR)/sq_tb_watchdog.sv $(TB_DIR)/sq_tb_top.sv
-TB_C := $(wildcard $(TB_DIR)/*.c)
+TB_SV := $(TB_DIR)/sq_tb_if.sv $(TB_DIR)/sq_tb_pkg.sv $(TB_DIR)/sq_tb_env.sv $(TB_DIR)/sq_tb_axi_mem.sv \
+	$(TB_DIR)/sq_tb_watchdog.sv $(TB_DIR)/sq_tb_top.sv
+TB_INCLUDES := $(wildcard $(TB_DIR)/*.svh)
+# the DPI layer includes the generated DPI header, so Verilator compiles it with the model
+TB_CPP := $(TB_DIR)/sq_tb_dpi.cpp
 MODEL_C := $(wildcard $(MODEL_DIR)/*.c)
 VERILATOR_ROOT ?= $(shell verilator --getenv VERILATOR_ROOT)
-C_INCLUDES := -I$(TB_DIR) -I$(MODEL_DIR) -I$(ROOT)/sw -I$(VERILATOR_ROOT)/include/vltstd
+C_INCLUDES := -I$(MODEL_DIR)
 CFLAGS := -O2 -std=gnu11 -Wall -Wno-unused-function $(C_INCLUDES)
 C_LIB := $(BUILD)/libsq_tb.a
-C_OBJS := $(patsubst $(TB_DIR)/%.c,$(BUILD)/c/tb_%.o,$(TB_C)) $(patsubst $(MODEL_DIR)/%.c,$(BUILD)/c/model_%.o,$(MODEL_C))
+C_OBJS := $(patsubst $(MODEL_DIR)/%.c,$(BUILD)/c/model_%.o,$(MODEL_C))
 
-VFLAGS := --main --exe --timing --assert -O2 --x-assign unique --x-initial unique \
+# user coverage holds the cover points of the test plan
+VFLAGS := --main --exe --timing --assert --coverage-user -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-	--top-module sq_tb_top -j $(JOBS) --Mdir $(OBJ) -o sq_tb_top \
-	-CFLAGS -O2 \
+	--top-module sq_tb_top -j $(JOBS) --Mdir $(OBJ) -o sq_tb_top -I$(TB_DIR) \
+	-CFLAGS -O2 -CFLAGS -I$(MODEL_DIR) \
 	$(DUT_PARAMS) $(EXTRA_VFLAGS)
 
 # a build folder verilated with other parameters is verilated again
@@ -43,9 +47,9 @@ $(shell mkdir -p $(BUILD) && { echo '$(DUT_PARAMS)' | cmp -s - $(PARAMS_STAMP) |
 all: $(SIM)
 
 # the C parts relink without verilating again
-$(OBJ)/Vsq_tb_top.mk: $(RTL_DEPS) $(TB_SV) $(PARAMS_STAMP)
+$(OBJ)/Vsq_tb_top.mk: $(RTL_DEPS) $(TB_SV) $(TB_INCLUDES) $(TB_CPP) $(MODEL_DIR)/sq_model.h $(PARAMS_STAMP)
 	mkdir -p $(OBJ)
-	cd $(ROOT) && verilator $(VFLAGS) $(RTL_ARGS) $(TB_SV) $(C_LIB) > $(BUILD)/build.log 2>&1 || { tail -40 $(BUILD)/build.log; exit 1; }
+	cd $(ROOT) && verilator $(VFLAGS) $(RTL_ARGS) $(TB_SV) $(TB_CPP) $(C_LIB) > $(BUILD)/build.log 2>&1 || { tail -40 $(BUILD)/build.log; exit 1; }
 
 $(SIM): $(OBJ)/Vsq_tb_top.mk $(C_LIB)
 	rm -f $@
@@ -54,12 +58,6 @@ $(SIM): $(OBJ)/Vsq_tb_top.mk $(C_LIB)
 $(C_LIB): $(C_OBJS)
 	rm -f $@
 	ar rcs $@ $^
-
-C_DEPS := $(wildcard $(TB_DIR)/*.h) $(MODEL_DIR)/sq_model.h $(ROOT)/sw/sq_regs.h
-
-$(BUILD)/c/tb_%.o: $(TB_DIR)/%.c $(C_DEPS)
-	@mkdir -p $(dir $@)
-	$(CC) $(CFLAGS) -c $< -o $@
 
 $(BUILD)/c/model_%.o: $(MODEL_DIR)/%.c $(wildcard $(MODEL_DIR)/*.h)
 	@mkdir -p $(dir $@)

@@ -14,9 +14,9 @@ logs=$build/logs
 jobs=${JOBS:-$(nproc)}
 seeds=${SEEDS:-${SEED:-1}}
 
-ci_tests="ul_full ul_full_backpressure smoke regs ul_antennas ul_layers ul_groups ul_symbols ul_ring ul_random ul_zf ul_zero_channel
-  ul_singular desc_invalid admission admission_slot ul_backpressure reset_mid_job abort abort_prefetch disable_prefetch
-  err_sample_read err_sample_write err_record_write err_desc_read err_status_write"
+ci_tests="ul_full ul_full_backpressure smoke regs ul_antennas ul_layers ul_groups ul_symbols ul_ring ul_random ul_zf
+  ul_zero_channel ul_singular desc_invalid admission admission_slot ul_backpressure reset_mid_job abort abort_prefetch
+  disable_prefetch err_sample_read err_sample_write err_record_write err_desc_read err_status_write"
 long_tests="ul_full ul_full_backpressure"
 
 # every test whose jobs stay at N = 8 and L <= 2 on the layout size
@@ -58,17 +58,17 @@ run_one() {
   local test=$1 seed=$2 name=$1
   [ "$multi" -eq 1 ] && name=$test@$seed
   local log=$logs/$name.log
-  "$sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
+  "$sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 +case_dir="$case_dir" \
+    +verilator+coverage+file+"$logs/$name.cov" ${SQ_JOB:+"+job=$SQ_JOB"} ${SQ_ABORT:+"+abort=$SQ_ABORT"} > "$log" 2>&1
   local rc=$?
-  if [ $rc -eq 0 ] && grep -q "^PASS $test " "$log"; then
-    echo "PASS $name $(grep -m1 -o '([0-9]* errors, [0-9]* cycles)' "$log")"
+  if [ $rc -eq 0 ] && grep -q "^PASS $test\b" "$log"; then
+    echo "PASS $name $(grep -m1 -o '([0-9]* errors, [0-9]* cycles)\|[0-9]* passed, [0-9]* failed' "$log")"
   else
     echo "FAIL $name (exit $rc, log $log)"
   fi
 }
 export -f run_one
-export sim logs multi
-export SQ_CASE_DIR=$case_dir
+export sim logs multi root build case_dir
 
 start=$(date +%s)
 results=$(for test in $tests; do for seed in $seeds; do echo "$test $seed"; done; done |

@@ -41,75 +41,37 @@ module sq_tb_axi_mem #(
     input logic i_rready
 );
 
-  import "DPI-C" function void sq_tb_axi_tick(
-    input int port,
-    input bit rst_n,
-    input bit awvalid,
-    input longint awaddr,
-    input int awid,
-    input int awlen,
-    input int awsize,
-    input int awburst,
-    input int awcache,
-    input int awprot,
-    input bit wvalid,
-    input bit [511:0] wdata,
-    input bit [63:0] wstrb,
-    input bit wlast,
-    input bit bready,
-    input bit arvalid,
-    input longint araddr,
-    input int arid,
-    input int arlen,
-    input int arsize,
-    input int arburst,
-    input int arcache,
-    input int arprot,
-    input bit rready,
-    output bit awready,
-    output bit wready,
-    output bit bvalid,
-    output int bid,
-    output int bresp,
-    output bit arready,
-    output bit rvalid,
-    output int rid,
-    output bit [511:0] rdata,
-    output int rresp,
-    output bit rlast
-  );
+  sq_tb_pkg::sq_tb_axi_port port = new(PORT);
 
-  bit awready, wready, bvalid, arready, rvalid, rlast;
-  int bid, bresp, rid, rresp;
-  bit [511:0] rdata;
-  bit [511:0] wdata_wide;
-  bit [ 63:0] wstrb_wide;
+  sq_tb_pkg::request_t aw_request, ar_request;
+  sq_tb_pkg::wbeat_t w_beat;
 
   always_comb begin
-    wdata_wide = '0;
-    wstrb_wide = '0;
-    wdata_wide[DATA_W-1:0] = i_wdata;
-    wstrb_wide[DATA_W/8-1:0] = i_wstrb;
+    aw_request = '{i_awaddr, int'(i_awid), int'(i_awlen), int'(i_awsize), int'(i_awburst),
+                   int'(i_awcache), int'(i_awprot)};
+    ar_request = '{i_araddr, int'(i_arid), int'(i_arlen), int'(i_arsize), int'(i_arburst),
+                   int'(i_arcache), int'(i_arprot)};
+    w_beat = '0;
+    w_beat.data[DATA_W-1:0] = i_wdata;
+    w_beat.strb[DATA_W/8-1:0] = i_wstrb;
+    w_beat.last = i_wlast;
   end
 
   // outputs are registered, so a ready or valid never depends on the block in the same cycle
   always @(posedge i_clk) begin
-    sq_tb_axi_tick(PORT, i_rst_n, i_awvalid, i_awaddr, int'(i_awid), int'(i_awlen), int'(i_awsize),
-                   int'(i_awburst), int'(i_awcache), int'(i_awprot), i_wvalid, wdata_wide,
-                   wstrb_wide, i_wlast, i_bready, i_arvalid, i_araddr, int'(i_arid), int'(i_arlen),
-                   int'(i_arsize), int'(i_arburst), int'(i_arcache), int'(i_arprot), i_rready,
-                   awready, wready, bvalid, bid, bresp, arready, rvalid, rid, rdata, rresp, rlast);
-    o_awready <= awready;
-    o_wready <= wready;
-    o_bvalid <= bvalid;
-    o_bid <= ID_W'(bid);
-    o_bresp <= 2'(bresp);
-    o_arready <= arready;
-    o_rvalid <= rvalid;
-    o_rid <= ID_W'(rid);
-    o_rdata <= rdata[DATA_W-1:0];
-    o_rresp <= 2'(rresp);
-    o_rlast <= rlast;
+    port.tick(i_rst_n, i_awvalid, aw_request, i_wvalid, w_beat, i_bready, i_arvalid, ar_request,
+              i_rready);
+    o_awready <= port.awready;
+    o_wready <= port.wready;
+    o_arready <= port.arready;
+    o_bvalid <= port.out_bvalid;
+    o_bid <= ID_W'(port.out_bid);
+    o_bresp <= 2'(port.out_bresp);
+    o_rvalid <= port.out_rvalid;
+    o_rid <= ID_W'(port.out_rid);
+    o_rdata <= port.out_rdata[DATA_W-1:0];
+    o_rresp <= 2'(port.out_rresp);
+    o_rlast <= port.out_rlast;
   end
 
   // handshake rules on the block side

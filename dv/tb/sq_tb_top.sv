@@ -4,55 +4,23 @@ module sq_tb_top #(
 );
   import sq_pkg::*;
 
-  localparam int PORT_DM = 0;
-  localparam int PORT_M0 = 1;
-  localparam int PORT_M1 = 2;
 
-  localparam int OP_END = 0;
-  localparam int OP_WRITE = 1;
-  localparam int OP_READ = 2;
-  localparam int OP_WAIT = 3;
-  localparam int OP_WAIT_IRQ = 4;
-  localparam int OP_RESET = 5;
-  localparam int OP_RESET_WRITE = 6;
-  localparam int OP_RESET_READ = 7;
-  localparam int OP_WATCHDOG = 8;
-
-  import "DPI-C" context function int sq_tb_start(
-    input string test,
-    input int seed,
-    input int dim
-  );
-  import "DPI-C" context function void sq_tb_step(
-    input  int rdata,
-    input  int err,
-    input  int waits,
-    output int op,
-    output int addr,
-    output int data,
-    output int arg
-  );
-  import "DPI-C" function void sq_tb_set_cycle(
-    input longint cycle,
-    input bit irq
-  );
-  import "DPI-C" function int sq_tb_finish(input string reason);
+  import sq_tb_pkg::*;
+  import sq_tb_env_pkg::*;
 
   logic clk = 1'b0;
   logic rst_n;
   longint unsigned cycle = 0;
-  longint unsigned watchdog_at = 64'd2_000_000;
 
   always #1 clk = ~clk;
 
-  // apb
-  logic psel, penable, pwrite;
-  logic [APB_ADDR_W-1:0] paddr;
-  logic [APB_DATA_W-1:0] pwdata, prdata;
-  logic [APB_DATA_W/8-1:0] pstrb;
-  logic [2:0] pprot;
-  logic pready, pslverr;
   logic irq;
+
+  // apb, reset and interrupt as the test sequences see them
+  sq_tb_apb_if apb_bus (.i_clk(clk));
+  sq_tb_sys_if sys_bus (.i_clk(clk));
+  assign rst_n = sys_bus.rst_n;
+  assign sys_bus.irq = irq;
 
   // dm
   logic [DESC_ID_W-1:0] dm_awid, dm_arid, dm_bid, dm_rid;
@@ -97,16 +65,16 @@ module sq_tb_top #(
   ) u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
-      .i_psel(psel),
-      .i_penable(penable),
-      .i_pwrite(pwrite),
-      .i_paddr(paddr),
-      .i_pwdata(pwdata),
-      .i_pstrb(pstrb),
-      .i_pprot(pprot),
-      .o_prdata(prdata),
-      .o_pready(pready),
-      .o_pslverr(pslverr),
+      .i_psel(apb_bus.psel),
+      .i_penable(apb_bus.penable),
+      .i_pwrite(apb_bus.pwrite),
+      .i_paddr(apb_bus.paddr),
+      .i_pwdata(apb_bus.pwdata),
+      .i_pstrb(apb_bus.pstrb),
+      .i_pprot(apb_bus.pprot),
+      .o_prdata(apb_bus.prdata),
+      .o_pready(apb_bus.pready),
+      .o_pslverr(apb_bus.pslverr),
       .o_dm_awid(dm_awid),
       .o_dm_awaddr(dm_awaddr),
       .o_dm_awlen(dm_awlen),
@@ -207,20 +175,6 @@ module sq_tb_top #(
       .i_m1_rlast(m1_rlast),
       .i_m1_rvalid(m1_rvalid),
       .o_irq(irq)
-  );
-
-  sq_tb_apb u_apb (
-      .i_clk(clk),
-      .o_psel(psel),
-      .o_penable(penable),
-      .o_pwrite(pwrite),
-      .o_paddr(paddr),
-      .o_pwdata(pwdata),
-      .o_pstrb(pstrb),
-      .o_pprot(pprot),
-      .i_prdata(prdata),
-      .i_pready(pready),
-      .i_pslverr(pslverr)
   );
 
   sq_tb_axi_mem #(
@@ -352,95 +306,52 @@ module sq_tb_top #(
   sq_tb_watchdog u_watchdog (
       .i_clk  (clk),
       .i_cycle(cycle),
-      .i_limit(watchdog_at)
+      .i_limit(sys_bus.watchdog_at)
   );
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    sq_tb_set_cycle(cycle, irq);
+    sq_tb_pkg::cycle = cycle + 1;
   end
 
   // reset pins checked from the second reset edge
   logic rst_seen;
   always @(posedge clk) begin
     rst_seen <= !rst_n;
-    if (!rst_n && rst_seen && (pready || irq)) $error("pready or irq high during reset");
+    if (!rst_n && rst_seen && (apb_bus.pready || irq)) fail("pready or irq high during reset");
   end
 
-  task automatic hold_reset(input int cycles);
-    rst_n = 1'b0;
-    u_apb.idle();
-    repeat (cycles) @(negedge clk);
-    rst_n = 1'b1;
-  endtask
-
-  // main loop serving the test coroutine
   initial begin
-    string test;
+    string name;
     int seed;
-    int op, addr, data, arg;
-    int rdata, err, waits;
-    int count;
-
-    rst_n = 1'b0;
-    u_apb.idle();
-    if (!$value$plusargs("test=%s", test)) test = "smoke";
+    bit found;
+    sq_tb_env env;
+    sys_bus.rst_n = 1'b0;
+    sys_bus.watchdog_at = 64'd2_000_000;
+    env = new(sys_bus, apb_bus, D);
+    env.apb.idle();
+    if (!$value$plusargs("test=%s", name)) name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (sq_tb_start(test, seed, D) != 0) begin
-      void'(sq_tb_finish("unknown test"));
-      $fatal(1, "unknown test %s", test);
-    end
+    test_name = name;
+    cover_init();
+    $display("test %s seed %0d D %0d", name, seed, D);
     @(negedge clk);
-    rdata = 0;
-    err   = 0;
-    waits = 0;
-    forever begin
-      sq_tb_step(rdata, err, waits, op, addr, data, arg);
-      if (op == OP_END) break;
-      rdata = 0;
-      err   = 0;
-      waits = 0;
-      case (op)
-        OP_WRITE: begin
-          u_apb.access(1'b1, APB_ADDR_W'(addr), data, 4'(arg));
-          err   = int'(u_apb.last_err);
-          waits = u_apb.last_waits;
-        end
-        OP_READ: begin
-          u_apb.access(1'b0, APB_ADDR_W'(addr), 0, 4'h0);
-          rdata = u_apb.last_rdata;
-          err   = int'(u_apb.last_err);
-          waits = u_apb.last_waits;
-        end
-        OP_WAIT: repeat (arg) @(negedge clk);
-        OP_WAIT_IRQ: begin
-          count = 0;
-          while (!irq && count < arg) begin
-            @(negedge clk);
-            count++;
-          end
-          rdata = irq ? count : -1;
-        end
-        OP_RESET: hold_reset(arg);
-        OP_RESET_WRITE: begin
-          hold_reset(arg);
-          u_apb.access(1'b1, APB_ADDR_W'(addr), data, 4'hf);
-          err   = int'(u_apb.last_err);
-          waits = u_apb.last_waits;
-        end
-        OP_RESET_READ: begin
-          hold_reset(arg);
-          u_apb.access(1'b0, APB_ADDR_W'(addr), 0, 4'h0);
-          rdata = u_apb.last_rdata;
-          err   = int'(u_apb.last_err);
-          waits = u_apb.last_waits;
-        end
-        OP_WATCHDOG: watchdog_at = cycle + longint'(unsigned'(arg));
-        default: $fatal(1, "bad test operation %0d", op);
-      endcase
+    env.run_test(name, found);
+    if (!found) begin
+      $display("unknown test %s", name);
+      env.list_tests();
+      void'(finish_test("unknown test"));
+      $fatal(1, "unknown test %s", name);
     end
-    if (sq_tb_finish("") != 0) $fatal(1, "test %s failed", test);
+    if (finish_test("") != 0) $fatal(1, "test %s failed", name);
     $finish;
+  end
+  // an assertion in the design ends the simulation without a verdict from the test
+  final begin
+    if (!reported) begin
+      reported = 1'b1;
+      $display("FAIL %s (simulation stopped at cycle %0d before the test ended)", test_name, cycle);
+    end
   end
 
 endmodule
