@@ -73,11 +73,11 @@ def main():
         closing = [m for m in map(CLOSING.match, lines) if m]
         # a suite without a closing line, or with a non-zero exit and no failing case, fails whole
         suite_ok = code == 0 and bool(closing)
-        if suite == "tb":
+        if suite in ("tb", "tb4"):
             for name, ok in cases:
-                results.append(("tb:" + name, ok))
+                results.append((suite + ":" + name, ok))
             if not cases or (code != 0 and all(ok for _, ok in cases)):
-                results.append(("tb", False))
+                results.append((suite, False))
         else:
             results.append((suite, suite_ok))
         print("suite %-6s exit %d in %4.0f s, log %s" % (suite, code, seconds,

@@ -16,12 +16,18 @@ seeds=${SEEDS:-${SEED:-1}}
 
 ci_tests="ul_full ul_full_backpressure smoke regs ul_antennas ul_layers ul_groups ul_symbols ul_ring ul_random ul_zf
   ul_zero_channel ul_singular desc_invalid admission admission_slot ul_backpressure reset_mid_job abort abort_prefetch
-  disable_prefetch err_sample_read err_sample_write err_record_write err_desc_read err_status_write"
+  disable_prefetch err_sample_read err_sample_write err_record_write err_desc_read err_status_write
+  ul_identical_zf ul_layers_one ul_square_8x8_zf ul_zero_group ul_weak_rayleigh ul_singular_batch abort_retry
+  err_record_unmapped"
 long_tests="ul_full ul_full_backpressure"
 
-# every test whose jobs stay at N = 8 and L <= 2 on the layout size
+# tests listed in the known issues run in the full list only, so that the mutant runs, which use
+# the ci list, never count a known failure as a kill
+known_tests="ul_phase_counters"
+
+# every test whose jobs stay at N = 8 and L <= 2 on the layout size, and the reference shape
 d4_tests="smoke regs ul_symbols desc_invalid admission admission_slot reset_mid_job abort abort_prefetch disable_prefetch
-  err_sample_read err_sample_write err_record_write err_desc_read err_status_write"
+  err_sample_read err_sample_write err_record_write err_desc_read err_status_write d4_ul_64x8"
 
 case_dir=$root/dv/tests/cases/top
 for file in "$case_dir"/*.txt; do
@@ -31,7 +37,7 @@ done
 case "$list" in
   ci) tests=$ci_tests ;;
   long) tests=$long_tests ;;
-  all) tests="$ci_tests" ;;
+  all) tests="$ci_tests $known_tests" ;;
   d4) tests=$d4_tests ;;
   *) tests="$*" ;;
 esac

@@ -1291,11 +1291,14 @@
       run_one(v[0], v[1], v[2], v[3], v[4], v[5], v[6], spec);
     endtask
 
+    `include "sq_tb_corner.svh"
+
     function automatic void list_tests();
       $display("smoke regs ul_full ul_full_backpressure ul_antennas ul_layers ul_groups ul_symbols ul_ring");
       $display("ul_random ul_zf ul_zero_channel ul_singular desc_invalid admission admission_slot");
       $display("ul_backpressure reset_mid_job abort abort_prefetch disable_prefetch err_sample_read");
       $display("err_sample_write err_record_write err_desc_read err_status_write job abort_one case_NAME");
+      list_corner_tests();
     endfunction
 
     task automatic run_test(input string name, output bit found);
@@ -1332,6 +1335,6 @@
         "abort_one": test_abort_one();
         default:
         if (name.len() > 5 && name.substr(0, 4) == "case_") test_case_file(name.substr(5, name.len() - 1));
-        else found = 1'b0;
+        else run_corner_test(name, found);
       endcase
     endtask
