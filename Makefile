@@ -7,7 +7,7 @@ RTL_F := rtl/sq_top.f
 RTL_D4_F := rtl/sq_top_d4.f
 VLT_WAIVERS := rtl/sq_lint.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants sinr gj-sweep fpu-sweep synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants sinr sinr-rtl gj-sweep fpu-sweep synth pnr clean
 
 all: lint test elab
 
@@ -37,6 +37,10 @@ mutants:
 # measurements outside the per-landing checks
 sinr:
 	python3 dv/scripts/sinr_accuracy.py --draws 1000
+
+sinr-rtl:
+	$(MAKE) -s -C dv/tb BUILD=$(abspath $(BUILD))/tb JOBS=2
+	python3 dv/scripts/sinr_rtl.py --draws 1000 --sim $(abspath $(BUILD))/tb/obj/sq_tb_top --work $(abspath $(BUILD))/sinr_rtl
 
 gj-sweep:
 	$(MAKE) -C dv/gj sweep

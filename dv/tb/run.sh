@@ -14,7 +14,7 @@ logs=$build/logs
 jobs=${JOBS:-$(nproc)}
 seeds=${SEEDS:-${SEED:-1}}
 
-ci_tests="ul_full ul_full_backpressure smoke regs ul_antennas ul_layers ul_groups ul_symbols ul_ring ul_random ul_zf
+ci_tests="ul_full ul_full_backpressure sinr_rtl smoke regs ul_antennas ul_layers ul_groups ul_symbols ul_ring ul_random ul_zf
   ul_zero_channel ul_singular desc_invalid admission admission_slot ul_backpressure reset_mid_job abort abort_prefetch
   disable_prefetch err_sample_read err_sample_write err_record_write err_desc_read err_status_write
   ul_identical_zf ul_layers_one ul_square_8x8_zf ul_zero_group ul_weak_rayleigh ul_singular_batch abort_retry
@@ -64,9 +64,15 @@ run_one() {
   local test=$1 seed=$2 name=$1
   [ "$multi" -eq 1 ] && name=$test@$seed
   local log=$logs/$name.log
-  "$sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 +case_dir="$case_dir" \
-    +verilator+coverage+file+"$logs/$name.cov" ${SQ_JOB:+"+job=$SQ_JOB"} ${SQ_ABORT:+"+abort=$SQ_ABORT"} > "$log" 2>&1
-  local rc=$?
+  local rc
+  if [ "$test" = sinr_rtl ]; then
+    python3 "$root/dv/scripts/sinr_rtl.py" --draws "${SINR_DRAWS:-20}" --sim "$sim" --work "$build/sinr_rtl" > "$log" 2>&1
+    rc=$?
+  else
+    "$sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 +case_dir="$case_dir" \
+      +verilator+coverage+file+"$logs/$name.cov" ${SQ_JOB:+"+job=$SQ_JOB"} ${SQ_ABORT:+"+abort=$SQ_ABORT"} > "$log" 2>&1
+    rc=$?
+  fi
   if [ $rc -eq 0 ] && grep -q "^PASS $test\b" "$log"; then
     echo "PASS $name $(grep -m1 -o '([0-9]* errors, [0-9]* cycles)\|[0-9]* passed, [0-9]* failed' "$log")"
   else
