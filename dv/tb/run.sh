@@ -66,7 +66,7 @@ run_one() {
   local log=$logs/$name.log
   local rc
   if [ "$test" = sinr_rtl ]; then
-    python3 "$root/dv/scripts/sinr_rtl.py" --draws "${SINR_DRAWS:-20}" --sim "$sim" --work "$build/sinr_rtl" > "$log" 2>&1
+    python3 "$root/dv/scripts/sinr_rtl.py" --draws "${SINR_DRAWS:-20}" --sim "$sim" --work "$build/$name" > "$log" 2>&1
     rc=$?
   else
     "$sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 +case_dir="$case_dir" \

@@ -300,9 +300,10 @@
       read_err_addr(addr);
       if (code != 32'(CH_REC_WRITE | (RESP_DECERR << ERR_RESP_SHIFT)))
         fail($sformatf("unmapped records: ERR_CODE 0x%0h", code));
-      if (addr != job.rec + REC_BYTES * 200)
-        fail($sformatf("unmapped records: ERR_ADDR 0x%0h, record of group 200 at 0x%0h", addr,
-                       job.rec + REC_BYTES * 200));
+      // write responses return in any order across ids, so the first error need not be group 200's
+      if (err_events.size() == 0 || err_events[0].addr != addr || addr < job.rec + REC_BYTES * 200)
+        fail($sformatf("unmapped records: ERR_ADDR 0x%0h, first error response for 0x%0h, record of group 200 at 0x%0h",
+                       addr, err_events.size() != 0 ? err_events[0].addr : 0, job.rec + REC_BYTES * 200));
       wait_idle(5000, waited);
       if (waited < 0) fail("unmapped records: STATUS.IDLE not set");
       void'(sb_check_terminated(job, STATUS_BUS_ERROR, 1'b1));

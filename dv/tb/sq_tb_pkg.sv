@@ -1383,7 +1383,7 @@ package sq_tb_pkg;
       end
     endfunction
 
-    // the oldest entry of an id goes first, so order plane_offset an id holds
+    // the oldest entry of an id goes first, so order within an id holds
     function automatic bit first_of_id(ref burst_t list[$], input int at);
       for (int i = 0; i < at; i++) if (list[i].id == list[at].id) return 1'b0;
       return 1'b1;
