@@ -300,15 +300,64 @@ relative to that filter stays below 0.1 dB. Results with ``--levels=-7,-8,-9`` (
      - -3.05 dB
      - 8,000 of 8,000
 
+Post-detection SINR on the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/scripts/sinr_rtl.py`` measures the same figure on the RTL. It draws the channels of
+``sinr_accuracy.py`` (same seeds, 64 x 8, rms 2^-6 and 2^-2, sigma^2 for 30 dB SNR) and writes
+them as a case file under the build folder, one draw per group of an uplink MMSE job (G = 1,
+S = 6, up to 250 groups per job), with samples that let the block's filter be read back from
+its outputs. The testbench runs the jobs through the RTL with the scoreboard on
+(``+test=case_sinr_rtl``) and dumps every line the block wrote. The script reads the filter back
+from the outputs and computes the SINR of every layer against the unrounded double-precision
+channel as above. The reference is NumPy's double-precision MMSE SINR. Every layer more than
+0.1 dB off is printed with its draw and seed, and the check fails on any miss, on a failed
+simulation and on a missing output word.
+
+``make sinr-rtl`` runs 1,000 draws per level. CI runs 20 draws per level as the test
+``sinr_rtl`` of the top-level suite.
+
+Each resource element ``e`` (``e < 64``) of a group holds row ``e`` of a 64 x 64 Hadamard
+matrix times an amplitude ``A`` on the 64 antennas. ``A`` is the largest value up to 0x7fff for
+which the double-precision unbiased MMSE filter of the draw keeps every output below 7 in
+magnitude, so no output saturates and the outputs use as many of their bits as possible. The
+filter follows as ``W = X Had 2^15 / (64 A)``, where ``X`` holds the outputs of the 64 elements.
+Probing one antenna at a time does not work at rms 2^-2: the outputs are then only a few
+hundred LSB, and their rounding alone costs up to 0.14 dB. A draw with a saturated output counts
+as a failure.
+
+Results of ``make sinr-rtl`` (1,000 draws per level, seed 2024, about 3.5 minutes, bit-exact
+against the model on all 2,000 groups):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel RMS
+     - Mean deviation
+     - Worst deviation
+     - Layers beyond 0.1 dB
+   * - 2^-6
+     - -0.022 dB
+     - -0.060 dB
+     - 0 of 8,000
+   * - 2^-2
+     - -0.003 dB
+     - -0.011 dB
+     - 0 of 8,000
+
+The RTL meets the requirement at both levels, with the same draws and nearly the same figures as
+the model's 16-bit filter above.
+
 Testbench
 ---------
 
-The top-level testbench runs ``sq_top`` at its default parameters in Verilator with assertions
-on and a random initial state. The test sequences and the software driver are C code. A test runs
-as a coroutine of the simulator: every register access, wait or reset that it asks for is carried
-out by the SystemVerilog main loop in ``sq_tb_top``, which then resumes the test. This takes the
-place of exported tasks that consume time, which Verilator does not support. All system memory is
-one sparse byte memory in C that the three AXI memory models and the reference model share.
+The top-level testbench runs ``sq_top`` in Verilator with assertions on and a random initial
+state. It is written in SystemVerilog with plain classes, queues and tasks. The test sequences,
+the APB driver, the AXI memory models and the scoreboard are SystemVerilog, and only the
+reference model and a thin DPI layer around it are C. System memory is one sparse memory of
+64-byte lines with a write count per byte, shared by the three AXI memory models, the tests and
+the scoreboard. The reference model reads it through an exported function and writes into a
+second sparse memory that holds the expected bytes.
 
 .. list-table::
    :header-rows: 1
@@ -317,22 +366,31 @@ one sparse byte memory in C that the three AXI memory models and the reference m
    * - File
      - Content
    * - ``sq_tb_top.sv``
-     - Clock, reset, the block, the main loop serving the test, reset pin checks.
-   * - ``sq_tb_apb.sv``
-     - APB bus-functional model.
-   * - ``sq_tb_axi_mem.sv``, ``sq_tb_axi.c``
-     - AXI memory model, one instance per manager, with its protocol checks.
+     - Clock, reset, the block, the memory models, reset pin checks and the test start.
+   * - ``sq_tb_if.sv``
+     - The APB interface and the reset, interrupt and watchdog signals seen by the tests.
+   * - ``sq_tb_pkg.sv``
+     - Register offsets and fields written from the interface chapter, the sparse memory, the
+       job class (descriptor encoding, memory layout and admission cost), error injection, the
+       write log, the scoreboard, the APB driver, the cover groups and the AXI memory model
+       class.
+   * - ``sq_tb_env.sv``, ``sq_tb_tests.svh``, ``sq_tb_corner.svh``
+     - The environment class: register and ring driver tasks and the test sequences.
+   * - ``sq_tb_axi_mem.sv``
+     - AXI memory model wrapper, one instance per manager, with its hold assertions.
    * - ``sq_tb_watchdog.sv``
      - Cycle watchdog.
-   * - ``sq_tb_mem.c``
-     - Sparse memory with a per-byte write count, error injection ranges.
-   * - ``sq_driver.c``
-     - Driver on the register header ``sw/sq_regs.h``: ring set-up, descriptor encoding and
-       posting, RING_HEAD, interrupt wait, status and error registers.
-   * - ``sq_tb_sb.c``
-     - Job layout in memory, admission cost, scoreboard.
-   * - ``sq_tb_tests.c``, ``sq_tb_cosim.c``
-     - Test sequences and the coroutine glue.
+   * - ``sq_tb_dpi.cpp``
+     - DPI layer of the reference model: job run, cost and reset.
+
+The tests, the drivers and the scoreboard are class methods rather than module tasks or package
+functions. Verilator copies a module task or package function into every caller, and with the
+test sequences as module tasks the generated code grew past 5 MB and took most of the build to
+compile.
+
+A job is built as a ``sq_tb_job`` object. Its memory layout places the antenna-side array (y in
+UL, z in DL) and the layer-side array (x in UL, s in DL) by direction, and the scoreboard finds
+the outputs of a group on either side, so a DL job can be carried once the model runs one.
 
 APB
 ~~~
@@ -342,8 +400,7 @@ at the rising edge, so the block never sees an input in transition. Each access 
 setup phase, and PPROT and the unused PWDATA of a read are random. The driver checks that
 ``o_pready`` rises in the second cycle of the access phase and that ``o_pslverr`` is low, except
 where a test expects an error. A reset followed by an access in the first cycle after
-``i_rst_n`` rises is one operation of the main loop, so the setup phase coincides with the first
-cycle out of reset.
+``i_rst_n`` rises is one task, so the setup phase coincides with the first cycle out of reset.
 
 AXI memory models
 ~~~~~~~~~~~~~~~~~
@@ -423,6 +480,46 @@ responses of its group's outputs. A DONE record and its group's outputs match th
 record of a group that did not run holds only its index, status and tag, and no byte outside the
 model's footprint is written.
 
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are cover groups in ``sq_tb_pkg.sv``, with plain crosses only. The
+simulator is built with ``--coverage-user``, and every run writes its counts to
+``build/tb/logs/NAME.cov``. Verilator's ``get_coverage()`` returns 0, so coverage is read from
+these files, for example with ``verilator_coverage --write merged.dat build/tb/logs/*.cov``.
+Coverage is collected but not yet held to a figure, and no exclusion is written yet. In the merged
+files of the full list at seeds 1 to 5, 207 of the 269 bins are hit. Some of the others cannot be
+hit today: the DL, RZF and L above 8 bins (the downlink is not built), G = 1 with a partial last
+group, and a descriptor read error other than before the first record or a status write error
+other than after the last. The rest (for example an abort after the last record, a retry under
+MMSE, a second pivot failure after a retry, and some stall states of the B and R channels) need
+new stimulus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Group
+     - Cover points and sampling
+     - Crosses
+   * - ``cg_job``
+     - Direction, mode, N, L (1 to 8 each, above 8), G, partial last group and S (1, 2 to 6,
+       7 to 11, 12, 13, 14) of every posted job that passes the field checks.
+     - mode x N, mode x L, N x L, G x partial last group
+   * - ``cg_group``
+     - Mode and each record flag (RETRIED, SINGULAR, REF_FLOOR, LAYER_FLOOR, SINR_SAT) of every
+       group of a DONE job.
+     - mode x RETRIED, RETRIED x SINGULAR, mode x REF_FLOOR
+   * - ``cg_outcome``
+     - Status code, termination cause (abort or the bus error channel, none for a job that
+       completed) and the phase it hit, seen as the records in memory when the abort was written
+       or the error returned (before the first record, between records, after the last).
+     - cause x phase
+   * - ``cg_bus``
+     - Port, channel (AW, W, AR, R, B), handshake state (transfer, valid held without ready) and
+       the bus setting of the test, every cycle in which a valid is high.
+     - port x channel x state, channel x state x setting
+
 Reset, watchdog and random state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -447,22 +544,31 @@ Running
 The RTL file list is ``rtl/sq_top.f``. Each test is one simulator run with ``+test=NAME`` and
 ``+seed=N`` (default 1, or ``SEED`` in the environment of ``run.sh``), and its log is kept in
 ``build/tb/logs``. With a list of seeds in ``SEEDS`` every test runs once per seed, and its
-verdict and log are named ``NAME@SEED``. A test prints ``PASS`` or ``FAIL`` with its error and cycle counts, and the run
-ends with ``N passed, N failed`` and fails when any test fails or prints no verdict. Tests run in
-parallel on all cores. Every committed case file in ``dv/tests/cases/top`` is also run as a test
-named ``case_<file name>``. The full uplink job simulates in 10 to 16 seconds, so the CI subset
-holds every test, and ``make -C dv/tb long`` runs the two full jobs alone.
+verdict and log are named ``NAME@SEED``. A test prints ``PASS`` or ``FAIL`` with its error and
+cycle counts, and the run ends with ``N passed, N failed`` and fails when any test fails or
+prints no verdict. Tests run in parallel on all cores, or on ``JOBS`` of them. Every committed
+case file in ``dv/tests/cases/top`` is also run as a test named ``case_<file name>``.
+
+The ``ci`` list holds every test except those listed as known issues, which only ``all`` adds,
+because the mutant runs use ``ci`` and must not count a known failure as a kill. ``make test``
+runs ``all``, and ``make -C dv/tb long`` runs the two full jobs alone.
 
 To reproduce a failure on one uplink job, the test ``job`` runs the job given in the environment
-variable ``SQ_JOB`` as ``mode,N,L,first,last,G,S`` (for example ``SQ_JOB=0,8,4,0,1,1,1``). The
-layout of every job (base addresses and strides) is printed in the log. Likewise ``abort_one``
-aborts the ``abort`` test's job once record ``r`` is in memory and ``d`` more cycles have passed,
-with ``SQ_ABORT=r,d`` (``r = -1`` aborts ``d`` cycles after STATUS.BUSY is read). 
-The layout size D = 4 supports N = 8 with L of 1 or 2 only, so ``run.sh d4`` runs the tests whose
-jobs fit that scope: ``smoke``, ``regs``, ``ul_symbols``, ``desc_invalid``, ``admission``,
-``admission_slot``, ``reset_mid_job``, ``abort``, ``abort_prefetch``, ``disable_prefetch`` and the
-five ``err_*`` tests. The testbench passes D to the tests, which then use N = 8 and L = 2 where
-they use N = 16 and L = 4 at D = 16, and ``admission_slot`` leaves out its inversion-bound jobs.
+variable ``SQ_JOB`` as ``mode,N,L,first,last,G,S`` (for example ``SQ_JOB=0,8,4,0,1,1,1``), which
+``run.sh`` passes to the simulator as ``+job=``. The layout of every job (base addresses and
+strides) is printed in the log. Likewise ``abort_one`` aborts the ``abort`` test's job once
+record ``r`` is in memory and ``d`` more cycles have passed, with ``SQ_ABORT=r,d`` (``+abort=``,
+and ``r = -1`` aborts ``d`` cycles after STATUS.BUSY is read). The test ``sinr_rtl`` is not a
+simulator run of its own: ``run.sh`` starts ``dv/scripts/sinr_rtl.py``, which runs the simulator
+once with ``+test=case_sinr_rtl`` on the case file it wrote, and takes that script's verdict.
+
+At the layout size D = 4 the array does not yet run every shape, so ``run.sh d4`` runs the tests
+whose jobs stay at N = 8 and L <= 2 (``smoke``, ``regs``, ``ul_symbols``, ``desc_invalid``,
+``admission``, ``admission_slot``, ``reset_mid_job``, ``abort``, ``abort_prefetch``,
+``disable_prefetch`` and the five ``err_*`` tests) and ``d4_ul_64x8``, one 64 x 8 job of four
+groups, which is listed as a known issue until the array runs that shape. The testbench passes D to the tests, which then use N = 8 and L = 2
+where they use N = 16 and L = 4 at D = 16, and ``admission_slot`` leaves out its
+inversion-bound jobs.
 The command builds its own simulator with ``make -C dv/tb BUILD=build/tb4 DUT_PARAMS=-GD=4``
 (``BUILD`` in the environment selects another folder). A build folder records its parameters and
 is verilated again when they change.
@@ -580,6 +686,50 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
    * - ``case_*``
      - The committed case files, in batches of up to 15 jobs.
      - Scoreboard, model status against the file.
+   * - ``ul_identical_zf``
+     - ZF 32 x 4 over five groups with two identical user columns in the middle group, between
+       two ordinary MMSE jobs.
+     - Scoreboard, CNT_RETRY advanced by exactly one, record flags RETRIED alone on that group
+       and none elsewhere, positive loading in its record, status flags RETRIED.
+   * - ``ul_layers_one``
+     - L = 1 at N = 64 (G = 2 with a partial last group), N = 8 (ZF) and N = 32 (ZF, G = 4),
+       between two ordinary jobs.
+     - Scoreboard, record SINR words of layers 1 to 15 zero.
+   * - ``ul_square_8x8_zf``
+     - Two 8 x 8 ZF jobs (Rayleigh channel at rms 2^-3, and the default fill with G = 2),
+       between two ordinary jobs.
+     - Scoreboard.
+   * - ``ul_zero_group``
+     - Group 3 of seven (16 x 4) and of five (64 x 8) all zero, under MMSE and ZF.
+     - Scoreboard, ZF flags REF_FLOOR and SINGULAR, MMSE flag LAYER_FLOOR with every layer in
+       the floor mask, zero outputs, no retry, no flag on the other groups.
+   * - ``ul_weak_rayleigh``
+     - 64 x 8 MMSE and ZF, twelve Rayleigh groups at rms 2^-6 / 31.6 (30 dB below nominal).
+     - Scoreboard, no record flag, no retry.
+   * - ``ul_singular_batch``
+     - ZF 16 x 8 over 24 groups with group 11 singular, so later groups hold every matrix slot
+       while it retries.
+     - Scoreboard, one retry, RETRIED on group 11 alone.
+   * - ``ul_phase_counters``
+     - 64 x 8 MMSE over ten groups with S = 12 and no bus latency or backpressure.
+     - CNT_GRAM, CNT_FILTER and CNT_DETECT equal the Gram, filter and apply columns of the
+       admission table, and their sum the job's cost.
+   * - ``abort_retry``
+     - ZF 16 x 4 over 24 groups, identical columns from group 4 on, abort as soon as CNT_RETRY
+       moves, then a ZF job with a retry.
+     - Termination invariants, status ABORTED, ENABLE cleared, IDLE, RETRIED on every DONE group
+       from 4 on, the next job by scoreboard.
+   * - ``err_record_unmapped``
+     - 8 x 2 over 220 groups with DECERR on the record area from group 200 on, then a clean
+       job.
+     - Exactly one record burst per group, status BUS_ERROR, ERR_CODE channel 4 and ERR_ADDR at
+       the record of group 200, records 0 to 199 DONE, every output by the model, RING_TAIL.
+   * - ``sinr_rtl``
+     - ``dv/scripts/sinr_rtl.py`` with 20 draws per channel level (see Accuracy).
+     - Bit-exact scoreboard of the jobs, SINR within 0.1 dB of double precision.
+   * - ``d4_ul_64x8`` (D = 4 only)
+     - 64 x 8 MMSE over four groups with S = 2.
+     - Scoreboard.
 
 Planned tests
 ~~~~~~~~~~~~~
@@ -600,17 +750,18 @@ built or the check is not written.
      - The column scale within 0.1 dB of double precision with the same loading.
    * - An uplink-to-downlink switch under output backpressure
      - Both jobs complete in order with nothing lost.
-   * - Abort during a retry
-     - One record per group in order, status ABORTED, within a bounded number of cycles.
-   * - Per-phase counters against the admission cost
-     - On a stall-free job the counters equal the cost of the admission formula.
 
 Results
 ~~~~~~~
 
-The whole suite (34 tests) runs in about 35 seconds on 8 cores once the simulator is built, most of
-it in the two full jobs, and the build takes 2 to 5 minutes. Every test passes at seeds 1 to 5
-(170 runs in about 100 seconds), and the D = 4 list (15 tests) passes in a few seconds. In both
+The full list (44 tests) runs in 25 to 65 seconds with three simulations in parallel, depending
+on the load of the machine, most of it in the two full jobs and ``case_descriptors``. The build takes about
+10 minutes there, most of it compiling the block. Every test passes at seed 1 except
+``ul_phase_counters``, which is listed as a known issue: on the stall-free 64 x 8 job CNT_FILTER
+counts 384 cycles and CNT_DETECT 2,953, where the admission table gives 400 and 2,880 (CNT_GRAM
+matches at 320). At seeds 1 to 5 every other test passes (220 runs in about 4.5 minutes). The
+D = 4 list (16 tests) passes except ``d4_ul_64x8``, which stops on the array's
+``shape_supported`` assertion because the array does not yet run every shape at D = 4. In both
 prefetch tests the descriptor of B had been read before the abort or the disable at every seed.
 
 The reference uplink job gives the following cycle counts. JOB_CYCLES is read from the block, and
@@ -626,48 +777,48 @@ status match the model bit for bit in every run.
      - Testbench count
    * - ``ul_full``
      - 1
-     - 101,055
-     - 101,096
+     - 101,202
+     - 101,311
    * - ``ul_full``
      - 2
-     - 101,891
-     - 102,058
+     - 101,550
+     - 101,623
    * - ``ul_full``
      - 3
-     - 101,710
-     - 101,890
+     - 101,548
+     - 101,629
    * - ``ul_full``
      - 4
-     - 101,360
-     - 101,395
+     - 101,441
+     - 101,659
    * - ``ul_full``
      - 5
-     - 101,888
-     - 102,058
+     - 101,498
+     - 101,635
    * - ``ul_full_backpressure``
      - 1
-     - 125,754
-     - 125,797
+     - 126,223
+     - 126,332
    * - ``ul_full_backpressure``
      - 2
-     - 125,668
-     - 125,836
+     - 125,685
+     - 125,757
    * - ``ul_full_backpressure``
      - 3
-     - 125,356
-     - 125,536
+     - 126,226
+     - 126,307
    * - ``ul_full_backpressure``
      - 4
-     - 125,562
-     - 125,597
+     - 125,563
+     - 125,782
    * - ``ul_full_backpressure``
      - 5
-     - 124,811
-     - 124,981
+     - 125,543
+     - 125,683
 
 Under latency alone the job finishes within the target of 110,592 cycles with about 8% to spare.
 With the default backpressure added (ready and valid on 70% of cycles), which limits each sample
-manager to 0.7 beats per cycle, it takes about 13% more than the target.
+manager to 0.7 beats per cycle, it takes about 14% more than the target.
 
 Mutants
 -------
