@@ -34,9 +34,11 @@ package sq_tb_env_pkg;
     task automatic expect_slverr(input bit [11:0] addr, input bit write);
       bit err;
       bit [31:0] value = 0;
+      string kind;
       if (write) apb_write(addr, 32'hffff_ffff, 4'hf, err);
       else apb_read(addr, value, err);
-      if (!err) fail($sformatf("apb %s 0x%03h: pslverr expected", write ? "write" : "read", addr));
+      kind = write ? "write" : "read";
+      if (!err) fail($sformatf("apb %s 0x%03h: pslverr expected", kind, addr));
       if (!write && value != 0) fail($sformatf("apb read 0x%03h: unmapped read returned 0x%08h", addr, value));
     endtask
 

@@ -874,6 +874,7 @@
       longint unsigned a_inv, b_inv, c_inv, a_array, b_array, c_array, pair, entry, start, irq_at;
       bit [31:0] slot_len, irq_status, a_status, value;
       bit [7:0] raw[64];
+      string action;
       int tail, size, fetched, done, seen, reads;
       longint waited;
       set_watchdog(3000000);
@@ -923,8 +924,9 @@
       end
       if (fetched == 0) info($sformatf("%s: B was not fetched while A ran", label));
       wait_cycles(60);
-      info($sformatf("%s: %s after %0d records of A, B fetched %0d times", label,
-                     use_abort ? "abort" : "ENABLE cleared", records_written(a), fetched));
+      action = use_abort ? "abort" : "ENABLE cleared";
+      info($sformatf("%s: %s after %0d records of A, B fetched %0d times", label, action,
+                     records_written(a), fetched));
       if (use_abort) request_abort();
       else enable(1'b0);
 
@@ -1241,7 +1243,13 @@
           int count;
           if ($sscanf(line, "mem %h %s", addr, text) != 2) fail("case: bad mem line");
           count = hex_bytes(text, bytes);
-          for (int i = 0; i < count; i++) memory.write8(addr + longint'(i), bytes[i]);
+          if (count == 64 && addr[5:0] == 0) begin
+            bit [511:0] value;
+            for (int i = 0; i < 64; i++) value[8*i+:8] = bytes[i];
+            memory.data[addr>>6] = value;
+          end else begin
+            for (int i = 0; i < count; i++) memory.write8(addr + longint'(i), bytes[i]);
+          end
         end else if (line.substr(0, 4) == "desc ") begin
           sq_tb_job job = new;
           if ($sscanf(line, "desc %s", text) != 1 || hex_bytes(text, bytes) != 64) fail("case: short descriptor");
