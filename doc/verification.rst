@@ -326,7 +326,7 @@ Probing one antenna at a time does not work at rms 2^-2: the outputs are then on
 hundred LSB, and their rounding alone costs up to 0.14 dB. A draw with a saturated output counts
 as a failure.
 
-Results of ``make sinr-rtl`` (1,000 draws per level, seed 2024, about 3.5 minutes, bit-exact
+Results of ``make sinr-rtl`` (1,000 draws per level, seed 2024, about 45 seconds, bit-exact
 against the model on all 2,000 groups):
 
 .. list-table::
