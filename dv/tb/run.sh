@@ -14,14 +14,20 @@ logs=$build/logs
 jobs=${JOBS:-$(nproc)}
 seeds=${SEEDS:-${SEED:-1}}
 
-ci_tests="ul_full ul_full_backpressure smoke regs ul_antennas ul_layers ul_groups ul_symbols ul_ring ul_random ul_zf ul_zero_channel
-  ul_singular desc_invalid admission admission_slot ul_backpressure reset_mid_job abort abort_prefetch disable_prefetch
-  err_sample_read err_sample_write err_record_write err_desc_read err_status_write"
+ci_tests="ul_full ul_full_backpressure sinr_rtl smoke regs ul_antennas ul_layers ul_groups ul_symbols ul_ring ul_random ul_zf
+  ul_zero_channel ul_singular desc_invalid admission admission_slot ul_backpressure reset_mid_job abort abort_prefetch
+  disable_prefetch err_sample_read err_sample_write err_record_write err_desc_read err_status_write
+  ul_identical_zf ul_layers_one ul_square_8x8_zf ul_zero_group ul_weak_rayleigh ul_singular_batch abort_retry
+  err_record_unmapped"
 long_tests="ul_full ul_full_backpressure"
 
-# every test whose jobs stay at N = 8 and L <= 2 on the layout size
+# tests listed in the known issues run in the full list only, so that the mutant runs, which use
+# the ci list, never count a known failure as a kill
+known_tests="ul_phase_counters"
+
+# every test whose jobs stay at N = 8 and L <= 2 on the layout size, and the reference shape
 d4_tests="smoke regs ul_symbols desc_invalid admission admission_slot reset_mid_job abort abort_prefetch disable_prefetch
-  err_sample_read err_sample_write err_record_write err_desc_read err_status_write"
+  err_sample_read err_sample_write err_record_write err_desc_read err_status_write d4_ul_64x8"
 
 case_dir=$root/dv/tests/cases/top
 for file in "$case_dir"/*.txt; do
@@ -31,7 +37,7 @@ done
 case "$list" in
   ci) tests=$ci_tests ;;
   long) tests=$long_tests ;;
-  all) tests="$ci_tests" ;;
+  all) tests="$ci_tests $known_tests" ;;
   d4) tests=$d4_tests ;;
   *) tests="$*" ;;
 esac
@@ -58,17 +64,23 @@ run_one() {
   local test=$1 seed=$2 name=$1
   [ "$multi" -eq 1 ] && name=$test@$seed
   local log=$logs/$name.log
-  "$sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
-  local rc=$?
-  if [ $rc -eq 0 ] && grep -q "^PASS $test " "$log"; then
-    echo "PASS $name $(grep -m1 -o '([0-9]* errors, [0-9]* cycles)' "$log")"
+  local rc
+  if [ "$test" = sinr_rtl ]; then
+    python3 "$root/dv/scripts/sinr_rtl.py" --draws "${SINR_DRAWS:-20}" --sim "$sim" --work "$build/$name" > "$log" 2>&1
+    rc=$?
+  else
+    "$sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 +case_dir="$case_dir" \
+      +verilator+coverage+file+"$logs/$name.cov" ${SQ_JOB:+"+job=$SQ_JOB"} ${SQ_ABORT:+"+abort=$SQ_ABORT"} > "$log" 2>&1
+    rc=$?
+  fi
+  if [ $rc -eq 0 ] && grep -q "^PASS $test\b" "$log"; then
+    echo "PASS $name $(grep -m1 -o '([0-9]* errors, [0-9]* cycles)\|[0-9]* passed, [0-9]* failed' "$log")"
   else
     echo "FAIL $name (exit $rc, log $log)"
   fi
 }
 export -f run_one
-export sim logs multi
-export SQ_CASE_DIR=$case_dir
+export sim logs multi root build case_dir
 
 start=$(date +%s)
 results=$(for test in $tests; do for seed in $seeds; do echo "$test $seed"; done; done |
