@@ -493,6 +493,8 @@ package sq_tb_pkg;
       per_plane = n < 16 ? n : 16;
       planes = n / per_plane;
       layers_pad = pow2_ceil(layers > 0 ? layers : 1);
+      // s keeps at least four layer slots per subcarrier
+      if (dir == DIR_DL && layers_pad < 4) layers_pad = 4;
       groups = (group <= 0 || last < first) ? 0 : (last - first + group) / group;
     endfunction
 
