@@ -812,6 +812,55 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
    * - ``d4_ul_64x8`` (D = 4 only)
      - 64 x 8 MMSE over four groups with S = 2.
      - Scoreboard.
+   * - ``dl_smoke``
+     - DL ZF, N = 16, L = 4, resource blocks 0 to 1, G = 1, S = 1, no bus latency.
+     - Scoreboard, JOB_CYCLES.
+   * - ``dl_zf``
+     - DL ZF at 8 x 5, 16 x 12, 32 x 16, 64 x 16 (top resource block), 64 x 9 and 32 x 3, G = 1, 2
+       and 4 with partial last groups, S = 1 to 4, default backpressure.
+     - Scoreboard.
+   * - ``dl_rzf``
+     - The shapes of ``dl_zf`` under RZF, regularization 10^-3, 2^-24 (twice), 0.01 and 0.
+     - Scoreboard.
+   * - ``dl_random``
+     - Twelve random DL jobs (N, L up to 16, range, G, S, ZF or RZF, regularization, slot, input
+       levels, strides with gaps) and random bus settings.
+     - Scoreboard.
+   * - ``dl_layers_one``
+     - DL with L = 1 at N = 64 (G = 2, partial last group), 8, 32 (G = 4) and 64 (S = 5), between
+       two ordinary DL jobs.
+     - Scoreboard, column scales and filter shifts of layers 1 to 15 zero.
+   * - ``dl_square_8x8_zf``
+     - Two DL 8 x 8 ZF jobs (Rayleigh channel at rms 2^-3, and the default fill with G = 2),
+       between two ordinary DL jobs.
+     - Scoreboard.
+   * - ``dl_zero_group``
+     - Group 3 of seven (16 x 4) and of five (64 x 16) all zero, under ZF and RZF.
+     - Scoreboard, ZF flags REF_FLOOR and SINGULAR, RZF flag LAYER_FLOOR with every layer in the
+       floor mask, zero outputs, no retry, no flag on the other groups.
+   * - ``dl_identical_zf``
+     - DL ZF 32 x 4 over five groups with two identical user columns in the middle group, between
+       two RZF jobs.
+     - Scoreboard, CNT_RETRY advanced by exactly one, RETRIED alone on that group, positive
+       loading, status flags RETRIED.
+   * - ``ul_dl_switch``
+     - A 64 x 8 UL job, a 64 x 16 DL RZF job and a 16 x 4 UL ZF job in one ring batch, with
+       AWREADY and WREADY high in 15% of cycles and BVALID offered in 20%.
+     - Scoreboard, every job DONE.
+   * - ``dl_abort``
+     - DL RZF 16 x 8 over 24 groups, aborted once busy and after records 2, 11 and 22, then a DL
+       job.
+     - Termination invariants as for ``abort``, the last job by scoreboard.
+   * - ``dl_err_read``
+     - DL ZF 32 x 4 over 16 groups with SLVERR on the symbol line of group 6 in symbol 1, then a
+       DL job.
+     - Termination invariants, status BUS_ERROR, ERR_CODE channel 2, ERR_ADDR of the first error
+       response, ENABLE kept, the last job by scoreboard.
+   * - ``dl_budget``
+     - DL ZF 64 x 16 over 273 resource blocks with G = 4, S = 12 in one slot and S = 11 in the next,
+       latency only.
+     - Costs as in the downlink cost table, S = 12 REFUSED, S = 11 by scoreboard with JOB_CYCLES
+       within SLOT_LEN. CNT_PRECODE cycles per resource element are printed.
 
 Planned tests
 ~~~~~~~~~~~~~
@@ -830,8 +879,6 @@ built or the check is not written.
        output scale.
    * - Downlink column scale after a retry with two nearly identical users
      - The column scale within 0.1 dB of double precision with the same loading.
-   * - An uplink-to-downlink switch under output backpressure
-     - Both jobs complete in order with nothing lost.
 
 Results
 ~~~~~~~

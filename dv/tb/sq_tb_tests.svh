@@ -1300,6 +1300,7 @@
     endtask
 
     `include "sq_tb_corner.svh"
+    `include "sq_tb_downlink.svh"
 
     function automatic void list_tests();
       $display("smoke regs ul_full ul_full_backpressure ul_antennas ul_layers ul_groups ul_symbols ul_ring");
@@ -1307,6 +1308,7 @@
       $display("ul_backpressure reset_mid_job abort abort_prefetch disable_prefetch err_sample_read");
       $display("err_sample_write err_record_write err_desc_read err_status_write job abort_one case_NAME");
       list_corner_tests();
+      list_downlink_tests();
     endfunction
 
     task automatic run_test(input string name, output bit found);
@@ -1343,6 +1345,9 @@
         "abort_one": test_abort_one();
         default:
         if (name.len() > 5 && name.substr(0, 4) == "case_") test_case_file(name.substr(5, name.len() - 1));
-        else run_corner_test(name, found);
+        else begin
+          run_corner_test(name, found);
+          if (!found) run_downlink_test(name, found);
+        end
       endcase
     endtask

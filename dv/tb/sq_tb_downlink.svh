@@ -1,0 +1,338 @@
+    localparam bit [11:0] REG_CNT_PRECODE = 12'h098;
+    localparam bit [31:0] RHO_SMALL = 32'h3380_0000;
+    localparam bus_cfg_t BUS_OUTPUT_BACKPRESSURE = '{200, 15, 15, 70, 70, 20};
+
+    function automatic sq_tb_job dl_job(int mode, int antennas, int layers, int first, int last,
+                                        int group, int symbols);
+      sq_tb_job job = new(mode, antennas, layers, first, last, group, symbols, DIR_DL);
+      return job;
+    endfunction
+
+    function automatic void dl_layout(sq_tb_job jobs[$]);
+      foreach (jobs[i]) begin
+        jobs[i].layout();
+        $display("job %0d: DL %s rho 0x%08h", i, jobs[i].shape(), jobs[i].noise);
+      end
+    endfunction
+
+    // every column scale and filter shift of layers at and above L is zero
+    function automatic void expect_unused_layers_zero(sq_tb_job job, string label);
+      for (int g = 0; g < job.groups; g++) begin
+        for (int k = job.layers; k < 16; k++) begin
+          bit [31:0] shifts = record_word(job, g, 'h10 + 4 * (k / 4));
+          if (record_word(job, g, 'h40 + 4 * k) != 0 || shifts[8*(k%4)+:8] != 0) begin
+            fail($sformatf("%s: group %0d layer %0d has a column scale or shift in its record", label, g, k));
+            return;
+          end
+        end
+      end
+    endfunction
+
+    // antenna counts 8 to 64, layers up to 16, partial last groups
+    function automatic void dl_shapes(int mode, ref sq_tb_job jobs[$]);
+      jobs.push_back(dl_job(mode, 8, 5, 10, 14, 2, 2));
+      jobs.push_back(dl_job(mode, 16, 12, 0, 6, 4, 3));
+      jobs.push_back(dl_job(mode, 32, 16, 100, 102, 1, 2));
+      jobs.push_back(dl_job(mode, 64, 16, 268, 272, 2, 2));
+      jobs.push_back(dl_job(mode, 64, 9, 40, 45, 4, 1));
+      jobs.push_back(dl_job(mode, 32, 3, 150, 150, 1, 4));
+    endfunction
+
+    task automatic test_dl_smoke();
+      sq_tb_job jobs[$];
+      set_watchdog(400000);
+      bring_up(RING_LOG2);
+      use_bus(BUS_STALL_FREE, 3);
+      jobs.push_back(dl_job(MODE_ZF, 16, 4, 0, 1, 1, 1));
+      dl_layout(jobs);
+      run_batch(jobs, "dl_smoke N=16 L=4 PRB 0-1 G=1 S=1");
+      print_bus_stats();
+    endtask
+
+    task automatic test_dl_zf();
+      sq_tb_job jobs[$];
+      set_watchdog(4000000);
+      bring_up(RING_LOG2);
+      dl_shapes(MODE_ZF, jobs);
+      dl_layout(jobs);
+      run_batch(jobs, "downlink ZF, N 8 to 64, L up to 16");
+      print_bus_stats();
+    endtask
+
+    task automatic test_dl_rzf();
+      sq_tb_job jobs[$];
+      set_watchdog(4000000);
+      bring_up(RING_LOG2);
+      dl_shapes(MODE_RZF, jobs);
+      jobs[1].noise = RHO_SMALL;
+      jobs[3].noise = RHO_SMALL;
+      jobs[4].noise = 32'h3c23_d70a;
+      jobs[5].noise = 32'h0;
+      dl_layout(jobs);
+      run_batch(jobs, "downlink RZF, N 8 to 64, L up to 16, small regularization");
+      print_bus_stats();
+    endtask
+
+    task automatic test_dl_random();
+      sq_tb_job jobs[$];
+      int counts[4] = '{8, 16, 32, 64};
+      set_watchdog(8000000);
+      bring_up(RING_LOG2);
+      for (int i = 0; i < 12; i++) begin
+        int n = counts[$urandom%4];
+        int top = n < 16 ? n : 16;
+        int l = 1 + int'($urandom % top);
+        int g = 1 << ($urandom % 3);
+        int first = int'($urandom % 273);
+        int last = first + int'($urandom % 7);
+        int mode = $urandom % 2 ? MODE_ZF : MODE_RZF;
+        fill_t fill;
+        if (last > 272) last = 272;
+        jobs.push_back(dl_job(mode, n, l, first, last, g, 1 + int'($urandom % 14)));
+        jobs[i].noise = random_noise();
+        jobs[i].slot = int'($urandom % 4);
+        fill = '{256 + int'($urandom % 12000), 256 + int'($urandom % 12000), int'($urandom % 3),
+                 int'($urandom % 2)};
+        jobs[i].layout(fill);
+        $display("random job %0d: DL %s rho 0x%08h", i, jobs[i].shape(), jobs[i].noise);
+      end
+      use_bus('{int'($urandom % 201), 30 + int'($urandom % 70), 30 + int'($urandom % 70),
+                30 + int'($urandom % 70), 30 + int'($urandom % 70), 30 + int'($urandom % 70)}, 4);
+      run_batch(jobs, "random downlink configurations");
+      print_bus_stats();
+    endtask
+
+    task automatic test_dl_layers_one();
+      sq_tb_job jobs[$];
+      set_watchdog(3000000);
+      bring_up(RING_LOG2);
+      jobs.push_back(dl_job(MODE_ZF, 16, 4, 0, 3, 1, 2));
+      jobs.push_back(dl_job(MODE_RZF, 64, 1, 20, 26, 2, 3));
+      jobs.push_back(dl_job(MODE_ZF, 8, 1, 40, 43, 1, 2));
+      jobs.push_back(dl_job(MODE_RZF, 32, 1, 50, 58, 4, 1));
+      jobs.push_back(dl_job(MODE_ZF, 64, 1, 60, 61, 1, 5));
+      jobs.push_back(dl_job(MODE_RZF, 16, 4, 4, 7, 1, 2));
+      dl_layout(jobs);
+      run_batch(jobs, "downlink with one layer between ordinary jobs");
+      for (int i = 1; i <= 4; i++) expect_unused_layers_zero(jobs[i], $sformatf("one layer, job %0d", i));
+    endtask
+
+    task automatic test_dl_square_8x8_zf();
+      sq_tb_job jobs[$];
+      set_watchdog(3000000);
+      bring_up(RING_LOG2);
+      jobs.push_back(dl_job(MODE_RZF, 16, 4, 0, 3, 1, 2));
+      jobs.push_back(dl_job(MODE_ZF, 8, 8, 100, 107, 1, 4));
+      jobs.push_back(dl_job(MODE_ZF, 8, 8, 200, 205, 2, 2));
+      jobs.push_back(dl_job(MODE_ZF, 16, 4, 4, 7, 1, 2));
+      dl_layout(jobs);
+      rayleigh_channel(jobs[1], RMS_NOMINAL * 8);
+      run_batch(jobs, "downlink square 8 x 8 ZF between ordinary jobs");
+    endtask
+
+    // group 3 all zero, under ZF and RZF
+    task automatic test_dl_zero_group();
+      sq_tb_job jobs[$];
+      bit [31:0] retries_before, retries_after;
+      set_watchdog(3000000);
+      bring_up(RING_LOG2);
+      jobs.push_back(dl_job(MODE_ZF, 16, 4, 0, 6, 1, 2));
+      jobs.push_back(dl_job(MODE_RZF, 16, 4, 10, 16, 1, 2));
+      jobs.push_back(dl_job(MODE_ZF, 64, 16, 20, 24, 1, 1));
+      jobs.push_back(dl_job(MODE_RZF, 64, 16, 30, 34, 1, 1));
+      dl_layout(jobs);
+      foreach (jobs[i]) zero_channel(jobs[i], 3);
+      read_retries(retries_before);
+      run_batch(jobs, "downlink all-zero channel in group 3, ZF and RZF");
+      read_retries(retries_after);
+      if (retries_after != retries_before)
+        fail($sformatf("CNT_RETRY advanced by %0d, an all-zero group is not retried", retries_after - retries_before));
+      foreach (jobs[i]) begin
+        string label = $sformatf("zero channel, job %0d", i);
+        $display("%s: record flags 0x%02h, floor mask 0x%04h", label, record_flags(jobs[i], 3),
+                 record_word(jobs[i], 3, 'h0c));
+        if (jobs[i].mode == MODE_ZF) begin
+          expect_flags(jobs[i], 3, FLAG_REF_FLOOR | FLAG_SINGULAR, label);
+        end else begin
+          expect_flags(jobs[i], 3, FLAG_LAYER_FLOOR, label);
+          if (record_word(jobs[i], 3, 'h0c) != (1 << jobs[i].layers) - 1)
+            fail($sformatf("%s: floor mask 0x%0h, expected every layer", label, record_word(jobs[i], 3, 'h0c)));
+        end
+        expect_zero_outputs(jobs[i], 3, label);
+      end
+    endtask
+
+    // users 0 and 1 identical in group 2, one failed pivot and one retry
+    task automatic test_dl_identical_zf();
+      sq_tb_job jobs[$];
+      bit [31:0] retries_before, retries_after, lambda;
+      set_watchdog(3000000);
+      bring_up(RING_LOG2);
+      jobs.push_back(dl_job(MODE_RZF, 16, 4, 0, 2, 1, 2));
+      jobs.push_back(dl_job(MODE_ZF, 32, 4, 10, 14, 1, 2));
+      jobs.push_back(dl_job(MODE_RZF, 16, 4, 3, 5, 1, 2));
+      dl_layout(jobs);
+      identical_columns(jobs[1], 2);
+      read_retries(retries_before);
+      run_batch(jobs, "downlink identical user columns in group 2 under ZF");
+      read_retries(retries_after);
+      lambda = record_word(jobs[1], 2, REC_LAMBDA);
+      $display("identical columns: record flags 0x%02h, loading 0x%08h, floor mask 0x%04h, CNT_RETRY %0d",
+               record_flags(jobs[1], 2), lambda, record_word(jobs[1], 2, 'h0c), retries_after - retries_before);
+      if (retries_after - retries_before != 1)
+        fail($sformatf("CNT_RETRY advanced by %0d, expected one retry", retries_after - retries_before));
+      expect_flags(jobs[1], 2, FLAG_RETRIED, "identical columns");
+      if (lambda[31] || lambda[30:23] == 0) fail($sformatf("retried group loading 0x%08h is not positive", lambda));
+      if (jobs[1].status_word[15:8] != FLAG_RETRIED)
+        fail($sformatf("status word 0x%08h, expected the RETRIED flag alone", jobs[1].status_word));
+    endtask
+
+    task automatic test_ul_dl_switch();
+      sq_tb_job jobs[$];
+      set_watchdog(4000000);
+      bring_up(RING_LOG2);
+      use_bus(BUS_OUTPUT_BACKPRESSURE, 4);
+      jobs.push_back(ul_job(MODE_MMSE, 64, 8, 30, 35, 2, 3));
+      jobs.push_back(dl_job(MODE_RZF, 64, 16, 30, 35, 2, 3));
+      jobs.push_back(ul_job(MODE_ZF, 16, 4, 0, 2, 1, 2));
+      foreach (jobs[i]) jobs[i].layout();
+      run_batch(jobs, "uplink then downlink under output backpressure");
+      foreach (jobs[i])
+      if (int'(memory.read32(jobs[i].desc + DESC_STATUS) & 32'hff) != STATUS_DONE)
+        fail($sformatf("job %0d status 0x%08h", i, memory.read32(jobs[i].desc + DESC_STATUS)));
+      print_bus_stats();
+    endtask
+
+    function automatic sq_tb_job dl_abort_job();
+      sq_tb_job job = dl_job(MODE_RZF, 16, 8, 0, 23, 1, 2);
+      job.layout();
+      return job;
+    endfunction
+
+    task automatic test_dl_abort();
+      sq_tb_job after[$];
+      set_watchdog(5000000);
+      bring_up(RING_LOG2);
+      abort_at(dl_abort_job(), -1, 40);
+      abort_at(dl_abort_job(), 2, 0);
+      abort_at(dl_abort_job(), 11, 7);
+      abort_at(dl_abort_job(), 22, 0);
+      after.push_back(dl_job(MODE_ZF, 16, 4, 0, 2, 1, 1));
+      after[0].layout();
+      sb_clear();
+      run_batch(after, "downlink job after the aborts");
+    endtask
+
+    // SLVERR on the symbol line of group g in symbol 1
+    task automatic test_dl_err_read();
+      sq_tb_job job = dl_job(MODE_ZF, 32, 4, 0, 15, 1, 2);
+      sq_tb_job one[$];
+      sq_tb_job after[$];
+      longint unsigned low, addr;
+      int tail, new_tail, g = 6;
+      bit [31:0] irq_status, code, value;
+      longint waited;
+      bit known = 0;
+      set_watchdog(3000000);
+      bring_up(RING_LOG2);
+      job.layout();
+      one.push_back(job);
+      sb_clear();
+      err_ranges.delete();
+      low = job.in_base + job.lay_sym_stride + 4 * longint'(job.layers_pad) * 12 * job.group_first(g);
+      err_add(6, ERR_READ, RESP_SLVERR, low, low + 64);
+      memory.clear_counts();
+      wlog.delete();
+      read_tail(tail);
+      write_reg(REG_IRQ_STATUS, IRQ_ALL);
+      post(job);
+      kick();
+      wait_irq_status(job_budget(one), waited, irq_status);
+      if (waited < 0) begin
+        fail("symbol read error: no interrupt");
+        return;
+      end
+      if (irq_status != IRQ_FAIL) fail($sformatf("symbol read error: interrupt status 0x%0h", irq_status));
+      read_tail(new_tail);
+      if (new_tail != ((tail + 1) & 15)) fail($sformatf("symbol read error: RING_TAIL %0d", new_tail));
+      read_reg(REG_ERR_CODE, code);
+      read_err_addr(addr);
+      foreach (err_events[i]) if (err_events[i].addr == addr) known = 1;
+      $display("symbol read error: ERR_CODE 0x%02h, ERR_ADDR 0x%0h, %0d error responses, records %0d",
+               code, addr, err_events.size(), records_written(job));
+      if (code != 32'(CH_SMP_READ | (RESP_SLVERR << ERR_RESP_SHIFT)))
+        fail($sformatf("symbol read error: ERR_CODE 0x%0h", code));
+      if (err_events.size() == 0) fail("symbol read error: the erroring line was never read");
+      else if (!known || err_events[0].addr != addr)
+        fail($sformatf("symbol read error: ERR_ADDR 0x%0h, first error response for 0x%0h", addr,
+                       err_events[0].addr));
+      wait_idle(5000, waited);
+      if (waited < 0) fail("symbol read error: STATUS.IDLE not set");
+      void'(sb_check_terminated(job, STATUS_BUS_ERROR, 1'b0));
+      sb_check_writes_inside(one);
+      err_ranges.delete();
+      read_reg(REG_CTRL, value);
+      if ((value & CTRL_ENABLE) == 0) fail("symbol read error: ENABLE cleared by a job bus error");
+      after.push_back(dl_job(MODE_RZF, 16, 4, 0, 2, 1, 1));
+      after[0].layout();
+      sb_clear();
+      run_batch(after, "downlink job after the read error");
+    endtask
+
+    // the largest accepted 64 x 16 job at G = 4 and the next larger one
+    task automatic test_dl_budget();
+      sq_tb_job jobs[$];
+      bit [31:0] precode_start, precode_stop, job_cycles;
+      longint unsigned elements, inv;
+      set_watchdog(2000000);
+      bring_up(RING_LOG2);
+      use_bus(BUS_LATENCY_ONLY, 2);
+      jobs.push_back(dl_job(MODE_ZF, 64, 16, 0, 272, 4, 12));
+      jobs.push_back(dl_job(MODE_ZF, 64, 16, 0, 272, 4, 11));
+      jobs[0].slot = 1;
+      jobs[1].slot = 2;
+      dl_layout(jobs);
+      if (jobs[1].expected_cost(inv) != 157440 || inv != 82800)
+        fail($sformatf("S = 11 costs %0d array and %0d inversion cycles, the cost table gives 157,440 and 82,800",
+                       jobs[1].expected_cost(inv), inv));
+      if (jobs[0].expected_cost(inv) != 170528)
+        fail($sformatf("S = 12 costs %0d array cycles, the cost table gives 170,528", jobs[0].expected_cost(inv)));
+      read_reg(REG_CNT_PRECODE, precode_start);
+      run_batch(jobs, "largest accepted 64 x 16 job at G = 4");
+      read_reg(REG_CNT_PRECODE, precode_stop);
+      read_reg(REG_JOB_CYCLES, job_cycles);
+      if (int'(memory.read32(jobs[0].desc + DESC_STATUS) & 32'hff) != STATUS_REFUSED)
+        fail($sformatf("S = 12: status 0x%08h, expected REFUSED", memory.read32(jobs[0].desc + DESC_STATUS)));
+      if (int'(memory.read32(jobs[1].desc + DESC_STATUS) & 32'hff) != STATUS_DONE)
+        fail($sformatf("S = 11: status 0x%08h, expected DONE", memory.read32(jobs[1].desc + DESC_STATUS)));
+      if (job_cycles > regs.slot_len)
+        fail($sformatf("JOB_CYCLES %0d exceeds SLOT_LEN %0d", job_cycles, regs.slot_len));
+      elements = 12 * 273 * longint'(jobs[1].symbols);
+      $display("dl_budget: JOB_CYCLES %0d of SLOT_LEN %0d, CNT_PRECODE %0d cycles for %0d resource elements (%.3f per element)",
+               job_cycles, regs.slot_len, precode_stop - precode_start, elements,
+               real'(precode_stop - precode_start) / real'(elements));
+    endtask
+
+    function automatic void list_downlink_tests();
+      $display("dl_smoke dl_zf dl_rzf dl_random dl_layers_one dl_square_8x8_zf dl_zero_group dl_identical_zf");
+      $display("ul_dl_switch dl_abort dl_err_read dl_budget");
+    endfunction
+
+    task automatic run_downlink_test(input string name, output bit found);
+      found = 1'b1;
+      case (name)
+        "dl_smoke": test_dl_smoke();
+        "dl_zf": test_dl_zf();
+        "dl_rzf": test_dl_rzf();
+        "dl_random": test_dl_random();
+        "dl_layers_one": test_dl_layers_one();
+        "dl_square_8x8_zf": test_dl_square_8x8_zf();
+        "dl_zero_group": test_dl_zero_group();
+        "dl_identical_zf": test_dl_identical_zf();
+        "ul_dl_switch": test_ul_dl_switch();
+        "dl_abort": test_dl_abort();
+        "dl_err_read": test_dl_err_read();
+        "dl_budget": test_dl_budget();
+        default: found = 1'b0;
+      endcase
+    endtask
