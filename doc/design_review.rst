@@ -185,8 +185,8 @@ test exercises the case today; the case is then in the test plan of the verifica
        the beat queue holds four planes, so each command waits until the previous one has left
        the queue and precoding falls to about seven cycles per element.
      - One precoding command per plane, one credit each.
-     - Not covered yet. Planned: the largest accepted 64 x 16 job within SLOT_LEN, with the
-       precoding cycles per element reported.
+     - Top-level test ``dl_budget``: the largest accepted 64 x 16 job within SLOT_LEN, with the
+       precoding cycles per element from CNT_PRECODE printed.
    * - D4
      - high
      - At L > 8 the coefficients of one group fill all four coefficient banks. A norm load of

@@ -852,8 +852,8 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
        job.
      - Termination invariants as for ``abort``, the last job by scoreboard.
    * - ``dl_err_read``
-     - DL ZF 32 x 4 over 16 groups with SLVERR on the symbol line of group 6 in symbol 1, then a
-       DL job.
+     - DL ZF 64 x 16 over eight groups of G = 4 with S = 14 and SLVERR on a symbol line of group 5
+       in symbol 1, then a DL job.
      - Termination invariants, status BUS_ERROR, ERR_CODE channel 2, ERR_ADDR of the first error
        response, ENABLE kept, the last job by scoreboard.
    * - ``dl_budget``

@@ -223,13 +223,14 @@
       run_batch(after, "downlink job after the aborts");
     endtask
 
-    // SLVERR on the symbol line of group g in symbol 1
+    // SLVERR on a symbol line of group g in symbol 1. Groups are large because the symbols of
+    // small groups are read far ahead, and the error would then come before the first record.
     task automatic test_dl_err_read();
-      sq_tb_job job = dl_job(MODE_ZF, 32, 4, 0, 15, 1, 2);
+      sq_tb_job job = dl_job(MODE_ZF, 64, 16, 0, 31, 4, 14);
       sq_tb_job one[$];
       sq_tb_job after[$];
       longint unsigned low, addr;
-      int tail, new_tail, g = 6;
+      int tail, new_tail, g = 5, first_stub = 8;
       bit [31:0] irq_status, code, value;
       longint waited;
       bit known = 0;
@@ -270,6 +271,9 @@
       if (waited < 0) fail("symbol read error: STATUS.IDLE not set");
       void'(sb_check_terminated(job, STATUS_BUS_ERROR, 1'b0));
       sb_check_writes_inside(one);
+      for (int k = job.groups - 1; k >= 0; k--)
+      if (int'(record_word(job, k, 0) >> 16 & 32'hff) != STATUS_DONE) first_stub = k;
+      cover_outcome(STATUS_BUS_ERROR, CH_SMP_READ, first_stub == 0 ? 0 : first_stub < job.groups ? 1 : 2);
       err_ranges.delete();
       read_reg(REG_CTRL, value);
       if ((value & CTRL_ENABLE) == 0) fail("symbol read error: ENABLE cleared by a job bus error");
@@ -284,6 +288,10 @@
       sq_tb_job jobs[$];
       bit [31:0] precode_start, precode_stop, job_cycles;
       longint unsigned elements, inv;
+      bit [11:0] phase_counters[6] = '{12'h080, 12'h090, 12'h094, 12'h09c, 12'h0a8, 12'h0ac};
+      string phase_names[6] = '{"CNT_JOB", "CNT_DL_GRAM", "CNT_DL_FILTER", "CNT_ARRAY_IDLE", "CNT_STARVED",
+                                "CNT_BACKPRESSURE"};
+      bit [31:0] phase_start[6], phase_stop[6];
       set_watchdog(2000000);
       bring_up(RING_LOG2);
       use_bus(BUS_LATENCY_ONLY, 2);
@@ -297,9 +305,14 @@
                        jobs[1].expected_cost(inv), inv));
       if (jobs[0].expected_cost(inv) != 170528)
         fail($sformatf("S = 12 costs %0d array cycles, the cost table gives 170,528", jobs[0].expected_cost(inv)));
+      foreach (phase_counters[i]) read_reg(phase_counters[i], phase_start[i]);
       read_reg(REG_CNT_PRECODE, precode_start);
       run_batch(jobs, "largest accepted 64 x 16 job at G = 4");
       read_reg(REG_CNT_PRECODE, precode_stop);
+      foreach (phase_counters[i]) begin
+        read_reg(phase_counters[i], phase_stop[i]);
+        $display("dl_budget: %s %0d cycles", phase_names[i], phase_stop[i] - phase_start[i]);
+      end
       read_reg(REG_JOB_CYCLES, job_cycles);
       if (int'(memory.read32(jobs[0].desc + DESC_STATUS) & 32'hff) != STATUS_REFUSED)
         fail($sformatf("S = 12: status 0x%08h, expected REFUSED", memory.read32(jobs[0].desc + DESC_STATUS)));
