@@ -982,7 +982,7 @@ Results
      - killed
      - ``jobq``
    * - M09
-     - survives, known issue
+     - survives, known issue (equivalent by reading, proof undecided)
      - ``post``
    * - M10
      - killed
@@ -997,8 +997,8 @@ Results
      - killed
      - ``cvt``
    * - M14
-     - survives, known issue
-     - ``post``
+     - killed
+     - ``post`` (termination records wait for the end of the flush)
    * - M15
      - killed
      - ``gj``
@@ -1006,8 +1006,8 @@ Results
      - killed
      - ``fpu``
    * - M17
-     - survives, known issue
-     - ``cvt``
+     - killed
+     - ``cvt`` (idle check of the conversion unit, line moved to 671)
    * - M18
      - killed
      - ``tb``
@@ -1051,7 +1051,12 @@ Results
 The 22 kills other than M07 come from the last full run of ``make mutants`` on the landed tree.
 M07, M19, M23, M24 and M25 were run alone with
 ``python3 scripts/mutants.py run --tests tb fpu gj --ids M07 M19 M23 M24 M25 --parallel 2``.
-M09, M14 and M17 have no new test or proof yet and stay in the known issues. No mutant is waived.
+M14 and M17 were run alone with ``python3 scripts/mutants.py run --tests post cvt --ids M09
+M14 M17 --parallel 2``. M17's line moved when the Gram store was reworked, and the row names its
+new line. M09 writes ``mag2_meta_r`` one past its end in an extra loop step, which is dropped as
+in M23, but an eqy proof of ``sq_post_factor`` stayed undecided on the partition
+``ctx_reg_r`` after 300 seconds. An undecided proof is no pass, so M09 is listed as a survivor in
+the known issues and runs against its test only. No mutant is waived.
 
 The four proofs hold for these reasons:
 
