@@ -1051,8 +1051,8 @@ Results
 The 22 kills other than M07 come from the last full run of ``make mutants`` on the landed tree.
 M07, M19, M23, M24 and M25 were run alone with
 ``python3 scripts/mutants.py run --tests tb fpu gj --ids M07 M19 M23 M24 M25 --parallel 2``.
-M14 and M17 were run alone with ``python3 scripts/mutants.py run --tests post cvt --ids M09
-M14 M17 --parallel 2``. M17's line moved when the Gram store was reworked, and the row names its
+M14 was run with ``python3 scripts/mutants.py run --tests cvt post --parallel 2``, and M09 and
+M17 with ``python3 scripts/mutants.py run --tests post cvt --ids M09 M17 --parallel 2``. M17's line moved when the Gram store was reworked, and the row names its
 new line. M09 writes ``mag2_meta_r`` one past its end in an extra loop step, which is dropped as
 in M23, but an eqy proof of ``sq_post_factor`` stayed undecided on the partition
 ``ctx_reg_r`` after 300 seconds. An undecided proof is no pass, so M09 is listed as a survivor in
