@@ -500,15 +500,16 @@ The array cycles of a group are:
      - ``F_F * P * L + max(0, B + 1 - L)``
      - ``ceil(E_g / 2D) * F_D * 16 * P + 2 * max(0, 27 - V)``
    * - DL
-     - ``N * K``
-     - ``P * L * K``
-     - ``ceil(E_g / 8) * P * max(L, 16) / 2 * K``
+     - Downlink cost subsection, times ``K``
+     - Downlink cost subsection, times ``K``
+     - Downlink cost subsection, times ``K``
 
 The uplink terms are an upper bound of the array cycles that the group's own passes occupy,
 including the cycles in which a pass waits on a gate (array chapter, Passes). A retry adds one
-Gram pass and one inversion to its group, which the cost does not include. The downlink passes are
-not built yet, so their terms are the planned figures at D = 16, and ``K = (16 / D)^2`` scales them
-by the cell count (``K = 1`` in the product, 16 at D = 4).
+Gram pass and one inversion to its group, which the cost does not include. The downlink terms are
+given below for D = 16. The downlink passes run only at D = 16, and at D = 4 ``K = (16 / D)^2``
+scales them by the cell count (``K = 1`` in the product, 16 at D = 4) so that admission stays
+defined.
 
 The inversion cycles of a group are ``20 * L`` for ``L <= 8`` and
 ``ceil(75 * L^2 * ceil(L / 4) / 64)`` for ``L > 8`` (160 for 8 x 8 and 1,200 for 16 x 16). For
@@ -539,11 +540,11 @@ sums. An INVALID job leaves the sums unchanged.
      - 43,680
    * - DL 64 x 16, G = 2, S = 11
      - 16
-     - 161,696
+     - 170,496
      - 164,400
    * - DL 64 x 16, G = 4, S = 12
      - 16
-     - 166,080
+     - 170,528
      - 82,800
 
 Downlink cost

@@ -134,6 +134,10 @@ void sq_model_cost(int dir, int antennas, int layers, int first, int last, int g
   uint64_t planes, groups, g, blocks, elements, array = 0, inv = 0, fixed, pass, scale;
   uint64_t ant = (uint64_t)antennas, lay = (uint64_t)layers, dim = (uint64_t)array_dim;
 
+  *array_cycles = 0;
+  *inv_cycles = 0;
+  if (antennas < 8 || layers < 1 || group_size < 1 || last < first)
+    return;
   planes = (antennas > 16 ? ant : 16) / 16;
   groups = ceil_div((uint64_t)(last - first + 1), (uint64_t)group_size);
   scale = (16 / dim) * (16 / dim);

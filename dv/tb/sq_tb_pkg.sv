@@ -606,6 +606,8 @@ package sq_tb_pkg;
     // admission cost of the reference model, for the array size the monitor has set
     function automatic longint unsigned expected_cost(output longint unsigned inv);
       longint unsigned array_cycles;
+      inv = 0;
+      if (group < 1 || antennas < 8 || layers < 1 || last < first) return 0;
       sq_tb_model_cost(dir, antennas, layers, first, last, group, symbols, array_cycles, inv);
       return array_cycles;
     endfunction

@@ -649,7 +649,7 @@
       probe = ul_job(MODE_MMSE, 8, 1, 0, 1, 1, 4);
       small_array = probe.expected_cost(small_inv);
       if (with_inversion) begin
-        probe   = ul_job(MODE_MMSE, 8, 8, 0, 3, 1, 1);
+        probe   = ul_job(MODE_MMSE, 8, 8, 0, 9, 1, 1);
         y_array = probe.expected_cost(y_inv);
       end
 
@@ -669,7 +669,7 @@
       for (int i = 0; i < count; i++) begin
         if (kinds[i] == "X") jobs.push_back(ul_job(MODE_MMSE, 8, 1, 0, x_last, 1, 4));
         else if (kinds[i] == "s") jobs.push_back(ul_job(MODE_MMSE, 8, 1, 0, 1, 1, 4));
-        else jobs.push_back(ul_job(MODE_MMSE, 8, 8, 0, 3, 1, 1));
+        else jobs.push_back(ul_job(MODE_MMSE, 8, 8, 0, 9, 1, 1));
         jobs[i].slot = slots[i];
         jobs[i].layout();
       end
