@@ -46,12 +46,20 @@ slot from FETCH_H until the group's filter is formed, a matrix slot from GRAM un
 read-out of the inverse, a filter slot (group index parity) from FILTER until the group's last
 detection pass, sample-buffer space per fetched symbol, and one output credit per detection pass.
 
-The inverse of a group is read out of the Gauss-Jordan engine twice, in tag order. The first
-read-out goes to the factor unit, which computes ``s_k``, ``mu_k``, ``d_k``, ``SINR_k``, the
-filter exponent ``g_k`` and the output shift ``r_k``. The second read-out goes to the conversion
-unit, which folds ``d_k`` into the row, picks the row exponent ``e_k`` and sends the 16-bit
-coefficients and the drain shift ``sh_k`` to the array's coefficient store. The matrix slot is
-freed after the second read-out.
+A downlink group passes through
+``FETCH_H -> DL_GRAM -> CVT_IN -> INV -> CVT_NORM -> NORM -> SCALE -> CVT_WRITE -> WRITE ->
+PRECODE -> PACK -> WRITE_OUT``, with the layer symbols fetched beside it. The norm pass measures
+each precoder column, ``sq_post`` turns the column energies into the column scales, and the write
+pass stores the precoder with the scales folded in (numerics chapter, Downlink signal chain).
+
+The inverse of a group is read out of the Gauss-Jordan engine twice, in tag order. In an uplink
+job the first read-out goes to the factor unit, which computes ``s_k``, ``mu_k``, ``d_k``,
+``SINR_k``, the filter exponent ``g_k`` and the output shift ``r_k``. The second read-out goes to
+the conversion unit, which folds ``d_k`` into the row, picks the row exponent ``e_k`` and sends
+the 16-bit coefficients and the drain shift ``sh_k`` to the array's coefficient store. In a
+downlink job the first read-out goes to the conversion and factor units together (norm load), and
+the second to the conversion unit once the column scales are known (write load). The matrix slot
+is freed after the second read-out.
 
 The scheduler issues Gram passes for groups ahead as soon as their channel has landed and a
 matrix slot is free, a filter pass for group ``k+1`` as soon as its coefficients are in the array
