@@ -37,7 +37,7 @@ to memory. The block runs on one clock at 368.64 MHz (ASAP7 reference flow).
 | `rtl/` | SystemVerilog RTL; `sq_top.f` (product, D = 16) and `sq_top_d4.f` (layout build, D = 4) |
 | `doc/` | `interface.rst` (ports, registers, descriptor, memory layouts), `numerics.rst`, `microarchitecture.rst`, `design_review.rst`, `verification.rst`, `implementation.rst` |
 | `dv/` | C reference model, unit and top-level testbenches, test inputs in `dv/tests/cases/`, mutant table |
-| `sw/sq_regs.h` | C register header, used by the testbench driver |
+| `sw/sq_regs.h` | C register header for software; the testbench keeps its own register package written from the interface chapter |
 | `syn/` | OpenROAD flow configuration and constraints |
 | `scripts/` | test runner, mutant runner, elaboration check, seed-table generator |
 
@@ -50,7 +50,7 @@ make lint test elab mutants
 ```
 
 `.ci/run` installs the packages it uses (apt and pip) and runs this command. It expects
-Verilator 5.052, slang, Yosys with `read_slang` and Verible on the PATH, as on the reference
+Verilator 5.052, slang, Yosys with `read_slang`, Verible, eqy, sby and Yices on the PATH, as on the reference
 machine image, and fails if one is missing.
 
 | target | content |
@@ -58,7 +58,7 @@ machine image, and fails if one is missing.
 | `make lint` | Verilator `-Wall` and slang on the D = 16 and the D = 4 build; waivers in `rtl/sq_lint.vlt` and next to the code, each with its reason |
 | `make test` | every suite through `scripts/run_tests.py`: reference model self-checks, unit testbenches (operators, Gauss-Jordan engine, DMA and buffers, job queue and registers, array and scheduler, conversion, factor and output unit), the SINR measurement, and the top-level testbench at D = 16 and its D = 4 list |
 | `make elab` | Yosys with `read_slang` on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make mutants` | the 30 one-line mutants of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies), each against its unit's test |
+| `make mutants` | the 30 one-line mutants of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies), each against its unit's test, or proved equivalent with eqy where the table's `proof` column names a module; needs eqy, sby and Yices |
 | `make synth`, `make synth-units`, `make pnr` | the OpenROAD flow (see the implementation chapter). The whole top at D = 16 does not fit one synthesis run, so `make synth-units` synthesizes it unit by unit from the same config and SDC, with the array taken as its sub-units and one cell. `make pnr` runs the array at 4 by 4 from the same config. None is part of CI |
 
 A test or a surviving mutant listed in `dv/tests/known_issues.txt` is still run and reported but
@@ -70,10 +70,12 @@ Working and tested at the top level:
 
 - Uplink MMSE and ZF jobs for 8, 16, 32 and 64 antennas, 1 to 8 layers, group sizes 1, 2 and 4
   with partial last groups, 1 to 14 symbols, any resource-block range, bit-exact against the
-  reference model.
+  reference model, at D = 16 and at D = 4.
 - Descriptor ring with prefetch, field checks, admission with per-slot cost sums, status
   write-back, interrupt, abort and termination with one record per group in order, bus-error
   handling on every channel, ring halt on descriptor errors, register file with running counters.
+- Admission as an upper bound of the array cycles of every group, for the build's array size,
+  checked group by group at the top level.
 - Two 512-bit managers with 32 tagged reads and 16 writes outstanding each, read data landing by
   ID, 4 KB-safe bursts of up to 16 beats.
 - Gauss-Jordan engine with eight interleaved slots on four complex lanes, partial pivoting, retry
@@ -81,19 +83,25 @@ Working and tested at the top level:
 - binary32 operators with round to nearest even and flush to zero, Newton-Raphson reciprocal and
   reciprocal square root from generated seed tables.
 
+DL_STATUS_PLACEHOLDER
+
 ## Measured results
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,055 cycles (JOB_CYCLES, seed 1) | `make test` (suite tb, test `ul_full`) |
+| reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,690 cycles (JOB_CYCLES, seed 1) | `make test` (suite tb, test `ul_full`) |
 | 8 x 8 inverse, batch | 1 per 160 cycles | 1 per 142.5 cycles | `make -C dv/gj test` |
 | 16 x 16 inverse, batch | 1 per 1,200 cycles | 1 per 1,019 cycles | `make -C dv/gj test` |
 | worst `||XG - I||_F / sqrt(n)`, n = 1 to 16, condition number up to 100 | 2^-12 (2.4e-4) | 5.3e-6 | `make -C dv/gj test` |
-| post-detection SINR against double-precision MMSE, 30 dB SNR, 1,000 draws at channel rms 2^-6 and 2^-2 | within 0.1 dB | worst -0.064 dB, no miss | `make sinr` |
+| post-detection SINR against double-precision MMSE, 30 dB SNR, 1,000 draws at channel rms 2^-6 and 2^-2, on the RTL | within 0.1 dB | worst -0.060 dB (2^-6) and -0.011 dB (2^-2), no miss | `make sinr-rtl` |
+| the same on the bit-exact reference model | within 0.1 dB | worst -0.064 dB, no miss | `make sinr` |
+| downlink ZF inter-layer leakage of `H^H W` on the bit-exact model, condition number up to 100, 200 draws per row | none stated | worst -57.4 dB (condition number 100) | `make -C dv/model test` |
+| downlink RZF column error against the closed-form precoder on the model, condition number up to 100 | none stated | worst -69.3 dB | `make -C dv/model test` |
 | reciprocal, reciprocal square root error over all normal inputs | none stated | 1.98 ulp, 2.16 ulp | `make fpu-sweep` |
 
-The SINR figure is measured on the bit-exact reference model with the block's 16-bit filter, not
-on RTL output; the top-level tests show that the RTL matches the model bit for bit.
+`make sinr-rtl` runs the draws through the RTL with the scoreboard on, reads the filter back from
+the outputs and compares each layer's SINR with NumPy's double-precision MMSE. Timing figures of
+the synthesized units are in the implementation chapter (`make synth-units`).
 
 ## Known issues
 
