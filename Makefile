@@ -36,7 +36,8 @@ mutants:
 
 # measurements outside the per-landing checks
 sinr:
-	python3 dv/scripts/sinr_accuracy.py --draws 1000
+	$(MAKE) -s -C dv/model lib BUILD=$(abspath $(BUILD))/model
+	SQ_MODEL_LIB=$(abspath $(BUILD))/model/libsq_model.so python3 dv/scripts/sinr_accuracy.py --draws 1000
 
 sinr-rtl:
 	$(MAKE) -s -C dv/tb BUILD=$(abspath $(BUILD))/tb JOBS=2

@@ -24,7 +24,8 @@ SUITES = {
     "cvt": "BUILD={build} bash dv/cvt/run.sh",
     "post": "BUILD={build} bash dv/post/run.sh",
     "model": "make -s -C dv/model test BUILD={build}/model",
-    "sinr": "python3 dv/scripts/sinr_accuracy.py --draws 1000",
+    "sinr": "make -s -C dv/model lib BUILD={build}/sinr_model && "
+            "SQ_MODEL_LIB={build}/sinr_model/libsq_model.so python3 dv/scripts/sinr_accuracy.py --draws 1000",
 }
 
 VERDICT = re.compile(r"^(PASS|FAIL) (\S+)")
