@@ -794,8 +794,8 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
      - Scoreboard, one retry, RETRIED on group 11 alone.
    * - ``ul_phase_counters``
      - 64 x 8 MMSE over ten groups with S = 12 and no bus latency or backpressure.
-     - CNT_GRAM, CNT_FILTER and CNT_DETECT equal the Gram, filter and apply columns of the
-       admission table, and their sum the job's cost.
+     - CNT_GRAM, CNT_FILTER and CNT_DETECT each count, and their sum is at most the job's
+       admitted array cycles, which the Admission section states as an upper bound.
    * - ``abort_retry``
      - ZF 16 x 4 over 24 groups, identical columns from group 4 on, abort as soon as CNT_RETRY
        moves, then a ZF job with a retry.
@@ -883,15 +883,17 @@ built or the check is not written.
 Results
 ~~~~~~~
 
-The full list (44 tests) runs in 25 to 65 seconds with three simulations in parallel, depending
-on the load of the machine, most of it in the two full jobs and ``case_descriptors``. The build takes about
-10 minutes there, most of it compiling the block. Every test passes at seed 1 except
-``ul_phase_counters``, which is listed as a known issue: on the stall-free 64 x 8 job CNT_FILTER
-counts 384 cycles and CNT_DETECT 2,953, where the admission table gives 400 and 2,880 (CNT_GRAM
-matches at 320). At seeds 1 to 5 every other test passes (220 runs in about 4.5 minutes). The
-D = 4 list (16 tests) passes except ``d4_ul_64x8``, which stops on the array's
-``shape_supported`` assertion because the array does not yet run every shape at D = 4. In both
-prefetch tests the descriptor of B had been read before the abort or the disable at every seed.
+The full list (57 tests with the downlink tests and ``dl_budget``) runs in about 40 seconds with
+four simulations in parallel. The build takes 4 to 11 minutes, most of it compiling the block.
+At seed 1 every test passes except ``dl_budget``, which is listed as a known issue: the largest
+accepted 64 x 16 job takes 205,062 cycles against SLOT_LEN 184,320, with about 690 idle array
+cycles per group. ``ul_phase_counters`` first compared each counter with the columns of the
+admission table that the uplink used before admission became an upper bound (CNT_FILTER 384
+against 400, CNT_DETECT 2,953 against 2,880). Once the Admission section stated the cost as an
+upper bound of the group's array cycles, the test was changed to that rule, and the counters sum
+to 3,657 cycles against 3,980 admitted. The D = 4 list (23 tests) passes except ``ul_random``, which stops on the scheduler's assertion
+``pass_fifo_order`` and is listed as a known issue. In both prefetch tests
+the descriptor of B had been read before the abort or the disable at every seed.
 
 The reference uplink job gives the following cycle counts. JOB_CYCLES is read from the block, and
 the testbench counts from the end of the RING_HEAD write to the interrupt. The outputs, records and

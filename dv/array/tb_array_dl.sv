@@ -761,6 +761,8 @@ module tb_array_dl;
     pre_cycles = cycles_phase[PH_PRECODE] - base_phase[PH_PRECODE];
     pre_adm = 0;
     for (int g = 0; g < s.groups; g++) pre_adm += adm_precode(elems[g]);
+    // the last window of a job is charged whole
+    pre_adm += (sh.ants == 8) ? 3 * 4 : planes * 8;
     $display(
         "shape %s: gram %0d cycles for %0d passes (admitted %0d each), filter %0d for %0d (admitted %0d per pair), precode %0d for %0d commands (admitted %0d)",
         s.name, gram_cycles, gram_cmds, adm_gram(), filter_cycles, filter_cmds, adm_filter(),

@@ -59,6 +59,7 @@ machine image, and fails if one is missing.
 | `make test` | every suite through `scripts/run_tests.py`: reference model self-checks, unit testbenches (operators, Gauss-Jordan engine, DMA and buffers, job queue and registers, array and scheduler, conversion, factor and output unit), the SINR measurement, and the top-level testbench at D = 16 and its D = 4 list |
 | `make elab` | Yosys with `read_slang` on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | the 30 one-line mutants of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies), each against its unit's test, or proved equivalent with eqy where the table's `proof` column names a module; needs eqy, sby and Yices |
+| `make sinr`, `make sinr-rtl` | post-detection SINR against double-precision MMSE on the model and on the RTL, 1,000 draws per level |
 | `make synth`, `make synth-units`, `make pnr` | the OpenROAD flow (see the implementation chapter). The whole top at D = 16 does not fit one synthesis run, so `make synth-units` synthesizes it unit by unit from the same config and SDC, with the array taken as its sub-units and one cell. `make pnr` runs the array at 4 by 4 from the same config. None is part of CI |
 
 A test or a surviving mutant listed in `dv/tests/known_issues.txt` is still run and reported but
@@ -83,7 +84,12 @@ Working and tested at the top level:
 - binary32 operators with round to nearest even and flush to zero, Newton-Raphson reciprocal and
   reciprocal square root from generated seed tables.
 
-DL_STATUS_PLACEHOLDER
+- Downlink ZF and RZF precoding for 8, 16, 32 and 64 antennas and 1 to 16 layers, group sizes 1,
+  2 and 4 with partial last groups, with a norm pass that measures every precoder column and a
+  write pass that stores unit-norm columns, bit-exact against the reference model at D = 16. The
+  top-level tests cover the all-zero group, two identical users with the retry, one layer, a
+  square 8 x 8 ZF job, an uplink-to-downlink switch under output backpressure, abort and a read
+  error.
 
 ## Measured results
 
@@ -107,14 +113,15 @@ the synthesized units are in the implementation chapter (`make synth-units`).
 
 | item | reason |
 | --- | --- |
-| Downlink ZF and RZF precoding not built | The array's downlink modes, the column scale and the downlink numerics are not implemented or specified yet. A downlink job passes the field checks and admission, then ends without outputs. |
-| D = 4 build runs only small jobs | At D = 4 the array supports N = 8 with L <= 2; larger shapes stop on an assertion. |
+| Largest accepted downlink job over its slot | On the largest accepted 64 x 16 job (273 resource blocks, G = 4, S = 11, latency only) JOB_CYCLES reads 205,062 against SLOT_LEN 184,320. The Gram, filter and precoding counters match the downlink cost table, and the array idles about 690 cycles per group between groups (test `dl_budget`, listed in `dv/tests/known_issues.txt`). |
+| Downlink only at D = 16 | At D = 4 the array stops a downlink job on its assertion `dl_needs_full_array`, and admission charges the D = 16 downlink figures times 16. |
+| A retry is not in the admission cost | A retry adds one Gram pass and one inversion to its group, which the cost does not include. |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
-| Array pass lengths differ from the admission formula outside L = 8 | The admission cost equals the array cycles only for the reference shape; see the array chapter. |
-| Eight surviving mutants | M07, M09, M14, M17, M19, M23, M24 and M25 survive their tests (22 of 30 killed); none has a new test or an equivalence proof yet. |
-| `make synth` does not finish | The whole top at D = 16 (about three million cells) does not fit one synthesis run, so the full-size figures come from `make synth-units`. The array's quads and its top module `sq_array` are not synthesized at D = 16, and the timing run of `sq_array_stage` did not finish. |
+| One surviving mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it counts as a survivor. 25 of 30 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
+| `make synth` does not finish | The whole top at D = 16 (about three million cells) does not fit one synthesis run, so the full-size figures come from `make synth-units`. The array's quads and its top module `sq_array` are not synthesized at D = 16, and the timing run of `sq_array_stage` did not finish. The figures were taken on the RTL before the downlink units, the Gram-store rework of `sq_cvt` and the post queues landed, and have not been repeated since. |
 | `make pnr` not completed | Even the D = 4 build is far over 40,000 cells because every buffer keeps its full size; the layout needs a split by unit that is not defined yet. |
 | Full-size timing known only per unit | Every unit timed by `make synth-units` meets setup at WC and BC (worst +19.9 ps, `sq_cvt`, from a port). No path between units is timed. `sq_cvt` and `sq_post` miss hold at BC by 2.8 ps and 2.0 ps on register-file write data, which the flow's hold repair after clock-tree synthesis is expected to fix. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
-| Coverage and formal proofs | Not run. The admission proof exists as `dv/jobq/prove.sh` but is not part of CI. |
-| CI time | About 25 minutes on 8 cores (lint, test and elab about 7, the mutants about 17), above the ten-minute aim. |
+| Downlink symbol fetch at N = 8 | At N = 8 and G = 1 the 32 sample entries of the fetch table cover 200 cycles of read latency only at 0.48 (L <= 4) or 0.96 (L = 8) beats per cycle against the 0.5 or 1 needed. The figures are computed, not measured (DMA chapter). |
+| Coverage and formal proofs | The top-level cover groups are collected per run but not held to a figure, and no line or branch coverage is measured. The admission proof (`dv/jobq/prove.sh`) and the scheduler's ownership proof (`dv/array/prove_sched.sh`) exist but are not part of CI. Tag order in `sq_gj` has no proof. |
+| CI time | CI_TIME_PLACEHOLDER |
