@@ -60,6 +60,9 @@ package sq_pkg;
   localparam int unsigned FLT_WORD_W = 6;
   localparam int unsigned HBUF_RD_LAT = 2;
   localparam int unsigned OUT_CREDITS = 4;
+  // a precoding command drains 16 lines in 16 cycles, which four credits cannot cover over the
+  // credit loop of about 80 cycles
+  localparam int unsigned DL_OUT_CREDITS = 8;
   // cycles from the last slot of a filter command to its last filter store write
   localparam int unsigned ARRAY_FLT_TAIL = HBUF_RD_LAT + 25;
 

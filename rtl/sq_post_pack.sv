@@ -3,7 +3,7 @@ module sq_post_pack
 #(
     parameter int unsigned ELEMS = 2,
     parameter int unsigned LAYERS = MAX_UL_LAYERS,
-    parameter int unsigned BEAT_DEPTH = 64,
+    parameter int unsigned BEAT_DEPTH = 16 * DL_OUT_CREDITS,
     parameter int unsigned REQ_DEPTH = 64
 ) (
     input logic i_clk,
@@ -532,8 +532,8 @@ module sq_post_pack
   // a pass closes at most eight bursts
   request_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      32'(req_count) <= 8 * OUT_CREDITS)
-  else $error("sq_post_pack: more bursts queued than four passes can close");
+      32'(req_count) <= 8 * DL_OUT_CREDITS)
+  else $error("sq_post_pack: more bursts queued than the output credits can close");
   bursts_in_group_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       req_push |-> (req_entry.group == in_group_r || dl_job && req_entry.group == in_group_r + 1'b1)

@@ -55,7 +55,7 @@ module sq_sched
   localparam int unsigned PASS_FIFO = 8;
   localparam int unsigned PASS_PTR_W = $clog2(PASS_FIFO);
   localparam int unsigned WORDS_W = SMP_ADDR_W + 1;
-  localparam int unsigned CREDIT_W = $clog2(OUT_CREDITS + 1);
+  localparam int unsigned CREDIT_W = $clog2(DL_OUT_CREDITS + 1);
 
   typedef enum logic [1:0] {
     RUN_IDLE  = 2'd0,
@@ -501,7 +501,7 @@ module sq_sched
         smp_landed_g_r <= '0;
         smp_landed_e_r <= '0;
         mat_busy_r <= '0;
-        out_cred_r <= CREDIT_W'(OUT_CREDITS);
+        out_cred_r <= CREDIT_W'(i_job.dir == DIR_DL ? DL_OUT_CREDITS : OUT_CREDITS);
         pass_wr_r <= '0;
         pass_rd_r <= '0;
       end else begin
@@ -769,7 +769,8 @@ module sq_sched
   else $error("sample words still reserved after the job end");
 
   output_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_cred_r) <= OUT_CREDITS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(out_cred_r) <= (dl_r ? DL_OUT_CREDITS : OUT_CREDITS))
   else $error("output credit returned twice");
 
   pass_fifo_order :

@@ -202,9 +202,9 @@ meet in one line each writes its own strobes. Closed beats form bursts of contig
 at 16 beats, before a line that starts a new 4 KB page, at the end of a run and at the end of a
 pass. The burst carrying the last element of a group has ``group_last`` set.
 
-Closed beats go into a 64-entry beat queue and closed bursts into a 64-entry request queue. A
-detection pass has at most 16 drain beats and each closes at most one beat, so four passes (the
-four output credits) fit. A pass whose last drain beat carries no element and finds no open beat
+Closed beats go into a 128-entry beat queue and closed bursts into a 64-entry request queue. A
+detection pass has at most 16 drain beats and each closes at most one beat, so the four output
+credits of the uplink use at most 64 entries. A pass whose last drain beat carries no element and finds no open beat
 leaves a marker in the beat queue. The marker is never written and only returns the pass's
 credit once every earlier beat has gone. Record beats do not come from the beat queue, so a marker
 can leave it while a record is being sent, but never between two beats of a sample burst.
@@ -492,7 +492,7 @@ Lines of one plane, one symbol and one group are contiguous and form bursts, clo
 before a 4 KB page, at the end of a symbol run and at the end of a command. Every strobe is set.
 A beat whose elements are not valid writes nothing, and a command that writes nothing leaves a
 marker as in the uplink. One output credit covers one precoding command (at most 16 lines), so the
-64-entry beat queue holds the four credits.
+128-entry beat queue holds the eight credits of the downlink (``DL_OUT_CREDITS``).
 
 ``group_last`` is set on the burst that carries the last element of a group in the last plane, so
 each group has exactly one. The group that the request queue output assigns to a burst counts

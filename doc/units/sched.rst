@@ -305,9 +305,11 @@ Credits
    * - 768 sample words
      - From the symbol fetch until the last plane command of the window that reads them completes
      - A fetch of one symbol reserves ``3 * Ls * G_g / 4`` words, ``Ls = max(Lp, 4)``.
-   * - ``OUT_CREDITS``
+   * - ``DL_OUT_CREDITS`` (8)
      - From precoding issue until ``i_out_free``
-     - One credit per precoding command.
+     - One credit per precoding command. A command drains 16 lines in 16 cycles, and the loop
+       from issue to ``i_out_free`` takes about 80 cycles, so the four uplink credits would hold
+       precoding at about 0.77 of the array rate at N = 64.
 
 The coefficient pulses of the downlink alternate between the norm load and the write load of
 consecutive groups, because the inversion engine holds its read-out port on a group until the

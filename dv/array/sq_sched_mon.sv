@@ -17,7 +17,7 @@ module sq_sched_mon (
     input logic [10:0] i_smp_fetch_words,
     input logic i_flt_slot_free,
     input logic i_det_landed,
-    input logic [2:0] i_out_cred,
+    input logic [3:0] i_out_cred,
     input logic [3:0] i_pass_count,
     input logic [1:0] i_shape_wait,
     input logic [7:0] i_mat_busy,

@@ -508,7 +508,7 @@ module tb_sched_dl;
       end
       default: begin
         entry.cycles = dl ? ((layers > 16) ? layers : 16) : 32;
-        check(pre_outstanding < int'(OUT_CREDITS), $sformatf(
+        check(pre_outstanding < int'(dl ? DL_OUT_CREDITS : OUT_CREDITS), $sformatf(
               "pass of group %0d without an output credit", g));
         pre_outstanding++;
         pre_cmds++;
