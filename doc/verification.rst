@@ -852,8 +852,8 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
        job.
      - Termination invariants as for ``abort``, the last job by scoreboard.
    * - ``dl_err_read``
-     - DL ZF 32 x 4 over 16 groups with SLVERR on the symbol line of group 6 in symbol 1, then a
-       DL job.
+     - DL ZF 64 x 16 over eight groups of G = 4 with S = 14 and SLVERR on a symbol line of group 5
+       in symbol 1, then a DL job.
      - Termination invariants, status BUS_ERROR, ERR_CODE channel 2, ERR_ADDR of the first error
        response, ENABLE kept, the last job by scoreboard.
    * - ``dl_budget``
@@ -1029,7 +1029,7 @@ Results
      - killed
      - ``jobq``
    * - M09
-     - survives, known issue
+     - survives, known issue (equivalent by reading, proof undecided)
      - ``post``
    * - M10
      - killed
@@ -1044,8 +1044,8 @@ Results
      - killed
      - ``cvt``
    * - M14
-     - survives, known issue
-     - ``post``
+     - killed
+     - ``post`` (termination records wait for the end of the flush)
    * - M15
      - killed
      - ``gj``
@@ -1053,8 +1053,8 @@ Results
      - killed
      - ``fpu``
    * - M17
-     - survives, known issue
-     - ``cvt``
+     - killed
+     - ``cvt`` (idle check of the conversion unit, line moved to 671)
    * - M18
      - killed
      - ``tb``
@@ -1098,7 +1098,12 @@ Results
 The 22 kills other than M07 come from the last full run of ``make mutants`` on the landed tree.
 M07, M19, M23, M24 and M25 were run alone with
 ``python3 scripts/mutants.py run --tests tb fpu gj --ids M07 M19 M23 M24 M25 --parallel 2``.
-M09, M14 and M17 have no new test or proof yet and stay in the known issues. No mutant is waived.
+M14 was run with ``python3 scripts/mutants.py run --tests cvt post --parallel 2``, and M09 and
+M17 with ``python3 scripts/mutants.py run --tests post cvt --ids M09 M17 --parallel 2``. M17's line moved when the Gram store was reworked, and the row names its
+new line. M09 writes ``mag2_meta_r`` one past its end in an extra loop step, which is dropped as
+in M23, but an eqy proof of ``sq_post_factor`` stayed undecided on the partition
+``ctx_reg_r`` after 300 seconds. An undecided proof is no pass, so M09 is listed as a survivor in
+the known issues and runs against its test only. No mutant is waived.
 
 The four proofs hold for these reasons:
 
