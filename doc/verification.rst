@@ -883,11 +883,12 @@ built or the check is not written.
 Results
 ~~~~~~~
 
-The full list (57 tests with the downlink tests and ``dl_budget``) runs in about 40 seconds with
+The full list (57 tests) runs in about 40 seconds with
 four simulations in parallel. The build takes 4 to 11 minutes, most of it compiling the block.
-At seed 1 every test passes except ``dl_budget``, which is listed as a known issue: the largest
-accepted 64 x 16 job takes 205,062 cycles against SLOT_LEN 184,320, with about 690 idle array
-cycles per group. ``ul_phase_counters`` first compared each counter with the columns of the
+At seed 1 every test passes. ``dl_budget`` first failed, because the largest accepted 64 x 16
+job took 205,062 cycles against SLOT_LEN 184,320 while its precoding commands waited for output
+credits. With eight output credits for downlink jobs it takes 164,969 cycles at 4.001 precoding
+cycles per resource element. ``ul_phase_counters`` first compared each counter with the columns of the
 admission table that the uplink used before admission became an upper bound (CNT_FILTER 384
 against 400, CNT_DETECT 2,953 against 2,880). Once the Admission section stated the cost as an
 upper bound of the group's array cycles, the test was changed to that rule, and the counters sum

@@ -19,12 +19,12 @@ ci_tests="ul_full ul_full_backpressure sinr_rtl smoke regs ul_antennas ul_layers
   disable_prefetch err_sample_read err_sample_write err_record_write err_desc_read err_status_write
   ul_identical_zf ul_layers_one ul_square_8x8_zf ul_zero_group ul_weak_rayleigh ul_singular_batch abort_retry
   err_record_unmapped dl_smoke dl_zf dl_rzf dl_random dl_layers_one dl_square_8x8_zf dl_zero_group dl_identical_zf
-  ul_dl_switch dl_abort dl_err_read ul_phase_counters"
+  ul_dl_switch dl_abort dl_err_read ul_phase_counters dl_budget"
 long_tests="ul_full ul_full_backpressure"
 
 # tests listed in the known issues run in the full list only, so that the mutant runs, which use
 # the ci list, never count a known failure as a kill
-known_tests="dl_budget"
+known_tests=""
 
 # uplink tests on the layout size, which folds every uplink shape onto its 4 by 4 array
 d4_tests="smoke regs ul_symbols desc_invalid admission admission_slot reset_mid_job abort abort_prefetch disable_prefetch

@@ -96,6 +96,7 @@ Working and tested at the top level:
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,690 cycles (JOB_CYCLES, seed 1) | `make test` (suite tb, test `ul_full`) |
+| largest accepted downlink job (64 x 16, 273 RB, G = 4, S = 11, AXI latency up to 200) | within SLOT_LEN, 184,320 cycles | 164,969 cycles (JOB_CYCLES, seed 1), precoding 4.001 array cycles per resource element | `make test` (suite tb, test `dl_budget`) |
 | 8 x 8 inverse, batch | 1 per 160 cycles | 1 per 142.5 cycles | `make -C dv/gj test` |
 | 16 x 16 inverse, batch | 1 per 1,200 cycles | 1 per 1,019 cycles | `make -C dv/gj test` |
 | worst `||XG - I||_F / sqrt(n)`, n = 1 to 16, condition number up to 100 | 2^-12 (2.4e-4) | 5.3e-6 | `make -C dv/gj test` |
@@ -113,7 +114,6 @@ the synthesized units are in the implementation chapter (`make synth-units`).
 
 | item | reason |
 | --- | --- |
-| Largest accepted downlink job over its slot | On the largest accepted 64 x 16 job (273 resource blocks, G = 4, S = 11, latency only) JOB_CYCLES reads 205,062 against SLOT_LEN 184,320. The Gram, filter and precoding counters match the downlink cost table, and the array idles about 690 cycles per group between groups (test `dl_budget`, listed in `dv/tests/known_issues.txt`). |
 | Downlink only at D = 16 | At D = 4 the array stops a downlink job on its assertion `dl_needs_full_array`, and admission charges the D = 16 downlink figures times 16. |
 | A retry is not in the admission cost | A retry adds one Gram pass and one inversion to its group, which the cost does not include. |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
