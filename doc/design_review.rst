@@ -28,7 +28,8 @@ test exercises the case today; the case is then in the test plan of the verifica
        REF_FLOOR goes straight to the singular path.
      - Top-level tests ``ul_zero_channel`` (ZF and MMSE) and ``ul_singular`` (identical columns at
        two channel levels 30 dB apart, both flagged), model self-check ``test_numerics`` (weak
-       Rayleigh groups never flagged), Gauss-Jordan unit test (condition number 100, no flag).
+       Rayleigh groups never flagged), Gauss-Jordan unit test (condition number 100, no flag),
+       top-level tests ``ul_zero_group``, ``ul_weak_rayleigh``, ``dl_zero_group`` (ZF and RZF).
    * - R2
      - high
      - DL precoding sums over layers in one accumulator, so per-layer block exponents of B'
@@ -36,7 +37,8 @@ test exercises the case today; the case is then in the test plan of the verifica
      - In DL the drain shifts each filter column by its layer's exponent before rounding, so
        the precoder leaves the drain in one common scale.
      - Model self-check ``test_dl`` (bit-exact downlink rendering, layers of unequal channel
-       energy). No top-level downlink test exists yet.
+       energy), top-level tests ``dl_zf``, ``dl_rzf`` and ``dl_random``, bit-exact against the
+       model.
    * - R3
      - high
      - A filter pass after an APPLY pass overwrote the shadow accumulators before the APPLY
@@ -44,8 +46,9 @@ test exercises the case today; the case is then in the test plan of the verifica
      - No pass copies into the shadow before the previous drain ends. The filter store takes
        one drained word per cycle. The admission cost counts the extra cycles.
      - Assertion ``shadow_not_overwritten`` in the array drain and ``flt_write_free`` in the
-       buffers, top-level tests ``ul_antennas`` (N = 8 to 64) and ``case_ul_square_8x8_zf``. The
-       comparison of the per-phase counters with the admission cost is not done yet.
+       buffers, top-level tests ``ul_antennas`` (N = 8 to 64), ``case_ul_square_8x8_zf``,
+       ``ul_square_8x8_zf`` and ``ul_phase_counters`` (counters within the admitted cost), the
+       group-by-group cost monitor ``sq_tb_cost_mon`` in the top-level testbench.
    * - R4
      - high
      - A pivot failure of one group while the later groups hold every other matrix slot
@@ -53,8 +56,8 @@ test exercises the case today; the case is then in the test plan of the verifica
      - The retry is a separate highest-priority array request that reuses the group's own
        channel and matrix slots and is served within a bounded time.
      - Gauss-Jordan unit test with a singular matrix in the middle of a batch that holds all eight
-       slots, assertion ``retry_served_in_bound`` (256 cycles) in the scheduler. The formal proof of
-       tag order is not run yet.
+       slots, assertion ``retry_served_in_bound`` (256 cycles) in the scheduler, top-level test
+       ``ul_singular_batch``. The formal proof of tag order is not run yet.
    * - R5
      - high
      - After a retry the ZF SINR formula reported a high SINR for two identical users, and a
@@ -64,7 +67,7 @@ test exercises the case today; the case is then in the test plan of the verifica
        operator for special inputs.
      - Top-level tests ``ul_zero_channel``, ``case_ul_identical_columns`` and
        ``case_ul_mmse_sigma2_zero``, operator unit test on zero, negative, infinite and NaN inputs.
-       The DL RZF all-zero group is covered by the model self-check ``test_dl`` only.
+       ``ul_identical_zf``, ``dl_identical_zf`` and ``dl_zero_group`` (RZF all-zero group).
    * - R6
      - high
      - An abort during a retry, or a read error before a group's later passes, stopped issue
@@ -74,14 +77,14 @@ test exercises the case today; the case is then in the test plan of the verifica
        drop stale results. An abort while idle only clears ENABLE and discards a fetched
        descriptor.
      - Top-level tests ``abort`` and ``err_sample_read``, job-queue unit tests ``abort_running``,
-       ``abort_sweep`` and ``abort_idle``. An abort during a retry is not covered yet, and no
+       ``abort_sweep`` and ``abort_idle``, top-level tests ``abort_retry`` and ``dl_abort``. No
        bounded-progress assertion from abort to status exists yet.
    * - R7
      - high
      - An error response to a record write had no defined outcome.
      - Status BUS_ERROR with channel "record write". A record write is issued exactly once per
        group and never reissued.
-     - Top-level test ``err_record_write``.
+     - Top-level tests ``err_record_write`` and ``err_record_unmapped``.
    * - R8
      - high
      - A reset of the block alone left half-sent write bursts and stale read beats whose IDs a
@@ -114,9 +117,9 @@ test exercises the case today; the case is then in the test plan of the verifica
        drain-bound passes at N = 8.
      - Groups are rounded up to whole quadrant slices and every pass is counted at its real
        length.
-     - Model self-check ``test_jobs`` for the cost formula. The array's pass lengths differ from the
-       formula outside L = 8 (listed in the known issues), and no stall-free comparison with the
-       counters is run yet.
+     - Model self-check ``test_jobs`` for the cost formula, array benches ``tb_cost`` (job queue
+       against the model) and ``tb_core`` with the cost monitor, and the monitor
+       ``sq_tb_cost_mon`` in every top-level test (no group over its admitted cycles).
    * - S1
      - high
      - Uplink filter rows rounded at one fixed position leave weak rows with 32 to 64 LSB at a
@@ -167,9 +170,9 @@ test exercises the case today; the case is then in the test plan of the verifica
      - A norm pass measures every column from the exact accumulators with one exponent per drain
        word, ``c_j`` is folded into a second conversion, and the write pass stores ``W`` with
        unit-norm columns in Q1.15.
-     - Not covered yet. Planned top-level tests: RZF with a small regularization and nearly
-       identical users, ZF with two identical users after a retry (column power against double
-       precision with the same loaded inverse), layers of unequal channel energy.
+     - Top-level tests ``dl_identical_zf`` and ``dl_rzf`` (with a small regularization),
+       bit-exact against the model, and model self-check ``test_dl`` (column power against double
+       precision with the same loaded inverse).
    * - D2
      - medium
      - The norm pass adds ``P * L`` array cycles per group. At N = 64, L = 16 and 273 resource
@@ -184,9 +187,12 @@ test exercises the case today; the case is then in the test plan of the verifica
      - A precoding command covering all four planes of a window needs four output credits, while
        the beat queue holds four planes, so each command waits until the previous one has left
        the queue and precoding falls to about seven cycles per element.
-     - One precoding command per plane, one credit each.
-     - Top-level test ``dl_budget``: the largest accepted 64 x 16 job within SLOT_LEN, with the
-       precoding cycles per element from CNT_PRECODE printed.
+     - One precoding command per plane, one credit each. A credit returns about 80 cycles after
+       its command, so four credits still held the job to about 83 cycles per window of 64 and
+       took the largest accepted job over its slot (205,062 cycles). Downlink jobs therefore get
+       eight output credits and the beat queue 128 entries.
+     - Top-level test ``dl_budget``: the largest accepted 64 x 16 job in 164,969 cycles, 4.001
+       precoding cycles per element from CNT_PRECODE.
    * - D4
      - high
      - At L > 8 the coefficients of one group fill all four coefficient banks. A norm load of
@@ -200,7 +206,7 @@ test exercises the case today; the case is then in the test plan of the verifica
      - At L = 1 and N = 64 the norm beats of one layer arrive one cycle apart, faster than the
        binary32 adder, and the norm drain has no ready.
      - The column-scale engine holds the terms per plane and layer and adds them in plane order.
-     - Not covered yet. Planned: L = 1 at N = 64.
+     - Factor and output unit bench (``dv/post/run.sh``), downlink jobs at L = 1 and N = 64.
    * - D6
      - high
      - With G = 1, S = 1 and slow write responses, more than eight groups can wait for their
@@ -208,7 +214,8 @@ test exercises the case today; the case is then in the test plan of the verifica
        of them.
      - The entry is claimed by the first read-out of the inverse, which can stall. The downlink
        uses eight entries of 16 layers.
-     - Not covered yet. Planned: many single-symbol groups under write-response backpressure.
+     - Factor and output unit bench, 40 single-symbol groups with eight entries, 50% backpressure
+       and delayed write responses. Not run at the top level yet.
    * - D7
      - medium
      - With L = 1 or 2 and an odd first resource block the symbols of a group start in the middle
