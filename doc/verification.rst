@@ -1105,8 +1105,8 @@ M14 was run with ``python3 scripts/mutants.py run --tests cvt post --parallel 2`
 M17 with ``python3 scripts/mutants.py run --tests post cvt --ids M09 M17 --parallel 2``. M17's line moved when the Gram store was reworked, and the row names its
 new line. M09 writes ``mag2_meta_r`` one past its end in an extra loop step, which is dropped as
 in M23, but an eqy proof of ``sq_post_factor`` stayed undecided on the partition
-``ctx_reg_r`` after 300 seconds. An undecided proof is no pass, so M09 is listed as a survivor in
-the known issues and runs against its test only. No mutant is waived.
+``ctx_reg_r`` after 300 seconds. An undecided proof is no pass, so M09 is waived as a survivor with that reason in the known
+issues and runs against its test only. It is the only waived mutant.
 
 The four proofs hold for these reasons:
 

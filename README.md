@@ -117,7 +117,7 @@ the synthesized units are in the implementation chapter (`make synth-units`).
 | Downlink only at D = 16 | At D = 4 the array stops a downlink job on its assertion `dl_needs_full_array`, and admission charges the D = 16 downlink figures times 16. |
 | A retry is not in the admission cost | A retry adds one Gram pass and one inversion to its group, which the cost does not include. |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
-| One surviving mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it counts as a survivor. 25 of 30 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
+| One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 25 of 30 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
 | `make synth` does not finish | The whole top at D = 16 (about three million cells) does not fit one synthesis run, so the full-size figures come from `make synth-units`. The array's quads and its top module `sq_array` are not synthesized at D = 16, and the timing run of `sq_array_stage` did not finish. The figures were taken on the RTL before the downlink units, the Gram-store rework of `sq_cvt` and the post queues landed, and have not been repeated since. |
 | `make pnr` not completed | Even the D = 4 build is far over 40,000 cells because every buffer keeps its full size; the layout needs a split by unit that is not defined yet. |
 | Full-size timing known only per unit | Every unit timed by `make synth-units` meets setup at WC and BC (worst +19.9 ps, `sq_cvt`, from a port). No path between units is timed. `sq_cvt` and `sq_post` miss hold at BC by 2.8 ps and 2.0 ps on register-file write data, which the flow's hold repair after clock-tree synthesis is expected to fix. |
