@@ -326,9 +326,77 @@
                real'(precode_stop - precode_start) / real'(elements));
     endtask
 
+    // reset while precoding and output writes are in flight, the memory models reset with the block
+    task automatic test_dl_reset_mid_job();
+      sq_tb_job interrupted[$];
+      sq_tb_job next[$];
+      sq_tb_job second[$];
+      sq_tb_job last[$];
+      bit [31:0] value;
+      bit found, err;
+      set_watchdog(4000000);
+      bring_up(RING_LOG2);
+      use_bus('{int'($urandom % 201), 30 + int'($urandom % 70), 30 + int'($urandom % 70),
+                30 + int'($urandom % 70), 30 + int'($urandom % 70), 30 + int'($urandom % 70)}, 4);
+      interrupted.push_back(dl_job(MODE_RZF, 32, 8, 0, 13, 1, 4));
+      dl_layout(interrupted);
+
+      // first reset after the fifth record
+      memory.clear_counts();
+      wlog.delete();
+      post(interrupted[0]);
+      kick();
+      wait_record(interrupted[0], 4, 400000, found);
+      if (!found) return;
+      info($sformatf("reset with %0d of %0d records in memory", records_written(interrupted[0]),
+                     interrupted[0].groups));
+      reset_then_write(5, REG_CTRL, CTRL_ENABLE, err);
+      if (err) fail("CTRL write in the first cycle after reset: pslverr");
+      sb_check_writes_inside(interrupted);
+      read_reg(REG_CTRL, value);
+      if (value != CTRL_ENABLE) fail($sformatf("CTRL written in the first cycle after reset reads 0x%08h", value));
+      read_reg(REG_RING_TAIL, value);
+      if (value != 0) fail($sformatf("RING_TAIL after reset reads %0d", value));
+      read_reg(REG_STATUS, value);
+      if (value != STATUS_IDLE) fail($sformatf("STATUS after reset reads 0x%0h", value));
+      if (sys.irq) fail("interrupt after reset");
+
+      sb_reset();
+      write_reg(REG_IRQ_ENABLE, IRQ_ALL);
+      ring_setup(alloc(64 << RING_LOG2), RING_LOG2);
+      next.push_back(dl_job(MODE_ZF, 32, 8, 40, 51, 1, 3));
+      dl_layout(next);
+      run_batch(next, "downlink job after a mid-job reset");
+
+      // second reset after the third record, RING_BASE_LO written in the first cycle
+      second.push_back(dl_job(MODE_ZF, 32, 8, 60, 71, 1, 3));
+      dl_layout(second);
+      memory.clear_counts();
+      wlog.delete();
+      post(second[0]);
+      kick();
+      wait_record(second[0], 2, 400000, found);
+      if (!found) return;
+      info($sformatf("second reset with %0d of %0d records in memory", records_written(second[0]),
+                     second[0].groups));
+      reset_then_write(3, REG_RING_BASE_LO, ring_base[31:0], err);
+      if (err) fail("RING_BASE_LO in the first cycle: pslverr");
+      sb_check_writes_inside(second);
+      sb_reset();
+      last.push_back(dl_job(MODE_RZF, 32, 8, 80, 91, 1, 3));
+      dl_layout(last);
+      write_reg(REG_IRQ_ENABLE, IRQ_ALL);
+      write_reg(REG_RING_BASE_HI, ring_base[63:32]);
+      write_reg(REG_RING_SIZE, RING_LOG2);
+      ring_head = 0;
+      enable(1'b1);
+      run_batch(last, "downlink job after a second mid-job reset");
+      print_bus_stats();
+    endtask
+
     function automatic void list_downlink_tests();
       $display("dl_smoke dl_zf dl_rzf dl_random dl_layers_one dl_square_8x8_zf dl_zero_group dl_identical_zf");
-      $display("ul_dl_switch dl_abort dl_err_read dl_budget");
+      $display("ul_dl_switch dl_abort dl_err_read dl_budget dl_reset_mid_job");
     endfunction
 
     task automatic run_downlink_test(input string name, output bit found);
@@ -346,6 +414,7 @@
         "dl_abort": test_dl_abort();
         "dl_err_read": test_dl_err_read();
         "dl_budget": test_dl_budget();
+        "dl_reset_mid_job": test_dl_reset_mid_job();
         default: found = 1'b0;
       endcase
     endtask
