@@ -861,6 +861,13 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
        latency only.
      - Costs as in the downlink cost table, S = 12 REFUSED, S = 11 by scoreboard with JOB_CYCLES
        within SLOT_LEN. CNT_PRECODE cycles per resource element are printed.
+   * - ``dl_reset_mid_job``
+     - DL RZF 32 x 8 over 14 groups with S = 4 under random bus settings, reset after the fifth
+       record with CTRL written in the first cycle out of reset, then a DL ZF job from a fresh
+       ring. A DL ZF job reset after its third record with RING_BASE_LO written in the first
+       cycle, then a DL RZF job.
+     - Writes only inside the footprint of the interrupted jobs, registers at reset, later jobs by
+       scoreboard.
 
 Planned tests
 ~~~~~~~~~~~~~
