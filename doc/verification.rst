@@ -890,7 +890,7 @@ built or the check is not written.
 Results
 ~~~~~~~
 
-The full list (57 tests) runs in about 40 seconds with
+The full list (58 tests) runs in about 40 seconds with
 four simulations in parallel. The build takes 4 to 11 minutes, most of it compiling the block.
 At seed 1 every test passes. ``dl_budget`` first failed, because the largest accepted 64 x 16
 job took 205,062 cycles against SLOT_LEN 184,320 while its precoding commands waited for output
