@@ -501,9 +501,18 @@ module sq_sched
         smp_landed_g_r <= '0;
         smp_landed_e_r <= '0;
         mat_busy_r <= '0;
-        out_cred_r <= CREDIT_W'(OUT_CREDITS);
-        pass_wr_r <= '0;
-        pass_rd_r <= '0;
+
+        // The last pass of the previous job can still be running its empty folds, because the
+        // job ends on its last record. Its entry and output credit stay, emptied, so that its
+        // completion is matched and its credit comes back.
+        for (int entry = 0; entry < PASS_FIFO; entry++) begin
+          pass_q_r[entry] <= '0;
+        end
+        if (i_pass_done.valid && i_pass_done.phase inside {PH_DETECT, PH_PRECODE, PH_DL_FILTER} &&
+            pass_count != '0) begin
+          pass_rd_r <= pass_rd_r + 1;
+        end
+        out_cred_r <= out_cred_r + CREDIT_W'(i_out_free);
       end else begin
         logic [WORDS_W-1:0] free_next;
         free_next = smp_free_r;

@@ -360,7 +360,14 @@ Job switch and end
 A downlink job ends when every group's last precoding command has completed. Jobs never overlap,
 so at a switch from uplink to downlink (or back) the scheduler receives ``i_job_start`` only after
 the previous job's last record response. Output backpressure then only delays that start, and the
-new job starts from empty credits and pointers, so nothing of either job is lost. The assertion
+new job starts from empty pointers, so nothing of either job is lost.
+
+The record response can still come before the completion of the previous job's last pass. On a
+folded pass at D = 4 the element slots of a short last pass are done after the first folds, while
+the later folds still run over empty slots. The pass queue and the output credits are therefore
+kept at ``i_job_start``, and every queue entry is cleared. The completion of such a pass then takes
+its emptied entry, which returns no sample words and ends no group of the new job, and its drain
+returns its output credit as usual. The assertion
 ``sample_space_back_at_end`` checks that every sample word has been returned when a job ends.
 Termination is the uplink flush, with ``sq_post``'s column-scale state among the idle conditions.
 
