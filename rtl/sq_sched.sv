@@ -501,9 +501,21 @@ module sq_sched
         smp_landed_g_r <= '0;
         smp_landed_e_r <= '0;
         mat_busy_r <= '0;
-        out_cred_r <= CREDIT_W'(i_job.dir == DIR_DL ? DL_OUT_CREDITS : OUT_CREDITS);
-        pass_wr_r <= '0;
-        pass_rd_r <= '0;
+
+        // The last pass of the previous job can still be running its empty folds, because the
+        // job ends on its last record. Its entry and output credit stay, emptied, so that its
+        // completion is matched and its credit comes back. The credit count moves by the
+        // difference between the two jobs' credit totals.
+        for (int entry = 0; entry < PASS_FIFO; entry++) begin
+          pass_q_r[entry] <= '0;
+        end
+        if (i_pass_done.valid && i_pass_done.phase inside {PH_DETECT, PH_PRECODE, PH_DL_FILTER} &&
+            pass_count != '0) begin
+          pass_rd_r <= pass_rd_r + 1;
+        end
+        out_cred_r <= out_cred_r + CREDIT_W'(i_out_free)
+            + CREDIT_W'(i_job.dir == DIR_DL ? DL_OUT_CREDITS : OUT_CREDITS)
+            - CREDIT_W'(dl_r ? DL_OUT_CREDITS : OUT_CREDITS);
       end else begin
         logic [WORDS_W-1:0] free_next;
         free_next = smp_free_r;
@@ -625,7 +637,7 @@ module sq_sched
           run_r <= RUN_IDLE;
           flush_done_r <= 1'b1;
           mat_busy_r <= '0;
-          out_cred_r <= CREDIT_W'(OUT_CREDITS);
+          out_cred_r <= CREDIT_W'(dl_r ? DL_OUT_CREDITS : OUT_CREDITS);
           smp_free_r <= WORDS_W'(SMP_WORDS);
           pass_wr_r <= '0;
           pass_rd_r <= '0;

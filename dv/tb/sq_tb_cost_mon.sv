@@ -129,7 +129,8 @@ module sq_tb_cost_mon
       end
 
       // every owned cycle goes to the group of its command, a retry Gram to no group
-      if (i_slot_valid && job_open) begin
+      // slots of the previous job's last pass can run after the next job has started
+      if (i_slot_valid && job_open && i_slot_cmd.epoch == i_job.epoch) begin
         if (i_slot_cmd.retry) begin
           retry_cycles++;
         end else begin
