@@ -899,8 +899,9 @@ cycles per resource element. ``ul_phase_counters`` first compared each counter w
 admission table that the uplink used before admission became an upper bound (CNT_FILTER 384
 against 400, CNT_DETECT 2,953 against 2,880). Once the Admission section stated the cost as an
 upper bound of the group's array cycles, the test was changed to that rule, and the counters sum
-to 3,657 cycles against 3,980 admitted. The D = 4 list (23 tests) passes except ``ul_random``, which stops on the scheduler's assertion
-``pass_fifo_order`` and is listed as a known issue. In both prefetch tests
+to 3,657 cycles against 3,980 admitted. The D = 4 list (23 tests) passes. Its ``ul_random`` first stopped on the scheduler's assertion
+``pass_fifo_order``: the last detection pass of a job was still running its empty folds when the
+next job started and reset the pass queue, which the scheduler now keeps across a job switch. In both prefetch tests
 the descriptor of B had been read before the abort or the disable at every seed.
 
 The reference uplink job gives the following cycle counts. JOB_CYCLES is read from the block, and
