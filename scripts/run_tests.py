@@ -13,7 +13,8 @@ KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 
 # longest first, so that they start early
 SUITES = {
-    "array": "bash dv/array/run.sh --build {build}/array",
+    "array": "ARRAY_SIZES=16 bash dv/array/run.sh --build {build}/array",
+    "array4": "ARRAY_SIZES=4 bash dv/array/run.sh --build {build}/array4",
     "tb": "make -s -C dv/tb BUILD={build}/tb && BUILD={build}/tb bash dv/tb/run.sh all",
     "tb4": "BUILD={build}/tb4 bash dv/tb/run.sh d4",
     "fpu": "FPU_BUILD_DIR={build}/fpu bash dv/fpu/run.sh",

@@ -27,7 +27,7 @@ make -s -C "$root/dv/model" lib BUILD="$build/model"
 cd "$root"
 passed=0
 failed=0
-for d in 16 4; do
+for d in ${ARRAY_SIZES:-16 4}; do
   for top in $tops; do
     if [ "$top" = tb_array_dl ] && [ "$d" -ne 16 ]; then
       continue
