@@ -83,7 +83,6 @@ Working and tested at the top level:
   with added loading and in-order retirement.
 - binary32 operators with round to nearest even and flush to zero, Newton-Raphson reciprocal and
   reciprocal square root from generated seed tables.
-
 - Downlink ZF and RZF precoding for 8, 16, 32 and 64 antennas and 1 to 16 layers, group sizes 1,
   2 and 4 with partial last groups, with a norm pass that measures every precoder column and a
   write pass that stores unit-norm columns, bit-exact against the reference model at D = 16. The
