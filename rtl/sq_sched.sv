@@ -125,6 +125,7 @@ module sq_sched
   logic [PASS_PTR_W:0] pass_wr_r;
   logic [PASS_PTR_W:0] pass_rd_r;
   logic [PASS_PTR_W:0] pass_count;
+  logic pass_retire;
   logic pass_room;
 
   // downlink window, planes 1 to P-1 issued from the copy taken at plane 0
@@ -163,6 +164,8 @@ module sq_sched
   logic running;
   assign running = run_r == RUN_JOB && i_job_active && !i_term;
   assign pass_count = pass_wr_r - pass_rd_r;
+  assign pass_retire = i_pass_done.valid &&
+      i_pass_done.phase inside {PH_DETECT, PH_PRECODE, PH_DL_FILTER} && pass_count != '0;
   assign pass_room = pass_count < (PASS_PTR_W + 1)'(PASS_FIFO);
 
   // detection pass shape, three register stages recomputed every cycle from the pointers
@@ -509,8 +512,7 @@ module sq_sched
         for (int entry = 0; entry < PASS_FIFO; entry++) begin
           pass_q_r[entry] <= '0;
         end
-        if (i_pass_done.valid && i_pass_done.phase inside {PH_DETECT, PH_PRECODE, PH_DL_FILTER} &&
-            pass_count != '0) begin
+        if (pass_retire) begin
           pass_rd_r <= pass_rd_r + 1;
         end
         out_cred_r <= out_cred_r + CREDIT_W'(i_out_free)
@@ -600,9 +602,7 @@ module sq_sched
         if (i_pass_done.valid && i_pass_done.phase == PH_FILTER) begin
           flt_done_g_r <= flt_done_g_r + 1;
         end
-        if (i_pass_done.valid && (i_pass_done.phase == PH_DETECT ||
-            i_pass_done.phase == PH_PRECODE || i_pass_done.phase == PH_DL_FILTER) &&
-            pass_count != '0) begin
+        if (pass_retire) begin
           pass_rec_t done;
           done = pass_q_r[pass_rd_r[PASS_PTR_W-1:0]];
           free_next = free_next + done.words;

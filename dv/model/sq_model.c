@@ -237,21 +237,19 @@ static int floor_half(int value)
   return value >= 0 ? value / 2 : -((-value + 1) / 2);
 }
 
-int sq_model_ul_filter(const sq_model_regs_t *regs, int mode, int antennas, int layers,
-                       uint32_t sigma2, const uint32_t *h, uint32_t *w, sq_model_group_t *group)
+/* Gram, loading, inversion and the one retry of one group, shared by both directions. Returns 1
+   for a singular group. The inverse is left as the engine wrote it. */
+int sq_model_group_inverse(const sq_model_regs_t *regs, const uint32_t *h, int antennas, int n,
+                           uint32_t lambda0, uint32_t *dmax_out, uint32_t *lambda_out,
+                           uint32_t *flags, uint32_t *inverse)
 {
   int64_t acc_re, acc_im;
-  sq_cf_t gram[MAX_LAYERS][MAX_LAYERS], filter[MAX_LAYERS][MAX_LAYERS];
-  uint32_t loaded[2 * MAX_LAYERS * MAX_LAYERS], inverse[2 * MAX_LAYERS * MAX_LAYERS];
-  int16_t coef_re[MAX_LAYERS][MAX_LAYERS], coef_im[MAX_LAYERS][MAX_LAYERS];
-  int filter_shift[MAX_LAYERS], out_shift[MAX_LAYERS];
-  uint32_t lambda0, lambda = 0, dmax, ref, thresh;
-  int n = layers, i, j, k, a, attempt, singular = 0, failed;
+  sq_cf_t gram[MAX_LAYERS][MAX_LAYERS];
+  uint32_t loaded[2 * MAX_LAYERS * MAX_LAYERS];
+  uint32_t lambda = 0, dmax, ref, thresh;
+  int i, j, a, attempt, singular = 0, failed;
 
-  if (antennas < 1 || antennas > MAX_ANT || layers < 1 || layers > MAX_LAYERS || mode < 0 || mode > 1)
-    return -1;
-  memset(group, 0, sizeof *group);
-  sigma2 = sq_flush(sigma2);
+  memset(gram, 0, sizeof gram);
 
   /* gram, exact then converted */
   for (i = 0; i < n; i++)
@@ -275,7 +273,6 @@ int sq_model_ul_filter(const sq_model_regs_t *regs, int mode, int antennas, int 
   dmax = gram[0][0].re;
   for (i = 1; i < n; i++)
     dmax = fmax_of(dmax, gram[i][i].re);
-  lambda0 = mode == 0 ? sigma2 : 0;
 
   /* loading, inversion and the one retry */
   failed = 1;
@@ -284,7 +281,7 @@ int sq_model_ul_filter(const sq_model_regs_t *regs, int mode, int antennas, int 
       lambda = lambda0;
     } else {
       lambda = sq_fadd(lambda0, sq_fmul(regs->retry_load, dmax));
-      group->flags |= SQ_FLAG_RETRIED;
+      *flags |= SQ_FLAG_RETRIED;
     }
 
     ref = 0;
@@ -300,16 +297,40 @@ int sq_model_ul_filter(const sq_model_regs_t *regs, int mode, int antennas, int 
     thresh = sq_fmul(regs->pivot_thresh, sq_fmul(ref, ref));
 
     if (sq_fle(ref, regs->ref_floor)) {
-      group->flags |= SQ_FLAG_REF_FLOOR | SQ_FLAG_SINGULAR;
+      *flags |= SQ_FLAG_REF_FLOOR | SQ_FLAG_SINGULAR;
       singular = 1;
       break;
     }
     failed = sq_model_gj(n, loaded, thresh, inverse);
   }
   if (!singular && failed) {
-    group->flags |= SQ_FLAG_SINGULAR;
+    *flags |= SQ_FLAG_SINGULAR;
     singular = 1;
   }
+  if (dmax_out)
+    *dmax_out = dmax;
+  *lambda_out = lambda;
+  return singular;
+}
+
+int sq_model_ul_filter(const sq_model_regs_t *regs, int mode, int antennas, int layers,
+                       uint32_t sigma2, const uint32_t *h, uint32_t *w, sq_model_group_t *group)
+{
+  int64_t acc_re, acc_im;
+  sq_cf_t filter[MAX_LAYERS][MAX_LAYERS];
+  uint32_t inverse[2 * MAX_LAYERS * MAX_LAYERS];
+  int16_t coef_re[MAX_LAYERS][MAX_LAYERS], coef_im[MAX_LAYERS][MAX_LAYERS];
+  int filter_shift[MAX_LAYERS], out_shift[MAX_LAYERS];
+  uint32_t lambda = 0;
+  int n = layers, j, k, a, singular;
+
+  if (antennas < 1 || antennas > MAX_ANT || layers < 1 || layers > MAX_LAYERS || mode < 0 || mode > 1)
+    return -1;
+  memset(group, 0, sizeof *group);
+  sigma2 = sq_flush(sigma2);
+
+  singular = sq_model_group_inverse(regs, h, antennas, n, mode == 0 ? sigma2 : 0, NULL, &lambda,
+                                    &group->flags, inverse);
   group->lambda = lambda;
 
   /* per-layer factors */

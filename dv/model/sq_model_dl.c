@@ -28,11 +28,6 @@ static int exponent_of(uint32_t x)
   return (int)((x >> 23) & 0xffu);
 }
 
-static uint32_t fmax_of(uint32_t a, uint32_t b)
-{
-  return sq_flt(a, b) ? b : a;
-}
-
 static uint32_t pow2(int k)
 {
   if (k < -126)
@@ -86,12 +81,12 @@ static void filter_pass(int antennas, int layers, const uint32_t *h, int16_t coe
 int sq_model_dl_filter(const sq_model_regs_t *regs, int mode, int antennas, int layers, uint32_t rho,
                        const uint32_t *h, uint32_t *w, sq_model_dl_group_t *group)
 {
-  sq_cf_t gram[MAX_LAYERS][MAX_LAYERS], inverse[MAX_LAYERS][MAX_LAYERS], scaled[MAX_LAYERS];
-  uint32_t loaded[2 * MAX_LAYERS * MAX_LAYERS], result[2 * MAX_LAYERS * MAX_LAYERS];
+  sq_cf_t inverse[MAX_LAYERS][MAX_LAYERS], scaled[MAX_LAYERS];
+  uint32_t result[2 * MAX_LAYERS * MAX_LAYERS];
   int16_t coef_re[MAX_LAYERS][MAX_LAYERS], coef_im[MAX_LAYERS][MAX_LAYERS];
   int64_t acc_re[MAX_ANT][MAX_LAYERS], acc_im[MAX_ANT][MAX_LAYERS];
-  uint32_t lambda0, lambda = 0, dmax, ref, thresh;
-  int n = layers, plane_ant, planes, i, j, l, a, p, attempt, singular = 0, failed;
+  uint32_t lambda = 0, dmax;
+  int n = layers, plane_ant, planes, i, j, l, a, p, singular;
 
   if (antennas != 8 && antennas != 16 && antennas != 32 && antennas != 64)
     return -1;
@@ -100,62 +95,8 @@ int sq_model_dl_filter(const sq_model_regs_t *regs, int mode, int antennas, int 
   memset(group, 0, sizeof *group);
   plane_ant = antennas < PLANE_ANT ? antennas : PLANE_ANT;
   planes = antennas / plane_ant;
-  memset(gram, 0, sizeof gram);
-
-  /* gram */
-  for (i = 0; i < n; i++)
-    for (j = i; j < n; j++) {
-      int64_t sum_re = 0, sum_im = 0;
-      for (a = 0; a < antennas; a++) {
-        int64_t hir = re16(h[a * n + i]), hii = im16(h[a * n + i]);
-        int64_t hjr = re16(h[a * n + j]), hji = im16(h[a * n + j]);
-        sum_re += hir * hjr + hii * hji;
-        sum_im += hir * hji - hii * hjr;
-      }
-      gram[i][j].re = sq_fix2f(sum_re, 30);
-      gram[i][j].im = i == j ? 0 : sq_fix2f(sum_im, 30);
-      gram[j][i].re = gram[i][j].re;
-      gram[j][i].im = i == j ? 0 : gram[i][j].im ^ 0x80000000u;
-    }
-
-  dmax = gram[0][0].re;
-  for (i = 1; i < n; i++)
-    dmax = fmax_of(dmax, gram[i][i].re);
-  lambda0 = mode == 2 ? sq_flush(rho) : 0;
-
-  /* loading, inversion and the one retry */
-  failed = 1;
-  for (attempt = 0; attempt < 2 && failed; attempt++) {
-    if (attempt == 0) {
-      lambda = lambda0;
-    } else {
-      lambda = sq_fadd(lambda0, sq_fmul(regs->retry_load, dmax));
-      group->flags |= SQ_FLAG_RETRIED;
-    }
-
-    ref = 0;
-    for (i = 0; i < n; i++)
-      for (j = 0; j < n; j++) {
-        loaded[2 * (i * n + j)] = gram[i][j].re;
-        loaded[2 * (i * n + j) + 1] = gram[i][j].im;
-        if (i == j) {
-          loaded[2 * (i * n + j)] = sq_fadd(gram[i][i].re, lambda);
-          ref = i == 0 ? loaded[0] : fmax_of(ref, loaded[2 * (i * n + j)]);
-        }
-      }
-    thresh = sq_fmul(regs->pivot_thresh, sq_fmul(ref, ref));
-
-    if (sq_fle(ref, regs->ref_floor)) {
-      group->flags |= SQ_FLAG_REF_FLOOR | SQ_FLAG_SINGULAR;
-      singular = 1;
-      break;
-    }
-    failed = sq_model_gj(n, loaded, thresh, result);
-  }
-  if (!singular && failed) {
-    group->flags |= SQ_FLAG_SINGULAR;
-    singular = 1;
-  }
+  singular = sq_model_group_inverse(regs, h, antennas, n, mode == 2 ? sq_flush(rho) : 0, &dmax,
+                                    &lambda, &group->flags, result);
   group->lambda = lambda;
 
   for (i = 0; i < n; i++)

@@ -10,6 +10,11 @@ typedef struct {
   uint32_t ant_sym_stride, ant_plane_stride, lay_sym_stride;
 } sq_dl_job_t;
 
+/* Gram, loading, inversion and the retry of one group, shared with the uplink; 1 when singular */
+int sq_model_group_inverse(const sq_model_regs_t *regs, const uint32_t *h, int antennas, int n,
+                           uint32_t lambda0, uint32_t *dmax_out, uint32_t *lambda_out,
+                           uint32_t *flags, uint32_t *inverse);
+
 /* runs every group of an accepted downlink job; returns the OR of the record flags */
 uint32_t sq_model_dl_job(const sq_model_regs_t *regs, const sq_model_mem_t *mem, const sq_dl_job_t *job);
 
