@@ -211,6 +211,11 @@ in the second cycle of the access phase).
      - RW
      - 0x2f800000
      - Absolute floor on the pivot reference (binary32, 2^-32).
+   * - 0x03c
+     - RETRY_MAX
+     - RW
+     - 8
+     - bits 8:0 retries a job may take. A job keeps the value read when it is costed.
    * - 0x040
      - LAST_TAG
      - RO
@@ -505,8 +510,7 @@ The array cycles of a group are:
      - Downlink cost subsection, times ``K``
 
 The uplink terms are an upper bound of the array cycles that the group's own passes occupy,
-including the cycles in which a pass waits on a gate (array chapter, Passes). A retry adds one
-Gram pass and one inversion to its group, which the cost does not include. The downlink terms are
+including the cycles in which a pass waits on a gate (array chapter, Passes). The downlink terms are
 given below for D = 16. The downlink passes run only at D = 16, and at D = 4 ``K = (16 / D)^2``
 scales them by the cell count (``K = 1`` in the product, 16 at D = 4) so that admission stays
 defined.
@@ -515,7 +519,18 @@ The inversion cycles of a group are ``20 * L`` for ``L <= 8`` and
 ``ceil(75 * L^2 * ceil(L / 4) / 64)`` for ``L > 8`` (160 for 8 x 8 and 1,200 for 16 x 16). For
 every L this is at least the batch interval that the Gauss-Jordan engine reaches.
 
-The job's array cycles and inversion cycles are the sums over its groups. Consecutive accepted
+A job with ``n`` groups may take ``M = min(RETRY_MAX, n)`` retries, and its cost includes all of
+them. A retry runs one more Gram pass and one more inversion of its group, so each of the ``M``
+retries adds the Gram term of a group plus 16 array cycles (the pass after the retry can wait for
+its drain of at most 16 beats) and the inversion cycles of a group. The job's array cycles are the
+sum over its groups plus these retry cycles, and likewise its inversion cycles.
+
+Groups are granted retries in group order. A group whose first inversion fails is retried when
+fewer than ``M`` groups of its job before it failed their first inversion. Otherwise it is
+delivered as after a second failure, with zero outputs and the flags SINGULAR and RETRY_DENIED
+(record format), without RETRIED. Its loading is that of its first inversion. A group at the
+reference floor is never inverted and does not count. The grant does not depend on timing, so the
+flags of every record follow from the channel, the loading and RETRY_MAX alone. Consecutive accepted
 jobs with the same slot number share a slot: their costs add up. A job with a different slot
 number than the previous accepted job starts a new sum, and so does the first job after reset. A
 job is refused (status REFUSED, no records) when either sum including the job would exceed
@@ -681,7 +696,8 @@ Record format:
      - Content
    * - 0x00
      - bits 15:0 group index; bits 23:16 record status (1 DONE, 4 BUS_ERROR, 5 ABORTED);
-       bits 31:24 flags: bit 24 RETRIED, 25 SINGULAR, 26 REF_FLOOR, 27 LAYER_FLOOR, 28 SINR_SAT.
+       bits 31:24 flags: bit 24 RETRIED, 25 SINGULAR, 26 REF_FLOOR, 27 LAYER_FLOOR, 28 SINR_SAT,
+       29 RETRY_DENIED.
    * - 0x04
      - Loading ``lambda`` applied to the group (binary32).
    * - 0x08

@@ -132,7 +132,9 @@ Rows are never moved. The inverse is ``B[k][j] = A[perm[k]][q]`` where ``q`` is 
 row ``j`` was the pivot row (``perm[q] = j``).
 
 A failed inversion is retried once with the retry loading, from a fresh Gram. A second failure
-gives ``B = 0`` and the record flag SINGULAR. A group at the reference floor is not retried.
+gives ``B = 0`` and the record flag SINGULAR. A group at the reference floor is not retried. A
+job takes at most RETRY_MAX retries, granted in group order (interface chapter, Admission), and a
+failed group beyond them gets ``B = 0``, SINGULAR and RETRY_DENIED with its first loading.
 
 Factors
 ~~~~~~~
