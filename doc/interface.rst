@@ -214,8 +214,9 @@ in the second cycle of the access phase).
    * - 0x03c
      - RETRY_MAX
      - RW
-     - 8
-     - bits 8:0 retries a job may take. A job keeps the value read when it is costed.
+     - 511
+     - bits 8:0 retries a job may take (Admission). Bits 31:9 read as 0. At the reset value every
+       group that fails its first inversion is retried, since no job has more than 511 groups.
    * - 0x040
      - LAST_TAG
      - RO
@@ -369,6 +370,11 @@ Concurrent events
    * - APB write of SLOT_LEN while a descriptor is fetched or waits
      - SLOT_LEN is sampled when the cost of a descriptor is compared, a few cycles after its
        fetch. A new value applies to descriptors compared later.
+   * - APB write of RETRY_MAX while a descriptor is fetched, waits or runs
+     - RETRY_MAX is sampled once per descriptor, between the first beat of its fetch and its
+       admission decision. A value written before the fetch starts applies, and a value written
+       after the decision applies to later descriptors only. A job uses the one sampled value
+       for its charge and for its grants.
    * - Write of RING_HEAD in the cycle the block compares it with RING_TAIL
      - The comparison uses the old value; the new value is used from the next cycle.
    * - Two managers writing overlapping addresses
@@ -529,8 +535,10 @@ Groups are granted retries in group order. A group whose first inversion fails i
 fewer than ``M`` groups of its job before it failed their first inversion. Otherwise it is
 delivered as after a second failure, with zero outputs and the flags SINGULAR and RETRY_DENIED
 (record format), without RETRIED. Its loading is that of its first inversion. A group at the
-reference floor is never inverted and does not count. The grant does not depend on timing, so the
-flags of every record follow from the channel, the loading and RETRY_MAX alone. Consecutive accepted
+reference floor is never inverted and does not count. The grant does not depend on the order in
+which the engine finishes its inversions. CNT_RETRY counts granted retries only. At the reset
+value of RETRY_MAX every failing group is retried. A smaller value lets larger jobs fit at the
+cost of RETRY_DENIED groups beyond the allowance. Consecutive accepted
 jobs with the same slot number share a slot: their costs add up. A job with a different slot
 number than the previous accepted job starts a new sum, and so does the first job after reset. A
 job is refused (status REFUSED, no records) when either sum including the job would exceed
