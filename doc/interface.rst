@@ -505,15 +505,13 @@ The array cycles of a group are:
      - ``F_F * P * L + max(0, B + 1 - L)``
      - ``ceil(E_g / 2D) * F_D * 16 * P + 2 * max(0, 27 - V)``
    * - DL
-     - Downlink cost subsection, times ``K``
-     - Downlink cost subsection, times ``K``
-     - Downlink cost subsection, times ``K``
+     - Downlink cost subsection
+     - Downlink cost subsection
+     - Downlink cost subsection
 
 The uplink terms are an upper bound of the array cycles that the group's own passes occupy,
-including the cycles in which a pass waits on a gate (array chapter, Passes). The downlink terms are
-given below for D = 16. The downlink passes run only at D = 16, and at D = 4 ``K = (16 / D)^2``
-scales them by the cell count (``K = 1`` in the product, 16 at D = 4) so that admission stays
-defined.
+including the cycles in which a pass waits on a gate (array chapter, Passes). The downlink terms
+follow the array size of the build as well (Downlink cost).
 
 The inversion cycles of a group are ``20 * L`` for ``L <= 8`` and
 ``ceil(75 * L^2 * ceil(L / 4) / 64)`` for ``L > 8`` (160 for 8 x 8 and 1,200 for 16 x 16). For
@@ -566,8 +564,11 @@ Downlink cost
 ~~~~~~~~~~~~~
 
 A downlink group uses the array for one Gram pass, two filter passes (the norm pass and the write
-pass of the numerics chapter) and its precoding passes. On a stall-free stream at D = 16 these
-take the following array cycles per group, and the admission cost counts the same figures.
+pass of the numerics chapter) and its precoding passes. The cost of each phase depends on the
+array dimension D of the build.
+
+At D = 16 these passes take the following array cycles per group on a stall-free stream, and the
+admission cost counts the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -592,13 +593,51 @@ passes and the Gram pass of a group normally follow precoding passes, so the cos
 for every group. Precoding is issued in windows of two chunks of eight elements at N >= 16 and four
 at N = 8, and consecutive groups share windows, so only the last window of a job can be partly
 empty. It still takes the cycles of a whole window, so the last group of a job is charged one more
-chunk at N >= 16 (``P * 8`` cycles) and three more at N = 8 (12 cycles). The inversion cycles are
-those of the uplink formula for the same L.
+chunk at N >= 16 (``P * 8`` cycles) and three more at N = 8 (12 cycles). At D = 16 the downlink
+terms therefore bound the array cycles of a whole job, not of each group.
 
-At N = 64, L = 16 and 273 resource blocks, a group of G = 1 and S = 12 costs 64 + 128 + 576 = 768
-array cycles and 1,200 inversion cycles, and the job adds 32 cycles for its last window. With
-SLOT_LEN at its reset value the limit is 165,888 cycles, and the largest accepted jobs are the
-following.
+At D = 4 every downlink pass is folded (array chapter, Downlink at D = 4), and the cost of a group
+is an upper bound of the array cycles that the group's own commands occupy, including every cycle
+in which one of them waits on a gate. A command counts for the group named in it, and a
+precoding window that straddles two groups counts for the first. With ``T = ceil(L / 2)`` row
+tiles, ``C = 2`` column halves at N >= 16 and ``C = 1`` at N = 8, ``V`` elements per precoding
+window (4 at N >= 16, 8 at N = 8), and ``F_G`` and ``W`` the uplink Gram terms of the admission
+table, the array cycles of group ``g`` are the sum of these terms:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Term
+     - Array cycles at D = 4
+   * - Gram, ``L <= 8``
+     - ``F_G * P * W``
+   * - Gram, ``L > 8``
+     - ``32 * T * P``
+   * - Filter (norm and write pass)
+     - ``2 * (C * T * L * P + 1)``
+   * - Precoding
+     - ``ceil(E_g / V) * P * max(4 * L, 16)``
+   * - Gate allowance
+     - ``20``
+
+The Gram and filter terms are the issue slots of their folds, and the filter term adds one cycle
+per pass because at L = 1 a filter pass can wait one cycle for the drain of a precoding command.
+A precoding window is issued as ``P`` commands, one per plane, and each command runs four folds
+of ``L`` slots, so it takes ``4 * max(L, 2)`` cycles with its drain waits. It also starts no
+earlier than 17 cycles after the last slot of the precoding command two before it, whose symbols
+it overwrites in the staging, which makes every command count at most ``max(4 * L, 16)`` cycles.
+A group starts at most ``ceil(E_g / V)`` windows, because a window takes its first group's
+elements before it straddles into the next group, so no window is added for the last group. The
+gate allowance covers the filter-store gate. A precoding command waits while the filter write tail
+of a slot that it reads is above 17, which lasts at most 10 cycles after each write pass, and a
+group's commands read its own slot and that of the next group. The inversion cycles are those of
+the uplink formula for the same L at both array sizes.
+
+At D = 16 and N = 64, L = 16 and 273 resource blocks, a group of G = 1 and S = 12 costs 64 + 128
++ 576 = 768 array cycles and 1,200 inversion cycles, and the job adds 32 cycles for its last
+window. With SLOT_LEN at its reset value the limit is 165,888 cycles, and the largest accepted
+jobs are the following.
 
 .. list-table::
    :header-rows: 1
@@ -623,6 +662,10 @@ following.
      - 157,440
      - 82,800
      - S = 12 (170,528 array cycles)
+
+At D = 4 the same group (N = 64, L = 16, G = 1, S = 12) costs 1,024 (Gram) + 2,050 (filter) +
+36 x 256 = 9,216 (precoding) + 20 = 12,310 array cycles, so at most 13 such groups fit the limit.
+A group of N = 8, L = 1, G = 1 and S = 1 costs 4 + 4 + 2 x 16 + 20 = 60 array cycles.
 
 Status codes
 ~~~~~~~~~~~~

@@ -14,7 +14,7 @@ The product uses D = 16 and the layout build D = 4. Both builds run every uplink
 same results bit for bit. When a job has more layers than a quadrant has rows (L > D/2, which only
 happens at D = 4), a pass is folded: it runs several times over the same operands, each run (a
 fold) computing one tile of the output with its own shadow copy and drain. The downlink phases
-run at D = 16 only (section Downlink).
+are folded in the same way at D = 4 (section Downlink).
 
 Structure
 ---------
@@ -453,7 +453,6 @@ downlink bench of section Downlink at D = 16.
 Limitations
 -----------
 
-* The downlink passes are not implemented at D = 4 (section Downlink).
 * The staging is in flip-flops: about 66 Kbit at D = 16 (sample transpose 32 Kbit, filter
   transpose 16 Kbit, Gram transpose 8 Kbit, channel delay 2 Kbit, coefficients 8 Kbit) and about
   39 Kbit at D = 4, where the sample transpose holds 8 Kbit and the filter hold 0.5 Kbit.
@@ -472,8 +471,8 @@ The downlink adds three phases to the command stream: ``PH_DL_GRAM``, ``PH_DL_FI
 ``PH_PRECODE``. A filter command carries its pass kind (``DLF_NORM`` or ``DLF_WRITE``) and a
 precoding command its plane, in the ``array_dl_cmd_t`` word on ``i_dl_cmd``, which is sampled
 with ``i_cmd``. The cells, shadows and drain gate are shared with the uplink. The values of each
-phase follow the numerics chapter (section Downlink signal chain). The downlink runs on the
-product array (D = 16) only.
+phase follow the numerics chapter (section Downlink signal chain). The sections before D = 4
+describe the product array (D = 16).
 
 .. list-table::
    :header-rows: 1
@@ -660,8 +659,109 @@ last plane. Each group loads the store twice, ``e0_j`` as the row shift of the n
 D = 4
 ~~~~~
 
-The layout build does not run the downlink. A downlink command fires ``dl_needs_full_array``,
-and the outputs of such a command are undefined. The uplink shapes of D = 4 are unchanged.
+At D = 4 every downlink phase is folded as the uplink is. A command runs several folds over the
+same operands, and each fold computes one tile of the output into the shadows and drains it. A
+quadrant has two rows and two columns (``Q = 2``), so a fold covers at most eight output columns.
+A Gram row of ``L > 8``, a norm or write word at ``N >= 16`` and a precoding beat at ``N >= 16``
+each hold 16 values, and they are formed in two folds, the column halves ``c = 0`` and ``c = 1``,
+which always run back to back. The drain keeps the unrounded values of the first half in a hold
+register of 2 x 8 values (1,536 bits) and sends nothing for that fold. While it drains the second
+half it reads the held values as lanes 0 to 7 and the shadows as lanes 8 to 15, so every beat
+leaves the drain complete. The norm path therefore finds the word exponent from all ``2A`` parts
+of the word, rounds them by it and sums their squares exactly as at D = 16, and every value equals
+the D = 16 value bit for bit. The consumers receive the beats of D = 16 in the same order, with
+gaps between them, so ``sq_cvt`` and ``sq_post`` are unchanged.
+
+Let ``T = ceil(L / 2)`` be the row tiles, ``C`` the column halves (2 at ``N >= 16``, 1 at
+``N = 8``) and ``s`` an element slot of two pass elements. Quadrant ``q`` holds rows ``i`` and
+columns ``j`` of 0 and 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 32 24
+
+   * - Phase
+     - Folds
+     - Slots per fold
+     - Cell ``(i, j)`` of quadrant ``q``
+     - Drain beats per fold
+   * - DL Gram, ``L <= 8``
+     - The uplink Gram pass at D = 4
+     -
+     -
+     - As uplink
+   * - DL Gram, ``L > 8``
+     - ``2T``, fold ``2t + c``
+     - ``16 * P``, one antenna per slot
+     - Layers ``2t + i`` and ``8c + 2q + j``
+     - ``min(2, L - 2t)`` rows
+   * - Norm and write pass, per plane
+     - ``C * T``, fold ``C * t + c``
+     - ``L``, one layer ``l`` per slot
+     - Layer ``2t + i``, antenna ``8c + 2q + j``
+     - ``min(2, L - 2t)`` words
+   * - Precoding, ``N >= 16``
+     - 4, fold ``2s + c``
+     - ``L``, one layer per slot
+     - Antenna ``8c + 2q + i``, element ``2s + j``
+     - 2 (one per element)
+   * - Precoding, ``N = 8``
+     - 4, fold ``s``
+     - ``L``, one layer per slot
+     - Antenna ``2q + i``, element ``2s + j``
+     - 1 (both elements)
+
+The operands come from the same places as at D = 16. The Gram of ``L > 8`` reads every channel
+word early into the Gram transpose (layers 0 to 7) and the port 0 half of the filter transpose
+(layers 8 to 15), once per fold, and the bank alternates by plane window and, at ``P = 1``, by
+fold. The filter passes take the channel words through the uplink delay line for ``L <= 8`` and
+through the 16-word ring for ``L > 8``, and rows ``2t`` and ``2t + 1`` of the coefficient column
+``l``. For ``L > 8`` the coefficient store has the four banks of D = 16. Precoding reads filter
+word ``p * L + l`` on both ports in every slot and takes the symbols of element ``2s + j`` from the
+sample transpose, staged once per command as at D = 16 (two elements per cycle, two cycles at
+``N >= 16`` and four at ``N = 8``). Element slots before ``quad_next`` read port 0 and the others
+port 1, so a window straddles two groups at slot granularity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Phase
+     - Drain at D = 4
+   * - DL Gram
+     - Row ``2t + i`` after fold ``c = 1``: ``values[0..7]`` from the hold, ``values[8..15]``
+       from quadrant ``q`` column ``j`` at ``8 + 2q + j``. ``last`` on row ``L - 1``.
+   * - Norm pass
+     - Word ``(p, 2t + i)`` after fold ``c = 1`` (after every fold at ``N = 8``), through the norm
+       path of D = 16. ``coef_exp`` is the row shift of row ``2t + i``, ``last`` on the last word.
+   * - Write pass
+     - Word ``p * L + 2t + i``, all 16 lanes rounded by ``sh`` of row ``2t + i`` and written in
+       one beat.
+   * - Precoding
+     - At ``N >= 16`` fold ``c = 1`` sends elements ``2s`` and ``2s + 1`` as two beats of 16
+       antennas. At ``N = 8`` every fold sends one beat of elements ``2s`` and ``2s + 1``. A
+       command drains D = 4 beats, and ``pass_last`` marks the last.
+
+Precoding has one gate more at D = 4. The staging of a command writes the transpose bank that the
+precoding command two before it reads at the operand tap, 16 cycles after its issue slot. A
+precoding command therefore starts no earlier than 17 cycles after the last slot of the precoding
+command that used the same bank, which a counter per bank holds. At D = 16 the drain gate already
+keeps precoding commands 16 cycles apart, so this gate is built only at D = 4. The filter-store
+gate of precoding uses the plane length of the write pass, ``C * T * L``, in place of ``L``: a
+command of plane ``p`` starts when the write tail of every slot that it reads is at most ``17 +
+(P - 1 - p) * C * T * L``. The gates are checked at the first fold of a command.
+
+With these rules a fold lasts ``max(L, beats)`` cycles, and a command leaves at most one drain
+beat behind its last slot, which delays the next command by at most one cycle (at ``L = 1``,
+after a precoding command at ``N >= 16``). A Gram pass takes ``F_G * P * W`` cycles as in the
+uplink for ``L <= 8`` and ``32 * T * P`` for ``L > 8``, a filter pass ``C * T * L * P``, and a
+precoding command ``4 * max(L, 2)``, or 16 when the staging gate holds it. The interface chapter
+(Downlink cost) turns these into the admission cost. At N = 64 and L = 16 the group of G = 1 and
+S = 12 takes 1,024 cycles of Gram, 2,048 of filter passes and 9,216 of precoding, which is 16
+times its D = 16 figures.
+
+The hold adds 1,536 bits and the two coefficient banks for ``L > 8`` add 4,096 bits to the D = 4
+build.
 
 Assertions
 ~~~~~~~~~~
@@ -675,9 +775,13 @@ Assertions
    * - ``cmd_phase_known``, ``pass_done_known``
      - Include the three downlink phases.
    * - ``shape_supported``
-     - L <= D in a downlink job.
-   * - ``dl_needs_full_array``
-     - Downlink commands only at D = 16.
+     - L <= 16 in a downlink job.
+   * - ``stage_bank_free``
+     - At D = 4 no precoding command starts its staging into a bank that an earlier command
+       still reads.
+   * - ``half_hold_pairs``
+     - At D = 4 the drain of a second column half follows the drain of the first half of the same
+       tile, and a first half never replaces a hold that has not been read.
    * - ``precode_fits``
      - A precoding command holds 1 to 16 elements at ``N >= 16`` and 1 to 32 at ``N = 8``.
    * - ``staging_free``

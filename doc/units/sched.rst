@@ -354,7 +354,9 @@ every plane of its last window has completed.
 
 The retry bound holds in the downlink. The longest downlink command is a DL Gram or a filter pass
 of at most 80 cycles, so the two commands ahead of a retry take less than the 256 cycles of
-``retry_served_in_bound``.
+``retry_served_in_bound``. The bound scales with the cell count, ``256 * (16 / D)^2``, which is
+4,096 cycles at D = 4. There the longest commands are the DL Gram and the filter passes of N = 64
+and L = 16, at most 1,025 cycles each, and an uplink detection pass of 256 cycles.
 
 Job switch and end
 ~~~~~~~~~~~~~~~~~~
