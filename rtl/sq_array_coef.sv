@@ -32,7 +32,7 @@ module sq_array_coef
   localparam int unsigned ROWS = sq_array_pkg::MAX_ROWS;
   localparam int unsigned IDX_W = $clog2(ROWS);
   // four banks of 8 x 8 hold one group of up to 16 layers, or two groups of up to 8
-  localparam int unsigned BANKS = (D >= 2 * ROWS) ? 4 : FLT_SLOTS;
+  localparam int unsigned BANKS = 4;
   localparam int unsigned BANK_W = $clog2(BANKS);
 
   logic [CPLX16_W-1:0] value_r[BANKS][ROWS][ROWS];
@@ -89,14 +89,24 @@ module sq_array_coef
   assign rd_bank = i_wide ? BANK_W'(i_rd_col[IDX_W]) : BANK_W'(i_rd_slot);
 
   always_comb begin
+    logic [LAYER_W-1:0] wide_row;
+    wide_row = '0;
     for (int k = 0; k < int'(Q); k++) begin
       o_col[k] = '0;
       o_col_high[k] = '0;
       if ((i_wide || 32'(i_rd_col) < ROWS) && 32'(i_rd_row) + 32'(k) < ROWS) begin
         o_col[k] = value_r[rd_bank][IDX_W'(32'(i_rd_row)+32'(k))][rd_col];
       end
-      if (BANKS > FLT_SLOTS && i_wide && k < int'(ROWS)) begin
+      if (D >= 2 * ROWS && i_wide && k < int'(ROWS)) begin
         o_col_high[k] = value_r[BANK_W'(2+int'(i_rd_col[IDX_W]))][IDX_W'(k)][rd_col];
+      end
+      // a folded array reads two rows of the single slot at a time, from any of its banks
+      if (D < 2 * ROWS && i_wide) begin
+        wide_row = LAYER_W'(i_rd_row + LAYER_W'(k));
+        o_col[k] = '0;
+        if (32'(wide_row) < 2 * ROWS) begin
+          o_col[k] = value_r[{wide_row[IDX_W], i_rd_col[IDX_W]}][IDX_W'(wide_row)][rd_col];
+        end
       end
     end
     o_shift = '0;

@@ -42,6 +42,8 @@ module sq_array_drain
   localparam int unsigned FOLD_ANT = 4 * Q;
   localparam bit COL_SPLIT = PLANE_ANT > FOLD_ANT;
   localparam int unsigned HOLD_LANES = COL_SPLIT ? FOLD_ANT : 1;
+  localparam bit FOLDED_DL = D < 16;
+  localparam int unsigned HALF_LANES = PLANE_ANT / 2;
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [PRE_W-1:0] pre_t;
@@ -57,6 +59,12 @@ module sq_array_drain
   logic signed [MAX_LAYERS-1:0][SHIFT_W-1:0] shift_r;
   logic beat_last;
 
+  // first column half of a folded downlink tile
+  logic [Q-1:0][HALF_LANES-1:0][CPLX_ACC_W-1:0] half_r;
+  logic half_full_r;
+  logic uses_half;
+  logic half_hidden;
+
   // gram stage
   logic gram_v_r;
   logic [EPOCH_W-1:0] gram_epoch_r;
@@ -70,6 +78,8 @@ module sq_array_drain
   logic [1:0][Q-1:0][CPLX_ACC_W-1:0] gram_hi_r;
   logic gram_tiled_r;
   logic gram_wide_r;
+  logic gram_folded_r;
+  logic [HALF_LANES-1:0][CPLX_ACC_W-1:0] gram_low_r;
 
   // filter stage
   logic flt_sel_v_r;
@@ -133,6 +143,11 @@ module sq_array_drain
   assign beats = job_r.beats;
 
   assign beat_last = beat_r == beats - 1;
+
+  // a first column half drains into the hold and leaves nothing
+  assign uses_half = FOLDED_DL && (job_r.phase == PH_DL_GRAM ||
+      (job_r.phase == PH_DL_FILTER || job_r.phase == PH_PRECODE) && !job_r.n8);
+  assign half_hidden = uses_half && !job_r.half;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -212,7 +227,9 @@ module sq_array_drain
   always_ff @(posedge i_clk) begin
     int row;
     int pair;
-    row  = int'(beat_r);
+    int tile_row;
+    row = int'(beat_r);
+    tile_row = int'(job_r.row_base) + row;
     pair = int'(beat_r);
     if (!i_rst_n) begin
       gram_v_r <= 1'b0;
@@ -220,10 +237,11 @@ module sq_array_drain
       o_det_valid <= 1'b0;
       o_pre_valid <= 1'b0;
     end else begin
-      gram_v_r <= active_r && (job_r.phase == PH_GRAM || job_r.phase == PH_DL_GRAM);
-      flt_sel_v_r <= active_r && (job_r.phase == PH_FILTER || job_r.phase == PH_DL_FILTER);
+      gram_v_r <= active_r && (job_r.phase == PH_GRAM || job_r.phase == PH_DL_GRAM) && !half_hidden;
+      flt_sel_v_r <= active_r && (job_r.phase == PH_FILTER || job_r.phase == PH_DL_FILTER) &&
+          !half_hidden;
       o_det_valid <= active_r && job_r.phase == PH_DETECT;
-      o_pre_valid <= active_r && job_r.phase == PH_PRECODE;
+      o_pre_valid <= active_r && job_r.phase == PH_PRECODE && !half_hidden;
     end
 
     // gram rows, quadrant pairs summed, or one column tile per quadrant on a folded pass
@@ -252,7 +270,11 @@ module sq_array_drain
         pair23_r[j] <= i_shadow[2*(row>>Q_SHIFT)+1][row&int'(Q_MASK)][j];
       end
     end
-    gram_wide_r <= D == 16 && job_r.phase == PH_DL_GRAM;
+    gram_wide_r   <= D == 16 && job_r.phase == PH_DL_GRAM;
+    gram_folded_r <= FOLDED_DL && job_r.phase == PH_DL_GRAM;
+    if (row < int'(Q)) begin
+      gram_low_r <= half_r[row];
+    end
     gram_tiled_r <= Q < MAX_ROWS && job_r.tiled;
     gram_epoch_r <= job_r.epoch;
     gram_retry_r <= job_r.retry;
@@ -279,6 +301,20 @@ module sq_array_drain
           re = i_shadow[q][row&int'(Q_MASK)][a&int'(Q_MASK)][ACC_W-1:0];
           im = i_shadow[q][row&int'(Q_MASK)][a&int'(Q_MASK)][CPLX_ACC_W-1:ACC_W];
         end
+      end else if (FOLDED_DL && job_r.phase == PH_DL_FILTER) begin
+        // held half in lanes 0 to 7
+        local_ant = job_r.n8 ? a : a - int'(HALF_LANES);
+        q = local_ant >> Q_SHIFT;
+        c = local_ant & int'(Q_MASK);
+        if (row < int'(Q)) begin
+          if (!job_r.n8 && a < int'(HALF_LANES)) begin
+            re = half_r[row][a][ACC_W-1:0];
+            im = half_r[row][a][CPLX_ACC_W-1:ACC_W];
+          end else if (local_ant >= 0 && local_ant < int'(HALF_LANES)) begin
+            re = i_shadow[q][row][c][ACC_W-1:0];
+            im = i_shadow[q][row][c][CPLX_ACC_W-1:ACC_W];
+          end
+        end
       end else if (local_ant >= 0 && local_ant < int'(FOLD_ANT) &&
           (!job_r.n8 || a < PLANE_ANT / 2) && row < int'(Q)) begin
         re = i_shadow[q][row][c][ACC_W-1:0];
@@ -295,9 +331,9 @@ module sq_array_drain
         epoch: job_r.epoch,
         group: job_r.group,
         plane: job_r.dl_plane,
-        layer: MAT_IDX_W'(beat_r),
+        layer: MAT_IDX_W'(job_r.row_base) + MAT_IDX_W'(beat_r),
         last: beat_last && job_r.cmd_last,
-        coef_exp: (row < int'(MAX_LAYERS)) ? shift_r[row] : '0
+        coef_exp: (tile_row < int'(MAX_LAYERS)) ? shift_r[tile_row] : '0
     };
     flt_sel_write_r <= job_r.flt_write;
     flt_sel_col_r <= job_r.col_fold;
@@ -373,6 +409,51 @@ module sq_array_drain
       o_pre.epoch <= job_r.epoch;
       o_pre.plane <= job_r.dl_plane;
       o_pre.pass_last <= beat_last;
+      if (FOLDED_DL) begin
+        // elements of the fold's slot
+        slot = job_r.n8 ? int'(job_r.fold) : int'(job_r.fold) >> 1;
+        e = slot * int'(Q) + (job_r.n8 ? 0 : pair);
+        for (int a = 0; a < int'(PLANE_ANT); a++) begin
+          int local_ant;
+          int col;
+          local_ant = a & int'(HALF_LANES - 1);
+          col = job_r.n8 ? a / int'(HALF_LANES) : pair;
+          if (!job_r.n8 && a < int'(HALF_LANES)) begin
+            o_pre.values[a] <= (pair < int'(Q)) ? half_r[pair&int'(Q_MASK)][a] : '0;
+          end else if (col < int'(Q)) begin
+            o_pre.values[a] <= i_shadow[local_ant>>Q_SHIFT][local_ant&int'(Q_MASK)][col];
+          end
+        end
+        o_pre.elem_valid <= {job_r.n8 && job_r.elem_valid[(e+1)&31], job_r.elem_valid[e&31]};
+        if (slot < int'(job_r.quad_next)) begin
+          o_pre.group <= job_r.group;
+          o_pre.elem  <= job_r.elem_first + ELEM_W'(e);
+        end else begin
+          o_pre.group <= job_r.group_next;
+          o_pre.elem  <= ELEM_W'(e - int'(job_r.quad_next) * int'(Q));
+        end
+        o_pre.pass_last <= beat_last && job_r.fold_last;
+      end
+    end
+  end
+
+  // column half hold
+  always_ff @(posedge i_clk) begin
+    int row;
+    row = int'(beat_r) & int'(Q_MASK);
+    if (!i_rst_n) begin
+      half_full_r <= 1'b0;
+    end else if (active_r && uses_half && beat_last) begin
+      half_full_r <= !job_r.half;
+    end
+    if (active_r && half_hidden) begin
+      for (int a = 0; a < int'(HALF_LANES); a++) begin
+        if (job_r.phase == PH_PRECODE) begin
+          half_r[row][a] <= i_shadow[a>>Q_SHIFT][a&int'(Q_MASK)][row];
+        end else begin
+          half_r[row][a] <= i_shadow[a>>Q_SHIFT][row][a&int'(Q_MASK)];
+        end
+      end
     end
   end
 
@@ -420,6 +501,19 @@ module sq_array_drain
       for (int j = 0; j < int'(Q); j++) begin
         o_gram.values[j] <= pair01_r[j];
         o_gram.values[int'(Q)+j] <= pair23_r[j];
+      end
+    end else if (gram_folded_r) begin
+      // layers 0 to 7 from the held first half, 8 to 15 from the quadrants of this fold
+      for (int j = 0; j < int'(HALF_LANES); j++) begin
+        o_gram.values[j] <= gram_low_r[j];
+      end
+      for (int quad = 0; quad < 4; quad++) begin
+        for (int j = 0; j < int'(Q); j++) begin
+          if (HALF_LANES + quad * int'(Q) + j < int'(MAX_LAYERS)) begin
+            o_gram.values[HALF_LANES+quad*int'(Q)+j] <= (quad == 0) ? pair01_r[j] :
+                (quad == 1) ? pair23_r[j] : gram_hi_r[(quad-2)&1][j];
+          end
+        end
       end
     end else if (gram_tiled_r) begin
       for (int quad = 0; quad < 4; quad++) begin
@@ -521,6 +615,11 @@ module sq_array_drain
   shadow_not_overwritten :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !active_r || beat_last)
   else $error("shadow copied before the previous drain ended");
+
+  half_hold_pairs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_r && uses_half && beat_r == '0 |-> half_full_r == job_r.half)
+  else $error("column halves of a folded downlink tile drained out of pairs");
 `endif
 
 endmodule

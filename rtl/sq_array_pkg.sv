@@ -14,7 +14,7 @@ package sq_array_pkg;
 
   localparam int unsigned MAX_PASS_ELEMS = 32;
   localparam int unsigned MAX_ROWS = MAX_UL_LAYERS;
-  localparam int unsigned FOLD_W = 4;
+  localparam int unsigned FOLD_W = 5;
   localparam int unsigned BEAT_W = 5;
   localparam int unsigned SLOT_CNT_W = 7;
   localparam int unsigned INDEX_W = 4;
@@ -75,6 +75,7 @@ package sq_array_pkg;
     logic [1:0] tile_shift;
     logic [LAYER_W-1:0] row_base;
     logic col_fold;
+    logic half;
     logic flt_write;
     logic [BEAT_W-1:0] beats;
     phase_e cmd_phase;

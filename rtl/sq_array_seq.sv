@@ -30,6 +30,13 @@ module sq_array_seq
   localparam int unsigned CNT_W = SLOT_CNT_W + 1;
   localparam int unsigned FLT_TAIL = OP_TAP + CELL_STAGES + FLT_DRAIN_LAT + 2;
   localparam bit COL_SPLIT = PLANE_ANT > 4 * Q;
+  // below the product size every downlink pass is folded
+  localparam bit FOLDED_DL = D < 16;
+  localparam int unsigned PRE_FOLDS = FOLDED_DL ? 4 : 1;
+  localparam int unsigned PLANE_LEN_W = 10;
+  localparam int unsigned PRE_WIN_W = 12;
+  // a staging bank is read at the operand tap until this many cycles after the last issue slot
+  localparam int unsigned STAGE_HOLD = OP_TAP - HBUF_RD_LAT;
   // one cycle more than the filter write of a word needs to pass its precoding read
   localparam int unsigned PRE_FLT_WINDOW = OP_TAP - HBUF_RD_LAT + 1;
 
@@ -65,6 +72,9 @@ module sq_array_seq
   logic [CNT_W-1:0] det_copy;
   logic [CNT_W-1:0] flt_plane_len;
   logic [CNT_W-1:0] flt_window;
+  logic [FOLD_W-1:0] dl_gram_folds;
+  logic [PLANE_LEN_W-1:0] dl_plane_len_r;
+  logic [PLANE_LEN_W-1:0] pre_plane_len;
 
   // rows of one row tile of Q layers
   function automatic logic [BEAT_W-1:0] tile_rows(input logic [FOLD_W-1:0] tile);
@@ -106,6 +116,18 @@ module sq_array_seq
   assign flt_plane_len = CNT_W'(flt_folds) * CNT_W'(layers);
   assign flt_window = (CNT_W'(planes) - 1) * ((flt_plane_len < CNT_W'(DET_PLANE_SLOTS)) ?
       flt_plane_len : CNT_W'(DET_PLANE_SLOTS));
+  assign dl_gram_folds = row_tiles << 1;
+
+  // plane length of a folded write pass, registered because it only changes with the job
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dl_plane_len_r <= '0;
+    end else begin
+      dl_plane_len_r <= PLANE_LEN_W'(flt_folds) * PLANE_LEN_W'(layers);
+    end
+  end
+
+  assign pre_plane_len = FOLDED_DL ? dl_plane_len_r : PLANE_LEN_W'(layers);
 
   // pending and active commands
   logic queued_v_r;
@@ -122,6 +144,7 @@ module sq_array_seq
   logic gram_bank_r;
   logic det_bank_r;
   logic [CNT_W-1:0] flt_busy_r[FLT_SLOTS];
+  logic [CNT_W-1:0] stage_busy_r[2];
 
   // candidate slot of this cycle
   logic slot_v;
@@ -129,7 +152,7 @@ module sq_array_seq
   array_cmd_t slot_cmd;
   array_dl_cmd_t slot_dl;
   phase_e slot_phase;
-  logic [CNT_W-1:0] pre_window;
+  logic [PRE_WIN_W-1:0] pre_window;
   pos_t pos;
   logic [MAX_PASS_ELEMS-1:0] slot_valid;
   logic [QUAD_W-1:0] slot_qnext;
@@ -220,17 +243,17 @@ module sq_array_seq
       PH_DL_GRAM: begin
         at_start   = pos.plane == '0 && pos.step == '0;
         slot_copy  = CNT_W'(PLANE_ANT) * CNT_W'(planes) - 1;
-        slot_drain = CNT_W'(layers);
+        slot_drain = FOLDED_DL ? CNT_W'(tile_rows(pos.fold >> 1)) : CNT_W'(layers);
       end
       PH_DL_FILTER: begin
         at_start   = pos.step == '0;
         slot_copy  = CNT_W'(layers) - 1;
-        slot_drain = CNT_W'(layers);
+        slot_drain = FOLDED_DL ? CNT_W'(tile_rows(pos.fold >> col_split)) : CNT_W'(layers);
       end
       PH_PRECODE: begin
         at_start   = pos.step == '0;
         slot_copy  = CNT_W'(layers) - 1;
-        slot_drain = CNT_W'(PRE_SLOTS);
+        slot_drain = !FOLDED_DL ? CNT_W'(PRE_SLOTS) : col_split ? CNT_W'(Q) : CNT_W'(1);
       end
       default: begin
       end
@@ -238,14 +261,19 @@ module sq_array_seq
     gate_ok = !at_start || slot_copy >= gap_r;
     // Precoding reads the filter store two cycles before its operand tap. A plane that the write
     // pass wrote last must wait until the write of each word has passed that read.
-    pre_window = CNT_W'(PRE_FLT_WINDOW) +
-        (CNT_W'(planes) - 1 - CNT_W'(slot_dl.plane)) * CNT_W'(layers);
-    if (at_start && slot_phase == PH_PRECODE) begin
-      if (slot_qnext != '0 && flt_busy_r[slot_cmd.group[0]] > pre_window) begin
+    pre_window = PRE_WIN_W'(PRE_FLT_WINDOW) +
+        (PRE_WIN_W'(planes) - 1 - PRE_WIN_W'(slot_dl.plane)) * PRE_WIN_W'(pre_plane_len);
+    if (at_start && slot_phase == PH_PRECODE && pos.fold == '0) begin
+      if (slot_qnext != '0 && PRE_WIN_W'(flt_busy_r[slot_cmd.group[0]]) > pre_window) begin
         gate_ok = 1'b0;
       end
       if (slot_qnext != QUAD_W'(NO_NEXT_QUAD) &&
-          flt_busy_r[slot_cmd.group_next[0]] > pre_window) begin
+          PRE_WIN_W'(flt_busy_r[slot_cmd.group_next[0]]) > pre_window) begin
+        gate_ok = 1'b0;
+      end
+      // The staging of this command overwrites the bank that the precoding command two before
+      // still reads at the operand tap. At D = 16 the drain gate alone keeps them apart.
+      if (FOLDED_DL && stage_busy_r[det_bank_r] != '0) begin
         gate_ok = 1'b0;
       end
     end
@@ -409,13 +437,21 @@ module sq_array_seq
         ch_rd.gram = 1'b1;
         ch_rd.slot = slot_cmd.ch_slot;
         ch_rd.word = CH_WORD_W'(pos.plane * layers + pos.step);
-        ch_rd.bank = gram_bank_r ^ pos.plane[0];
+        ch_rd.bank = gram_bank_r ^ bank_flip;
         ch_rd.index = INDEX_W'(pos.step);
         op.acc = 1'b1;
         op.first = pos.plane == '0 && pos.step == '0;
         op.last = pass_end;
-        op.bank = gram_bank_r ^ pos.plane[0];
+        op.bank = gram_bank_r ^ bank_flip;
         op.beats = BEAT_W'(layers);
+        if (FOLDED_DL) begin
+          // fold 2t + c: rows of tile t, column half c, the first half held in the drain
+          last_fold = pos.fold == dl_gram_folds - 1;
+          cmd_end = pass_end && last_fold;
+          op.row_base = LAYER_W'(pos.fold >> 1) << Q_SHIFT;
+          op.half = pos.fold[0];
+          op.beats = tile_rows(pos.fold >> 1);
+        end
       end
       PH_DL_FILTER: begin
         plane_end = pos.step == SLOT_CNT_W'(layers - 1);
@@ -434,6 +470,17 @@ module sq_array_seq
         op.dl_plane = PLANE_W'(pos.plane);
         op.flt_write = slot_dl.flt_pass == DLF_WRITE;
         op.beats = BEAT_W'(layers);
+        if (FOLDED_DL) begin
+          // fold C * t + c inside the plane, as the uplink filter
+          flt_tile = pos.fold >> col_split;
+          last_fold = pos.fold == flt_folds - 1;
+          cmd_end = plane_end && pos.plane == last_plane && last_fold;
+          op.row_base = LAYER_W'(flt_tile) << Q_SHIFT;
+          op.half = col_split && pos.fold[0];
+          op.flt_write = slot_dl.flt_pass == DLF_WRITE && (!col_split || pos.fold[0]);
+          op.flt_base = FLT_WORD_W'(pos.plane * layers) + (FLT_WORD_W'(flt_tile) << Q_SHIFT);
+          op.beats = tile_rows(flt_tile);
+        end
       end
       PH_PRECODE: begin
         // one layer per slot, the symbols staged from slot 0 on
@@ -447,6 +494,13 @@ module sq_array_seq
         op.bank = det_bank_r;
         op.flt_base = FLT_WORD_W'(slot_dl.plane * layers);
         op.beats = BEAT_W'(PRE_SLOTS);
+        if (FOLDED_DL) begin
+          // element slot s and column half c in fold 2s + c, or slot s in fold s at N = 8
+          last_fold = pos.fold == FOLD_W'(PRE_FOLDS - 1);
+          cmd_end   = plane_end && last_fold;
+          op.half   = col_split && pos.fold[0];
+          op.beats  = col_split ? BEAT_W'(Q) : BEAT_W'(1);
+        end
       end
       default: begin
       end
@@ -460,7 +514,8 @@ module sq_array_seq
     pos_nxt = pos;
     if (!plane_end) begin
       pos_nxt.step = pos.step + 1;
-    end else if (slot_phase == PH_FILTER || slot_phase == PH_DL_FILTER) begin
+    end else if (slot_phase == PH_FILTER || slot_phase == PH_DL_FILTER ||
+                 slot_phase == PH_PRECODE) begin
       pos_nxt.step  = '0;
       pos_nxt.fold  = last_fold ? '0 : pos.fold + 1;
       pos_nxt.plane = last_fold ? pos.plane + 1 : pos.plane;
@@ -483,7 +538,7 @@ module sq_array_seq
   logic [INDEX_W-1:0] stage_pairs;
   arr_det_rd_t pre_rd;
 
-  assign stage_start = emit && slot_phase == PH_PRECODE && pos.step == '0;
+  assign stage_start = emit && slot_phase == PH_PRECODE && pos.step == '0 && pos.fold == '0;
   assign stage_pairs = n8 ? INDEX_W'(ELEMS / 2 - 1) : INDEX_W'(D / 2 - 1);
 
   always_comb begin
@@ -589,6 +644,8 @@ module sq_array_seq
       for (int s = 0; s < int'(FLT_SLOTS); s++) begin
         flt_busy_r[s] <= '0;
       end
+      stage_busy_r[0] <= '0;
+      stage_busy_r[1] <= '0;
     end else begin
       if (emit && at_start) begin
         gap_r <= slot_copy + slot_drain - 1;
@@ -603,6 +660,13 @@ module sq_array_seq
       end
       if (emit && cmd_end && (slot_phase == PH_DETECT || slot_phase == PH_PRECODE)) begin
         det_bank_r <= !op.bank;
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (FOLDED_DL && emit && cmd_end && slot_phase == PH_PRECODE && op.bank == 1'(b)) begin
+          stage_busy_r[b] <= CNT_W'(STAGE_HOLD);
+        end else if (stage_busy_r[b] != '0) begin
+          stage_busy_r[b] <= stage_busy_r[b] - 1;
+        end
       end
       for (int s = 0; s < int'(FLT_SLOTS); s++) begin
         if (emit && cmd_end && (slot_phase == PH_FILTER || slot_phase == PH_DL_FILTER && op.flt_write)
@@ -647,10 +711,10 @@ module sq_array_seq
       PH_PRECODE})
   else $error("array command with a phase the array does not run");
 
-  dl_needs_full_array :
+  stage_bank_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_cmd_valid && i_cmd.phase inside {PH_DL_GRAM, PH_DL_FILTER, PH_PRECODE} && D != 16))
-  else $error("downlink passes run only on the 16 by 16 array");
+      stage_start |-> !FOLDED_DL || stage_busy_r[det_bank_r] == '0)
+  else $error("symbol staging into a bank that a precoding command still reads");
 
   staging_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -672,7 +736,7 @@ module sq_array_seq
 
   shape_supported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid |-> i_job.dir == DIR_DL ? 32'(i_job.layers) <= D :
+      i_cmd_valid |-> i_job.dir == DIR_DL ? 32'(i_job.layers) <= MAX_DL_LAYERS :
       32'(i_job.layers) <= 4 * Q && 32'(i_job.layers) <= MAX_ROWS)
   else $error("job shape not supported at this array size");
 `endif

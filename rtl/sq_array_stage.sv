@@ -44,6 +44,11 @@ module sq_array_stage
   lanes_t gram_r[2][MAX_ROWS];
   logic [FLT_DELAY-1:0][SMP_DATA_W-1:0] flt_delay_r;
 
+  // layer word of the downlink gram, layers 8 to 15 in the port 0 half of the filter transpose
+  function automatic lanes_t dl_gram_word(input logic bank, input int layer);
+    return (layer < int'(MAX_ROWS)) ? gram_r[bank][layer] : flt_r[0][bank][layer-int'(MAX_ROWS)];
+  endfunction
+
   function automatic lanes_t low_lanes(input logic [SMP_DATA_W-1:0] word);
     return word[LANES*CPLX16_W-1:0];
   endfunction
@@ -145,7 +150,9 @@ module sq_array_stage
     int   quad_elem;
     int   dl_row;
     int   dl_col;
+    int   half_base;
     logic det_port;
+    half_base = int'(i_op.half) * 4 * int'(Q);
     dl_row = 0;
     dl_col = 0;
     gram_ant = 0;
@@ -226,6 +233,18 @@ module sq_array_stage
                     flt_r[0][i_op.bank][dl_col-int'(MAX_ROWS)][index];
               end
             end
+          end else begin
+            // rows from row_base on, columns of half c in quadrant order
+            for (int k = 0; k < int'(Q); k++) begin
+              dl_row = row_base + k;
+              dl_col = half_base + q * int'(Q) + k;
+              if (dl_row < layers && index < int'(LANES)) begin
+                o_row[q][k] = dl_gram_word(i_op.bank, dl_row) [index];
+              end
+              if (dl_col < layers && index < int'(LANES)) begin
+                o_col[q][k] = dl_gram_word(i_op.bank, dl_col) [index];
+              end
+            end
           end
         end
         PH_DL_FILTER: begin
@@ -244,6 +263,20 @@ module sq_array_stage
                 o_col[q][k] = flt_delay_r[FLT_DELAY-1][flt_lane*CPLX16_W+:CPLX16_W];
               end
             end
+          end else begin
+            // every quadrant takes rows row_base on, columns are antennas of half c
+            for (int k = 0; k < int'(Q); k++) begin
+              if (row_base + k < layers) begin
+                o_row[q][k] = i_coef_col[k];
+              end
+              dl_col   = half_base + q * int'(Q) + k;
+              flt_lane = (i_op.n8 && i_op.index[0]) ? dl_col + HALF_LANES : dl_col;
+              if (i_op.wide && dl_col < int'(LANES)) begin
+                o_col[q][k] = flt_r[1][i_op.ring[3]][i_op.ring[2:0]][dl_col];
+              end else if (dl_col < ants) begin
+                o_col[q][k] = flt_delay_r[FLT_DELAY-1][flt_lane*CPLX16_W+:CPLX16_W];
+              end
+            end
           end
         end
         PH_PRECODE: begin
@@ -257,6 +290,20 @@ module sq_array_stage
                 o_row[q][k] = i_flt_data[det_port][dl_row*CPLX16_W+:CPLX16_W];
               end
               if (i_op.elem_valid[quad_elem*Q+k] && index < layers) begin
+                o_col[q][k] = smp_r[i_op.bank][quad_elem*Q+k][index];
+              end
+            end
+          end else begin
+            // antennas of half c on the rows, the two elements of slot s on the columns
+            quad_elem = i_op.n8 ? int'(i_op.fold) : int'(i_op.fold) >> 1;
+            det_port  = quad_elem >= int'(i_op.quad_next);
+            for (int k = 0; k < int'(Q); k++) begin
+              dl_row = half_base + q * int'(Q) + k;
+              if (index < layers && dl_row < int'(LANES)) begin
+                o_row[q][k] = i_flt_data[det_port][dl_row*CPLX16_W+:CPLX16_W];
+              end
+              if (quad_elem < 4 && i_op.elem_valid[quad_elem*Q+k] && index < layers &&
+                  index < int'(LANES)) begin
                 o_col[q][k] = smp_r[i_op.bank][quad_elem*Q+k][index];
               end
             end

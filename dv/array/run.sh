@@ -22,16 +22,13 @@ rtl=(
 
 # array alone against the integer reference, then scheduler and array against behavioural
 # neighbours, then the admission cost against the reference model, then the scheduler's command
-# rate, each at the product size and the layout size, and the downlink passes at the product size
+# rate and the downlink passes, each at the product size and the layout size
 make -s -C "$root/dv/model" lib BUILD="$build/model"
 cd "$root"
 passed=0
 failed=0
 for d in ${ARRAY_SIZES:-16 4}; do
   for top in $tops; do
-    if [ "$top" = tb_array_dl ] && [ "$d" -ne 16 ]; then
-      continue
-    fi
     obj="$build/${top}_d$d"
     log="$build/${top}_d$d.log"
     if ! verilator --binary --timing --assert -j "${JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style \

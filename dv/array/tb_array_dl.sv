@@ -171,6 +171,7 @@ module tb_array_dl;
   int pre_beat_index;
   int pre_len_q[$];
   int cycles_phase[8];
+  int owned_group[MAX_GROUPS];
   int gram_cmds;
   int filter_cmds;
   int pre_cmds;
@@ -536,6 +537,10 @@ module tb_array_dl;
     if (rst_n) begin
       cycles_phase[int'(pass_done.owner)]++;
     end
+    // the issue slot counts for the group of the command that owns it, as in the cost monitor
+    if (rst_n && u_dut.u_seq.slot_v && int'(u_dut.u_seq.slot_cmd.group) < MAX_GROUPS) begin
+      owned_group[int'(u_dut.u_seq.slot_cmd.group)]++;
+    end
   end
 
   // coefficient stream, the norm load of a group first, one element per beat
@@ -610,8 +615,8 @@ module tb_array_dl;
       filter_cmds++;
     end
     if (c.phase == PH_PRECODE) begin
-      pre_len_q.push_back(16);
-      pre_beats_exp += 16;
+      pre_len_q.push_back(int'(D));
+      pre_beats_exp += int'(D);
       pre_cmds++;
     end
   endtask
@@ -652,12 +657,15 @@ module tb_array_dl;
       int halves;
       int count_next;
       int ended;
+      int slot_elems;
+      // windows straddle at column halves of D / 2 elements, quadrants at N = 8
+      slot_elems = int'(D) / 2;
       rest = elems[g] - e;
       count = (rest > window) ? window : rest;
-      halves = (count + 7) / 8;
+      halves = (count + slot_elems - 1) / slot_elems;
       count_next = 0;
-      if (count == rest && halves < window / 8 && g + 1 < sh.groups) begin
-        count_next = (window / 8 - halves) * 8;
+      if (count == rest && halves < window / slot_elems && g + 1 < sh.groups) begin
+        count_next = (window / slot_elems - halves) * slot_elems;
         if (count_next > elems[g+1]) count_next = elems[g+1];
       end
       c = '0;
@@ -693,19 +701,59 @@ module tb_array_dl;
     end
   endtask
 
+  // admitted array cycles of one group at D = 4, written from the interface chapter
+  function automatic int row_tiles4();
+    return (sh.layers + 1) / 2;
+  endfunction
+
+  function automatic int adm4_gram();
+    int folds;
+    int reduce;
+    int words;
+    int window;
+    if (sh.layers > 8) return 32 * row_tiles4() * planes;
+    folds  = (sh.layers > 2) ? row_tiles4() : 1;
+    reduce = (sh.layers > 2) ? lanes_a : lanes_a / 4;
+    words  = (sh.ants == 8) ? (sh.layers + 1) / 2 : sh.layers;
+    window = (sh.layers > 4) ? sh.layers : 4;
+    if (reduce + ((words > 4) ? words - 4 : 0) > window) begin
+      window = reduce + ((words > 4) ? words - 4 : 0);
+    end
+    return folds * planes * window;
+  endfunction
+
+  function automatic int adm4_filter();
+    int halves;
+    halves = (sh.ants == 8) ? 1 : 2;
+    return 2 * (halves * row_tiles4() * sh.layers * planes + 1);
+  endfunction
+
+  function automatic int adm4_precode(int count);
+    int window;
+    int command;
+    window  = (sh.ants == 8) ? 8 : 4;
+    command = (4 * sh.layers > 16) ? 4 * sh.layers : 16;
+    return (count + window - 1) / window * planes * command;
+  endfunction
+
+  localparam int ADM4_GATE = 2 * (int'(ARRAY_FLT_TAIL) - 17);
+
   // admitted array cycles of the downlink cost table
   function automatic int adm_gram();
+    if (D != 16) return adm4_gram();
     if (sh.ants == 8) return 16;
     if (sh.layers > 8) return sh.ants;
     return (planes * sh.layers > 16) ? planes * sh.layers : 16;
   endfunction
 
   function automatic int adm_filter();
+    if (D != 16) return adm4_filter();
     if (sh.ants == 8) return 32;
     return 2 * ((planes - 1) * sh.layers + 16);
   endfunction
 
   function automatic int adm_precode(int count);
+    if (D != 16) return adm4_precode(count) + ADM4_GATE;
     return (sh.ants == 8) ? (count + 7) / 8 * 4 : (count + 7) / 8 * planes * 8;
   endfunction
 
@@ -735,6 +783,7 @@ module tb_array_dl;
     norm_group_q.delete();
     flt_group_q.delete();
     base_phase = cycles_phase;
+    for (int g = 0; g < MAX_GROUPS; g++) owned_group[g] = 0;
     fork
       drive_coef();
       run_commands();
@@ -761,8 +810,16 @@ module tb_array_dl;
     pre_cycles = cycles_phase[PH_PRECODE] - base_phase[PH_PRECODE];
     pre_adm = 0;
     for (int g = 0; g < s.groups; g++) pre_adm += adm_precode(elems[g]);
-    // the last window of a job is charged whole
-    pre_adm += (sh.ants == 8) ? 3 * 4 : planes * 8;
+    // at D = 16 the last window of a job is charged whole, at D = 4 every group is bounded alone
+    if (D == 16) pre_adm += (sh.ants == 8) ? 3 * 4 : planes * 8;
+    if (D != 16) begin
+      for (int g = 0; g < s.groups; g++) begin
+        int bound;
+        bound = adm_gram() + adm_filter() + adm_precode(elems[g]);
+        check(owned_group[g] <= bound, $sformatf(
+              "group %0d owns %0d array cycles, admitted %0d", g, owned_group[g], bound));
+      end
+    end
     $display(
         "shape %s: gram %0d cycles for %0d passes (admitted %0d each), filter %0d for %0d (admitted %0d per pair), precode %0d for %0d commands (admitted %0d)",
         s.name, gram_cycles, gram_cmds, adm_gram(), filter_cycles, filter_cmds, adm_filter(),
@@ -809,6 +866,21 @@ module tb_array_dl;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    if (D == 4) begin
+      run_shape(make_shape("dl_n64_l16", 64, 16, 1, 2, 3, 1, 700, 1'b0));
+      run_shape(make_shape("dl_n64_l9", 64, 9, 1, 1, 3, 1, 100, 1'b1));
+      run_shape(make_shape("dl_n16_l12", 16, 12, 2, 1, 3, 1, 760, 1'b1));
+      run_shape(make_shape("dl_n16_l16", 16, 16, 1, 1, 3, 1, 10, 1'b0));
+      run_shape(make_shape("dl_n64_l8", 64, 8, 1, 1, 3, 1, 300, 1'b0));
+      run_shape(make_shape("dl_n32_l3", 32, 3, 1, 1, 4, 1, 740, 1'b1));
+      run_shape(make_shape("dl_n32_l2", 32, 2, 4, 1, 3, 2, 500, 1'b1));
+      run_shape(make_shape("dl_n16_l1", 16, 1, 1, 1, 4, 1, 500, 1'b1));
+      run_shape(make_shape("dl_n64_l1", 64, 1, 1, 2, 3, 1, 20, 1'b0));
+      run_shape(make_shape("dl_n8_l8", 8, 8, 1, 2, 3, 1, 740, 1'b0));
+      run_shape(make_shape("dl_n8_l1", 8, 1, 1, 1, 5, 1, 3, 1'b1));
+      run_shape(make_shape("dl_n8_l3", 8, 3, 2, 1, 3, 1, 600, 1'b1));
+    end
 
     if (D == 16) begin
       run_shape(make_shape("dl_n64_l16", 64, 16, 1, 2, 5, 1, 700, 1'b0));
