@@ -31,10 +31,12 @@ module sq_jobq_cost
   localparam int unsigned CHUNK_CYC_W = 10;
   localparam int unsigned SHAPES = 2 * 4 * NUM_L;
   localparam int unsigned Q = D / 2;
-  // a UL chunk is one detection pass of 2D elements, a DL chunk is 8 elements
+  // A UL chunk is one detection pass of 2D elements. A DL chunk is 8 elements at D = 16 and one
+  // whole precoding window below it (4 elements, 8 at N = 8), which is then charged per group.
   localparam int unsigned UL_CHUNK_SHIFT = $clog2(D / 2);
   localparam int unsigned DL_CHUNK_SHIFT = 1;
-  localparam int unsigned DL_SCALE = (16 / D) * (16 / D);
+  localparam bit DL_FOLDED = D < 16;
+  localparam int unsigned DL_GATE_CYCLES = 2 * (ARRAY_FLT_TAIL - 17);
 
   typedef logic [NUM_L-1:0][INV_CYC_W-1:0] inv_table_t;
   typedef logic [SHAPES-1:0][GF_W-1:0] fixed_table_t;
@@ -85,10 +87,20 @@ module sq_jobq_cost
             cycles = gram_folds * planes * window + max2(0, drain_left + 1 - planes * window);
             cycles += flt_folds * planes * l + max2(0, drain_left + 1 - l);
             cycles += 2 * max2(0, int'(ARRAY_FLT_TAIL) - flt_window);
-          end else begin
+          end else if (!DL_FOLDED) begin
             cycles = (l > 8) ? n : max2(planes * l, 16);
             cycles += 2 * ((planes - 1) * l + 16);
-            cycles *= int'(DL_SCALE);
+          end else begin
+            // folded downlink: gram as the uplink up to 8 layers, two column halves above
+            row_tiles = max2((l + 1) / 2, 1);
+            gram_folds = (l > int'(Q)) ? row_tiles : 1;
+            reduce = (l > int'(Q)) ? ants : ants / 4;
+            words = (n == 8) ? (l + 1) / 2 : l;
+            window = max2(max2(l, 4), reduce + max2(words - 4, 0));
+            flt_folds = (n > 8) ? 2 * row_tiles : row_tiles;
+            cycles = (l > 8) ? 32 * row_tiles * planes : gram_folds * planes * window;
+            cycles += 2 * (flt_folds * l * planes + 1);
+            cycles += int'(DL_GATE_CYCLES);
           end
           table_value[dir*4*NUM_L+ant_class*NUM_L+l] = GF_W'(min2(cycles, (1 << GF_W) - 1));
         end
@@ -110,8 +122,10 @@ module sq_jobq_cost
           planes = max2(n / int'(PLANE_ANT), 1);
           if (dir == 0) begin
             cycles = ((l <= int'(Q)) ? 1 : (l <= 2 * int'(Q)) ? 2 : 4) * 16 * planes;
+          end else if (!DL_FOLDED) begin
+            cycles = (n >= 16) ? planes * 8 : 4;
           end else begin
-            cycles = ((n >= 16) ? planes * 8 : 4) * int'(DL_SCALE);
+            cycles = planes * max2(4 * l, 16);
           end
           table_value[dir*4*NUM_L+ant_class*NUM_L+l] =
               CHUNK_CYC_W'(min2(cycles, (1 << CHUNK_CYC_W) - 1));
@@ -260,9 +274,10 @@ module sq_jobq_cost
   assign shape = {i_job.dir, ant_class, i_job.layers};
 
   always_ff @(posedge i_clk) begin
-    s1_chunk_shift_r <= (i_job.dir == DIR_UL) ? 2'(UL_CHUNK_SHIFT) : 2'(DL_CHUNK_SHIFT);
+    s1_chunk_shift_r <= (i_job.dir == DIR_UL) ? 2'(UL_CHUNK_SHIFT) :
+        !DL_FOLDED ? 2'(DL_CHUNK_SHIFT) : (ant_class == 2'd0) ? 2'd1 : 2'd0;
     // the last DL window of a job is issued whole even when only its first chunk holds elements
-    if (i_job.dir == DIR_UL) begin
+    if (i_job.dir == DIR_UL || DL_FOLDED) begin
       s1_chunk_pad_r <= 2'd0;
     end else begin
       s1_chunk_pad_r <= (ant_class == 2'd0) ? 2'd3 : 2'd1;
