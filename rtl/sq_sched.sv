@@ -51,7 +51,8 @@ module sq_sched
   localparam int unsigned Q = D / 2;
   localparam int unsigned PASS_ELEMS = 2 * D;
   localparam int unsigned CH_LEAD = 4;
-  localparam int unsigned RETRY_BOUND = 256;
+  // the longest commands grow with the cell count at the smaller array
+  localparam int unsigned RETRY_BOUND = 256 * (16 / D) * (16 / D);
   localparam int unsigned PASS_FIFO = 8;
   localparam int unsigned PASS_PTR_W = $clog2(PASS_FIFO);
   localparam int unsigned WORDS_W = SMP_ADDR_W + 1;
