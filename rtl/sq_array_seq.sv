@@ -153,6 +153,7 @@ module sq_array_seq
   array_dl_cmd_t slot_dl;
   phase_e slot_phase;
   logic [PRE_WIN_W-1:0] pre_window;
+  logic [1:0] planes_after;
   pos_t pos;
   logic [MAX_PASS_ELEMS-1:0] slot_valid;
   logic [QUAD_W-1:0] slot_qnext;
@@ -261,8 +262,10 @@ module sq_array_seq
     gate_ok = !at_start || slot_copy >= gap_r;
     // Precoding reads the filter store two cycles before its operand tap. A plane that the write
     // pass wrote last must wait until the write of each word has passed that read.
+    planes_after = 2'(planes - 1 - (PLANE_W + 1)'(slot_dl.plane));
     pre_window = PRE_WIN_W'(PRE_FLT_WINDOW) +
-        (PRE_WIN_W'(planes) - 1 - PRE_WIN_W'(slot_dl.plane)) * PRE_WIN_W'(pre_plane_len);
+        (planes_after[0] ? PRE_WIN_W'(pre_plane_len) : '0) +
+        (planes_after[1] ? PRE_WIN_W'(pre_plane_len) << 1 : '0);
     if (at_start && slot_phase == PH_PRECODE && pos.fold == '0) begin
       if (slot_qnext != '0 && PRE_WIN_W'(flt_busy_r[slot_cmd.group[0]]) > pre_window) begin
         gate_ok = 1'b0;

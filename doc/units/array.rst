@@ -427,8 +427,8 @@ pass lengths above.
 ``dv/array/tb_core.sv`` runs the scheduler and the array against behavioural DMA, inversion and
 output models, with the cost monitor described in the scheduler chapter. ``dv/array/tb_cost.sv``
 compares the cost of ``sq_jobq_cost`` with the reference model for every uplink and downlink shape
-and 300 random uplink ranges. ``make -C dv/array`` runs all three at D = 16 and D = 4, and the
-downlink bench of section Downlink at D = 16.
+and 300 random uplink ranges. ``make -C dv/array`` runs these three and the downlink bench of
+section Downlink at D = 16 and D = 4.
 
 .. list-table::
    :header-rows: 1
@@ -794,86 +794,169 @@ Assertions
 Verification
 ~~~~~~~~~~~~
 
-``dv/array/tb_array_dl.sv`` drives the array alone in downlink jobs at D = 16 with behavioural
-buffers and an integer reference written from the numerics chapter. Every group runs a DL Gram,
-a norm pass, a write pass and its precoding commands in the order of the scheduler, with
+``dv/array/tb_array_dl.sv`` drives the array alone in downlink jobs at D = 16 and D = 4 with
+behavioural buffers and an integer reference written from the numerics chapter. Every group runs a
+DL Gram, a norm pass, a write pass and its precoding commands in the order of the scheduler, with
 windows straddling into the next group. The bench checks every Gram row, every norm beat (word
 exponent, energy, ``coef_exp``, order and ``last``), every filter word (rounded and saturated by
-``sh_j``) and every valid precoding element exactly. The inputs contain full-scale negative
-channel, coefficient and symbol values, row shifts of -16 and 63, a norm row of small
-coefficients and an all-zero norm row, random values in the padding lanes of the symbols and
-random coefficient stalls. It then compares the cycles that each downlink phase owns with the
-downlink cost of the interface chapter (Downlink cost).
+``sh_j``) and every valid precoding element exactly, and the number of beats of each kind. The
+inputs contain full-scale negative channel, coefficient and symbol values, row shifts of -16 and
+63, a norm row of small coefficients and an all-zero norm row, random values in the padding lanes
+of the symbols and random coefficient and command stalls. It then compares the cycles that each
+downlink phase owns with the downlink cost of the interface chapter (Downlink cost). At D = 4 it
+also counts every owned cycle for the group of its command and checks each group against its own
+cost. ``dv/array/run.sh`` runs the bench at both sizes (suites ``array`` and ``array4``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 16 16 16 32
+   :widths: 24 14 16 16 16 14
 
    * - Shape (groups of E elements)
+     - D
      - Gram cycles (admitted)
      - Filter cycles (admitted)
      - Precoding cycles (admitted)
      - Result
    * - N = 64, L = 16, 5 x 24
+     - 16
      - 320 (320)
      - 640 (640)
-     - 512 (480)
-     - all values exact, precoding over its cost
+     - 512 (512)
+     - exact
    * - N = 64, L = 9, 5 x 12
+     - 16
      - 320 (320)
      - 360 (430)
-     - 285 (320)
-     - all values exact
+     - 285 (352)
+     - exact
    * - N = 16, L = 12, 3 x 24 and 12
+     - 16
      - 64 (64)
      - 96 (128)
-     - 84 (88)
-     - all values exact
+     - 84 (96)
+     - exact
    * - N = 16, L = 16, 5 x 12
+     - 16
      - 80 (80)
      - 160 (160)
-     - 80 (80)
-     - all values exact
+     - 80 (88)
+     - exact
    * - N = 64, L = 8, 5 x 24
+     - 16
      - 160 (160)
      - 320 (400)
-     - 480 (480)
-     - all values exact
+     - 480 (512)
+     - exact
    * - N = 64, L = 4, 3 x 24 and 12
+     - 16
      - 64 (64)
      - 128 (224)
-     - 348 (352)
-     - all values exact
+     - 348 (384)
+     - exact
    * - N = 16, L = 1, 5 x 12
+     - 16
      - 53 (80)
      - 10 (160)
-     - 19 (80)
-     - all values exact
+     - 19 (88)
+     - exact
    * - N = 64, L = 1, 3 x 36
+     - 16
      - 48 (48)
      - 24 (114)
-     - 452 (480)
-     - all values exact
+     - 452 (512)
+     - exact
    * - N = 8, L = 8, 5 x 36
+     - 16
      - 64 (80)
      - 80 (160)
-     - 100 (100)
-     - all values exact
+     - 100 (112)
+     - exact
    * - N = 8, L = 1, 5 x 12
+     - 16
      - 42 (80)
      - 10 (160)
-     - 30 (40)
-     - all values exact
+     - 30 (52)
+     - exact
    * - N = 8, L = 4, 3 x 48 and 24
+     - 16
      - 40 (64)
      - 32 (128)
-     - 60 (84)
-     - all values exact
+     - 60 (96)
+     - exact
+   * - N = 64, L = 16, 3 x 24
+     - 4
+     - 3,072 (3,072)
+     - 6,144 (6,150)
+     - 4,608 (4,668)
+     - exact
+   * - N = 64, L = 9, 3 x 12
+     - 4
+     - 1,920 (1,920)
+     - 2,160 (2,166)
+     - 1,296 (1,356)
+     - exact
+   * - N = 16, L = 12, 2 x 24 and 12
+     - 4
+     - 576 (576)
+     - 864 (870)
+     - 720 (780)
+     - exact
+   * - N = 16, L = 16, 3 x 12
+     - 4
+     - 768 (768)
+     - 1,536 (1,542)
+     - 576 (636)
+     - exact
+   * - N = 64, L = 8, 3 x 12
+     - 4
+     - 960 (960)
+     - 1,536 (1,542)
+     - 1,152 (1,212)
+     - exact
+   * - N = 32, L = 3, 4 x 12
+     - 4
+     - 256 (256)
+     - 192 (200)
+     - 312 (464)
+     - exact
+   * - N = 32, L = 2, 2 x 48 and 24
+     - 4
+     - 24 (24)
+     - 48 (54)
+     - 671 (1,020)
+     - exact
+   * - N = 16, L = 1, 4 x 12
+     - 4
+     - 16 (16)
+     - 16 (24)
+     - 105 (272)
+     - exact
+   * - N = 64, L = 1, 3 x 24
+     - 4
+     - 48 (48)
+     - 48 (54)
+     - 812 (1,212)
+     - exact
+   * - N = 8, L = 8, 3 x 24
+     - 4
+     - 96 (96)
+     - 192 (198)
+     - 288 (348)
+     - exact
+   * - N = 8, L = 1, 5 x 12
+     - 4
+     - 20 (20)
+     - 10 (20)
+     - 48 (260)
+     - exact
+   * - N = 8, L = 3, 2 x 24 and 12
+     - 4
+     - 48 (48)
+     - 36 (42)
+     - 104 (188)
+     - exact
 
-The run checks 5,089 values, counts and cycle bounds, and two of them fail, both in the first
-shape. The downlink cost counts ``P * 8`` cycles for every 8 elements of a group, but the
-windows of a job pack the groups' elements in pairs of 8-element slots, and when a job has an odd
-number of slots its last window holds one slot only. At ``L > 8`` each plane command of that
-window still needs ``L`` cycles, one per layer, so the job takes ``P * (L - 8)`` cycles more
-than its cost (32 cycles at N = 64 and L = 16). The cost must count them, since the array cannot
-reduce 16 layers in 8 cycles without a second layer tile in the idle quadrants.
+The precoding figures at D = 4 include the gate allowance of 20 cycles per group. The run checks
+5,089 values, counts and cycle bounds at D = 16 and 2,978 at D = 4, and none fails (seed 3).
+Because every group at N >= 16 holds a multiple of four elements, windows straddle two groups at
+D = 4 only at N = 8, which the shapes of N = 8 cover.

@@ -13,7 +13,9 @@ module tb_sched_dl;
   localparam int unsigned DRAIN_LATENCY = 20;
   localparam int unsigned POST_LATENCY = 120;
   localparam int unsigned RETRY_LATENCY = 150;
-  localparam int unsigned RETRY_BOUND = 256;
+  localparam int unsigned RETRY_BOUND = 256 * (16 / D) * (16 / D);
+  // the downlink Gram and filter passes of the folded array take the cell ratio longer
+  localparam int unsigned DL_PASS_SCALE = (16 / D) * (16 / D);
   localparam int unsigned ARRAY_QUEUE = 2;
 
   typedef struct {
@@ -463,7 +465,7 @@ module tb_sched_dl;
     case (c.phase)
       PH_GRAM, PH_DL_GRAM: begin
         entry.cycles = dl ? ((layers > 8) ? 16 * planes : (planes * layers > 16 ? planes * layers : 16))
-            : planes * layers;
+            * int'(DL_PASS_SCALE) : planes * layers;
         if (c.retry) begin
           check(
               g == retry_group && int'(c.mat_slot) == mat_of_group[g] &&
@@ -481,7 +483,7 @@ module tb_sched_dl;
         end
       end
       PH_DL_FILTER: begin
-        entry.cycles = planes * layers + 16;
+        entry.cycles = (planes * layers + 16) * int'(DL_PASS_SCALE);
         if (cd.flt_pass == DLF_NORM) begin
           check(g == norm_next && t_norm_load[g] >= 0, $sformatf(
                 "norm pass of group %0d in order after its norm load", g));
@@ -967,6 +969,12 @@ module tb_sched_dl;
       run_job("dl 64x8 backpressure", 1, 64, 8, 1, 2, 0, 15, 4, 400, 900);
       wait_outputs("dl 64x8 backpressure");
     end else begin
+      array_stall = 1'b1;
+      run_job("dl 64x16 g1 s1 retry", 1, 64, 16, 1, 1, 0, 7, 3, 20, 60);
+      array_stall = 1'b0;
+      wait_outputs("dl 64x16 g1 s1 retry");
+      run_job("dl 16x12 g2 s2", 1, 16, 12, 2, 2, 1, 12, -1, 20, 60);
+      wait_outputs("dl 16x12 g2 s2");
       run_job("dl 8x2 g1 s1", 1, 8, 2, 1, 1, 0, 20, 3, 20, 60);
       wait_outputs("dl 8x2 g1 s1");
       run_job("dl 16x4 g2 s3 partial", 1, 16, 4, 2, 3, 5, 20, -1, 20, 60);
@@ -979,7 +987,7 @@ module tb_sched_dl;
       wait_outputs("dl 32x3 g4 s1");
       run_job("dl 32x4 g4 s14 ring", 1, 32, 4, 4, 14, 0, 79, 4, 20, 60);
       wait_outputs("dl 32x4 g4 s14 ring");
-      abort_job("dl abort 64x4", 64, 4, 1, 4, 0, 20, 3000);
+      abort_job("dl abort 64x4", 64, 4, 1, 4, 0, 20, 8000);
       run_job("dl after abort 16x2", 1, 16, 2, 1, 2, 0, 9, 1, 20, 60);
       wait_outputs("dl after abort 16x2");
       run_job("ul 16x4 backpressure", 0, 16, 4, 1, 4, 0, 10, 2, 400, 900);
