@@ -262,7 +262,7 @@ module sq_array_seq
     gate_ok = !at_start || slot_copy >= gap_r;
     // Precoding reads the filter store two cycles before its operand tap. A plane that the write
     // pass wrote last must wait until the write of each word has passed that read.
-    planes_after = 2'(planes - 1 - (PLANE_W + 1)'(slot_dl.plane));
+    planes_after = 2'(planes - (PLANE_W + 1)'(1) - (PLANE_W + 1)'(slot_dl.plane));
     pre_window = PRE_WIN_W'(PRE_FLT_WINDOW) +
         (planes_after[0] ? PRE_WIN_W'(pre_plane_len) : '0) +
         (planes_after[1] ? PRE_WIN_W'(pre_plane_len) << 1 : '0);
