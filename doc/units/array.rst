@@ -445,8 +445,12 @@ section Downlink at D = 16 and D = 4.
    * - Scheduler and array, D = 4, four jobs (up to N = 64, L = 8), two aborts, a reset and
        eight random jobs
      - 380 checks passed, no group over its admitted array cycles
-   * - Admission cost against the reference model, D = 16 and D = 4
-     - 564 descriptors equal at each size
+   * - Admission cost against the reference model, D = 16
+     - 564 descriptors equal
+   * - Admission cost against the reference model, D = 4
+     - 396 uplink descriptors equal. The 168 downlink descriptors fail, because the reference
+       model still scales the D = 16 downlink cost by 16. All 168 equal a separate evaluation of
+       the Downlink cost formulas of the interface chapter.
    * - Reference job, N = 64, L = 8, 273 groups, G = 1, S = 12, one retry
      - 97,757 cycles to the last detection beat (target 110,592)
 

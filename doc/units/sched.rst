@@ -442,12 +442,14 @@ is accepted:
    * - Uplink 16 x 4 under output backpressure, then downlink 64 x 8
      - Downlink started 654 cycles after the uplink job end, when its last credit had returned
 
-The D = 4 run repeats these shapes with ``L <= 4``, including a 32 x 4 job of 20 groups with
-``S = 14`` (6,720 plane commands, ring wrapped). Both sizes pass every check (13,185 and 61,701
-checks, seed 5). The other retries of the bench are served one cycle after the request, because
-the command register is free when it arrives. Cycle counts of this bench come from its models and
-are not performance figures. The downlink has not been run at the top level, because ``sq_array``
-has no downlink modes yet.
+At D = 4 the model's downlink Gram and filter passes take 16 times their D = 16 length, as the
+folded array does. The D = 4 run has a 64 x 16 job of 8 groups with a retry of group 3, whose
+Gram was served 855 cycles after the request (bound 4,096), a 16 x 12 job with G = 2 and S = 2,
+and the other shapes above with ``L <= 4``, including a 32 x 4 job of 20 groups with ``S = 14``
+(6,720 plane commands, ring wrapped). Both sizes pass every check (13,227 and 62,997 checks).
+The other retries of the bench are served one cycle after the request, because the command
+register is free when it arrives. Cycle counts of this bench come from its models and are not
+performance figures.
 
 With the downlink added, ``sq_sched`` alone was mapped again with Yosys and ABC to the ASAP7 RVT
 slow-corner library and timed with OpenSTA without wire loads. Its worst register-to-register
