@@ -459,7 +459,8 @@ Limitations
 
 * The staging is in flip-flops: about 66 Kbit at D = 16 (sample transpose 32 Kbit, filter
   transpose 16 Kbit, Gram transpose 8 Kbit, channel delay 2 Kbit, coefficients 8 Kbit) and about
-  39 Kbit at D = 4, where the sample transpose holds 8 Kbit and the filter hold 0.5 Kbit.
+  45 Kbit at D = 4, where the sample transpose holds 8 Kbit, the filter hold 0.5 Kbit and the
+  downlink column-half hold 1.5 Kbit.
 * A retry Gram is not part of the admission cost, so a job with retries can use more array
   cycles than admitted.
 * The array has been mapped at D = 4 with Yosys and ABC, but not placed. Without buffering its
