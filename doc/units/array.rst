@@ -674,8 +674,9 @@ register of 2 x 8 values (1,536 bits) and sends nothing for that fold. While it 
 half it reads the held values as lanes 0 to 7 and the shadows as lanes 8 to 15, so every beat
 leaves the drain complete. The norm path therefore finds the word exponent from all ``2A`` parts
 of the word, rounds them by it and sums their squares exactly as at D = 16, and every value equals
-the D = 16 value bit for bit. The consumers receive the beats of D = 16 in the same order, with
-gaps between them, so ``sq_cvt`` and ``sq_post`` are unchanged.
+the D = 16 value bit for bit. Every beat has the format and meaning that it has at D = 16, and
+the beats of a pass leave in the same order, with gaps between them, so ``sq_cvt`` and
+``sq_post`` are unchanged.
 
 Let ``T = ceil(L / 2)`` be the row tiles, ``C`` the column halves (2 at ``N >= 16``, 1 at
 ``N = 8``) and ``s`` an element slot of two pass elements. Quadrant ``q`` holds rows ``i`` and
@@ -754,7 +755,8 @@ command that used the same bank, which a counter per bank holds. At D = 16 the d
 keeps precoding commands 16 cycles apart, so this gate is built only at D = 4. The filter-store
 gate of precoding uses the plane length of the write pass, ``C * T * L``, in place of ``L``: a
 command of plane ``p`` starts when the write tail of every slot that it reads is at most ``17 +
-(P - 1 - p) * C * T * L``. The gates are checked at the first fold of a command.
+(P - 1 - p) * C * T * L``. Both precoding gates are checked at the first fold of a command
+only.
 
 With these rules a fold lasts ``max(L, beats)`` cycles, and a command leaves at most one drain
 beat behind its last slot, which delays the next command by at most one cycle (at ``L = 1``,
