@@ -679,8 +679,8 @@ the beats of a pass leave in the same order, with gaps between them, so ``sq_cvt
 ``sq_post`` are unchanged.
 
 Let ``T = ceil(L / 2)`` be the row tiles, ``C`` the column halves (2 at ``N >= 16``, 1 at
-``N = 8``) and ``s`` an element slot of two pass elements. Quadrant ``q`` holds rows ``i`` and
-columns ``j`` of 0 and 1.
+``N = 8``) and ``s`` an element slot of two pass elements. In quadrant ``q`` the rows ``i`` and
+columns ``j`` run from 0 to 1.
 
 .. list-table::
    :header-rows: 1
