@@ -14,7 +14,7 @@ The product uses D = 16 and the layout build D = 4. Both builds run every uplink
 same results bit for bit. When a job has more layers than a quadrant has rows (L > D/2, which only
 happens at D = 4), a pass is folded: it runs several times over the same operands, each run (a
 fold) computing one tile of the output with its own shadow copy and drain. The downlink phases
-run at D = 16 only (section Downlink).
+are folded in the same way at D = 4 (section Downlink).
 
 Structure
 ---------
@@ -427,8 +427,8 @@ pass lengths above.
 ``dv/array/tb_core.sv`` runs the scheduler and the array against behavioural DMA, inversion and
 output models, with the cost monitor described in the scheduler chapter. ``dv/array/tb_cost.sv``
 compares the cost of ``sq_jobq_cost`` with the reference model for every uplink and downlink shape
-and 300 random uplink ranges. ``make -C dv/array`` runs all three at D = 16 and D = 4, and the
-downlink bench of section Downlink at D = 16.
+and 300 random uplink ranges. ``make -C dv/array`` runs these three and the downlink bench of
+section Downlink at D = 16 and D = 4.
 
 .. list-table::
    :header-rows: 1
@@ -445,18 +445,22 @@ downlink bench of section Downlink at D = 16.
    * - Scheduler and array, D = 4, four jobs (up to N = 64, L = 8), two aborts, a reset and
        eight random jobs
      - 380 checks passed, no group over its admitted array cycles
-   * - Admission cost against the reference model, D = 16 and D = 4
-     - 564 descriptors equal at each size
+   * - Admission cost against the reference model, D = 16
+     - 564 descriptors equal
+   * - Admission cost against the reference model, D = 4
+     - 396 uplink descriptors equal. The 168 downlink descriptors fail, because the reference
+       model still scales the D = 16 downlink cost by 16. All 168 equal a separate evaluation of
+       the Downlink cost formulas of the interface chapter.
    * - Reference job, N = 64, L = 8, 273 groups, G = 1, S = 12, one retry
      - 97,757 cycles to the last detection beat (target 110,592)
 
 Limitations
 -----------
 
-* The downlink passes are not implemented at D = 4 (section Downlink).
 * The staging is in flip-flops: about 66 Kbit at D = 16 (sample transpose 32 Kbit, filter
   transpose 16 Kbit, Gram transpose 8 Kbit, channel delay 2 Kbit, coefficients 8 Kbit) and about
-  39 Kbit at D = 4, where the sample transpose holds 8 Kbit and the filter hold 0.5 Kbit.
+  45 Kbit at D = 4, where the sample transpose holds 8 Kbit, the filter hold 0.5 Kbit and the
+  downlink column-half hold 1.5 Kbit.
 * A retry Gram is not part of the admission cost, so a job with retries can use more array
   cycles than admitted.
 * The array has been mapped at D = 4 with Yosys and ABC, but not placed. Without buffering its
@@ -472,8 +476,8 @@ The downlink adds three phases to the command stream: ``PH_DL_GRAM``, ``PH_DL_FI
 ``PH_PRECODE``. A filter command carries its pass kind (``DLF_NORM`` or ``DLF_WRITE``) and a
 precoding command its plane, in the ``array_dl_cmd_t`` word on ``i_dl_cmd``, which is sampled
 with ``i_cmd``. The cells, shadows and drain gate are shared with the uplink. The values of each
-phase follow the numerics chapter (section Downlink signal chain). The downlink runs on the
-product array (D = 16) only.
+phase follow the numerics chapter (section Downlink signal chain). The sections before D = 4
+describe the product array (D = 16).
 
 .. list-table::
    :header-rows: 1
@@ -660,8 +664,111 @@ last plane. Each group loads the store twice, ``e0_j`` as the row shift of the n
 D = 4
 ~~~~~
 
-The layout build does not run the downlink. A downlink command fires ``dl_needs_full_array``,
-and the outputs of such a command are undefined. The uplink shapes of D = 4 are unchanged.
+At D = 4 every downlink phase is folded as the uplink is. A command runs several folds over the
+same operands, and each fold computes one tile of the output into the shadows and drains it. A
+quadrant has two rows and two columns (``Q = 2``), so a fold covers at most eight output columns.
+A Gram row of ``L > 8``, a norm or write word at ``N >= 16`` and a precoding beat at ``N >= 16``
+each hold 16 values, and they are formed in two folds, the column halves ``c = 0`` and ``c = 1``,
+which always run back to back. The drain keeps the unrounded values of the first half in a hold
+register of 2 x 8 values (1,536 bits) and sends nothing for that fold. While it drains the second
+half it reads the held values as lanes 0 to 7 and the shadows as lanes 8 to 15, so every beat
+leaves the drain complete. The norm path therefore finds the word exponent from all ``2A`` parts
+of the word, rounds them by it and sums their squares exactly as at D = 16, and every value equals
+the D = 16 value bit for bit. Every beat has the format and meaning that it has at D = 16, and
+the beats of a pass leave in the same order, with gaps between them, so ``sq_cvt`` and
+``sq_post`` are unchanged.
+
+Let ``T = ceil(L / 2)`` be the row tiles, ``C`` the column halves (2 at ``N >= 16``, 1 at
+``N = 8``) and ``s`` an element slot of two pass elements. In quadrant ``q`` the rows ``i`` and
+columns ``j`` run from 0 to 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 32 24
+
+   * - Phase
+     - Folds
+     - Slots per fold
+     - Cell ``(i, j)`` of quadrant ``q``
+     - Drain beats per fold
+   * - DL Gram, ``L <= 8``
+     - The uplink Gram pass at D = 4
+     -
+     -
+     - As uplink
+   * - DL Gram, ``L > 8``
+     - ``2T``, fold ``2t + c``
+     - ``16 * P``, one antenna per slot
+     - Layers ``2t + i`` and ``8c + 2q + j``
+     - ``min(2, L - 2t)`` rows
+   * - Norm and write pass, per plane
+     - ``C * T``, fold ``C * t + c``
+     - ``L``, one layer ``l`` per slot
+     - Layer ``2t + i``, antenna ``8c + 2q + j``
+     - ``min(2, L - 2t)`` words
+   * - Precoding, ``N >= 16``
+     - 4, fold ``2s + c``
+     - ``L``, one layer per slot
+     - Antenna ``8c + 2q + i``, element ``2s + j``
+     - 2 (one per element)
+   * - Precoding, ``N = 8``
+     - 4, fold ``s``
+     - ``L``, one layer per slot
+     - Antenna ``2q + i``, element ``2s + j``
+     - 1 (both elements)
+
+The operands come from the same places as at D = 16. The Gram of ``L > 8`` reads every channel
+word early into the Gram transpose (layers 0 to 7) and the port 0 half of the filter transpose
+(layers 8 to 15), once per fold, and the bank alternates by plane window and, at ``P = 1``, by
+fold. The filter passes take the channel words through the uplink delay line for ``L <= 8`` and
+through the 16-word ring for ``L > 8``, and rows ``2t`` and ``2t + 1`` of the coefficient column
+``l``. For ``L > 8`` the coefficient store has the four banks of D = 16. Precoding reads filter
+word ``p * L + l`` on both ports in every slot and takes the symbols of element ``2s + j`` from the
+sample transpose, staged once per command as at D = 16 (two elements per cycle, two cycles at
+``N >= 16`` and four at ``N = 8``). Element slots before ``quad_next`` read port 0 and the others
+port 1, so a window straddles two groups at slot granularity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Phase
+     - Drain at D = 4
+   * - DL Gram
+     - Row ``2t + i`` after fold ``c = 1``: ``values[0..7]`` from the hold, ``values[8..15]``
+       from quadrant ``q`` column ``j`` at ``8 + 2q + j``. ``last`` on row ``L - 1``.
+   * - Norm pass
+     - Word ``(p, 2t + i)`` after fold ``c = 1`` (after every fold at ``N = 8``), through the norm
+       path of D = 16. ``coef_exp`` is the row shift of row ``2t + i``, ``last`` on the last word.
+   * - Write pass
+     - Word ``p * L + 2t + i``, all 16 lanes rounded by ``sh`` of row ``2t + i`` and written in
+       one beat.
+   * - Precoding
+     - At ``N >= 16`` fold ``c = 1`` sends elements ``2s`` and ``2s + 1`` as two beats of 16
+       antennas. At ``N = 8`` every fold sends one beat of elements ``2s`` and ``2s + 1``. A
+       command drains D = 4 beats, and ``pass_last`` marks the last.
+
+Precoding has one gate more at D = 4. The staging of a command writes the transpose bank that the
+precoding command two before it reads at the operand tap, 16 cycles after its issue slot. A
+precoding command therefore starts no earlier than 17 cycles after the last slot of the precoding
+command that used the same bank, which a counter per bank holds. At D = 16 the drain gate already
+keeps precoding commands 16 cycles apart, so this gate is built only at D = 4. The filter-store
+gate of precoding uses the plane length of the write pass, ``C * T * L``, in place of ``L``: a
+command of plane ``p`` starts when the write tail of every slot that it reads is at most ``17 +
+(P - 1 - p) * C * T * L``. Both precoding gates are checked at the first fold of a command
+only.
+
+With these rules a fold lasts ``max(L, beats)`` cycles, and a command leaves at most one drain
+beat behind its last slot, which delays the next command by at most one cycle (at ``L = 1``,
+after a precoding command at ``N >= 16``). A Gram pass takes ``F_G * P * W`` cycles as in the
+uplink for ``L <= 8`` and ``32 * T * P`` for ``L > 8``, a filter pass ``C * T * L * P``, and a
+precoding command ``4 * max(L, 2)``, or 16 when the staging gate holds it. The interface chapter
+(Downlink cost) turns these into the admission cost. At N = 64 and L = 16 the group of G = 1 and
+S = 12 takes 1,024 cycles of Gram, 2,048 of filter passes and 9,216 of precoding, which is 16
+times its D = 16 figures.
+
+The hold adds 1,536 bits and the two coefficient banks for ``L > 8`` add 4,096 bits to the D = 4
+build.
 
 Assertions
 ~~~~~~~~~~
@@ -675,9 +782,13 @@ Assertions
    * - ``cmd_phase_known``, ``pass_done_known``
      - Include the three downlink phases.
    * - ``shape_supported``
-     - L <= D in a downlink job.
-   * - ``dl_needs_full_array``
-     - Downlink commands only at D = 16.
+     - L <= 16 in a downlink job.
+   * - ``stage_bank_free``
+     - At D = 4 no precoding command starts its staging into a bank that an earlier command
+       still reads.
+   * - ``half_hold_pairs``
+     - At D = 4 the drain of a second column half follows the drain of the first half of the same
+       tile, and a first half never replaces a hold that has not been read.
    * - ``precode_fits``
      - A precoding command holds 1 to 16 elements at ``N >= 16`` and 1 to 32 at ``N = 8``.
    * - ``staging_free``
@@ -690,86 +801,169 @@ Assertions
 Verification
 ~~~~~~~~~~~~
 
-``dv/array/tb_array_dl.sv`` drives the array alone in downlink jobs at D = 16 with behavioural
-buffers and an integer reference written from the numerics chapter. Every group runs a DL Gram,
-a norm pass, a write pass and its precoding commands in the order of the scheduler, with
+``dv/array/tb_array_dl.sv`` drives the array alone in downlink jobs at D = 16 and D = 4 with
+behavioural buffers and an integer reference written from the numerics chapter. Every group runs a
+DL Gram, a norm pass, a write pass and its precoding commands in the order of the scheduler, with
 windows straddling into the next group. The bench checks every Gram row, every norm beat (word
 exponent, energy, ``coef_exp``, order and ``last``), every filter word (rounded and saturated by
-``sh_j``) and every valid precoding element exactly. The inputs contain full-scale negative
-channel, coefficient and symbol values, row shifts of -16 and 63, a norm row of small
-coefficients and an all-zero norm row, random values in the padding lanes of the symbols and
-random coefficient stalls. It then compares the cycles that each downlink phase owns with the
-downlink cost of the interface chapter (Downlink cost).
+``sh_j``) and every valid precoding element exactly, and the number of beats of each kind. The
+inputs contain full-scale negative channel, coefficient and symbol values, row shifts of -16 and
+63, a norm row of small coefficients and an all-zero norm row, random values in the padding lanes
+of the symbols and random coefficient and command stalls. It then compares the cycles that each
+downlink phase owns with the downlink cost of the interface chapter (Downlink cost). At D = 4 it
+also counts every owned cycle for the group of its command and checks each group against its own
+cost. ``dv/array/run.sh`` runs the bench at both sizes (suites ``array`` and ``array4``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 16 16 16 32
+   :widths: 24 14 16 16 16 14
 
    * - Shape (groups of E elements)
+     - D
      - Gram cycles (admitted)
      - Filter cycles (admitted)
      - Precoding cycles (admitted)
      - Result
    * - N = 64, L = 16, 5 x 24
+     - 16
      - 320 (320)
      - 640 (640)
-     - 512 (480)
-     - all values exact, precoding over its cost
+     - 512 (512)
+     - exact
    * - N = 64, L = 9, 5 x 12
+     - 16
      - 320 (320)
      - 360 (430)
-     - 285 (320)
-     - all values exact
+     - 285 (352)
+     - exact
    * - N = 16, L = 12, 3 x 24 and 12
+     - 16
      - 64 (64)
      - 96 (128)
-     - 84 (88)
-     - all values exact
+     - 84 (96)
+     - exact
    * - N = 16, L = 16, 5 x 12
+     - 16
      - 80 (80)
      - 160 (160)
-     - 80 (80)
-     - all values exact
+     - 80 (88)
+     - exact
    * - N = 64, L = 8, 5 x 24
+     - 16
      - 160 (160)
      - 320 (400)
-     - 480 (480)
-     - all values exact
+     - 480 (512)
+     - exact
    * - N = 64, L = 4, 3 x 24 and 12
+     - 16
      - 64 (64)
      - 128 (224)
-     - 348 (352)
-     - all values exact
+     - 348 (384)
+     - exact
    * - N = 16, L = 1, 5 x 12
+     - 16
      - 53 (80)
      - 10 (160)
-     - 19 (80)
-     - all values exact
+     - 19 (88)
+     - exact
    * - N = 64, L = 1, 3 x 36
+     - 16
      - 48 (48)
      - 24 (114)
-     - 452 (480)
-     - all values exact
+     - 452 (512)
+     - exact
    * - N = 8, L = 8, 5 x 36
+     - 16
      - 64 (80)
      - 80 (160)
-     - 100 (100)
-     - all values exact
+     - 100 (112)
+     - exact
    * - N = 8, L = 1, 5 x 12
+     - 16
      - 42 (80)
      - 10 (160)
-     - 30 (40)
-     - all values exact
+     - 30 (52)
+     - exact
    * - N = 8, L = 4, 3 x 48 and 24
+     - 16
      - 40 (64)
      - 32 (128)
-     - 60 (84)
-     - all values exact
+     - 60 (96)
+     - exact
+   * - N = 64, L = 16, 3 x 24
+     - 4
+     - 3,072 (3,072)
+     - 6,144 (6,150)
+     - 4,608 (4,668)
+     - exact
+   * - N = 64, L = 9, 3 x 12
+     - 4
+     - 1,920 (1,920)
+     - 2,160 (2,166)
+     - 1,296 (1,356)
+     - exact
+   * - N = 16, L = 12, 2 x 24 and 12
+     - 4
+     - 576 (576)
+     - 864 (870)
+     - 720 (780)
+     - exact
+   * - N = 16, L = 16, 3 x 12
+     - 4
+     - 768 (768)
+     - 1,536 (1,542)
+     - 576 (636)
+     - exact
+   * - N = 64, L = 8, 3 x 12
+     - 4
+     - 960 (960)
+     - 1,536 (1,542)
+     - 1,152 (1,212)
+     - exact
+   * - N = 32, L = 3, 4 x 12
+     - 4
+     - 256 (256)
+     - 192 (200)
+     - 312 (464)
+     - exact
+   * - N = 32, L = 2, 2 x 48 and 24
+     - 4
+     - 24 (24)
+     - 48 (54)
+     - 671 (1,020)
+     - exact
+   * - N = 16, L = 1, 4 x 12
+     - 4
+     - 16 (16)
+     - 16 (24)
+     - 105 (272)
+     - exact
+   * - N = 64, L = 1, 3 x 24
+     - 4
+     - 48 (48)
+     - 48 (54)
+     - 812 (1,212)
+     - exact
+   * - N = 8, L = 8, 3 x 24
+     - 4
+     - 96 (96)
+     - 192 (198)
+     - 288 (348)
+     - exact
+   * - N = 8, L = 1, 5 x 12
+     - 4
+     - 20 (20)
+     - 10 (20)
+     - 48 (260)
+     - exact
+   * - N = 8, L = 3, 2 x 24 and 12
+     - 4
+     - 48 (48)
+     - 36 (42)
+     - 104 (188)
+     - exact
 
-The run checks 5,089 values, counts and cycle bounds, and two of them fail, both in the first
-shape. The downlink cost counts ``P * 8`` cycles for every 8 elements of a group, but the
-windows of a job pack the groups' elements in pairs of 8-element slots, and when a job has an odd
-number of slots its last window holds one slot only. At ``L > 8`` each plane command of that
-window still needs ``L`` cycles, one per layer, so the job takes ``P * (L - 8)`` cycles more
-than its cost (32 cycles at N = 64 and L = 16). The cost must count them, since the array cannot
-reduce 16 layers in 8 cycles without a second layer tile in the idle quadrants.
+The precoding figures at D = 4 include the gate allowance of 20 cycles per group. The run checks
+5,089 values, counts and cycle bounds at D = 16 and 2,978 at D = 4, and none fails (seed 3).
+Because every group at N >= 16 holds a multiple of four elements, windows straddle two groups at
+D = 4 only at N = 8, which the shapes of N = 8 cover.
