@@ -128,10 +128,43 @@ static uint64_t ul_fixed_cycles(uint64_t n, uint64_t l)
   return cycles;
 }
 
+/* downlink group at D = 4, where every pass is folded; the Gram of L <= 8 is the uplink Gram */
+static uint64_t dl_folded_cycles(uint64_t n, uint64_t l, uint64_t elements)
+{
+  uint64_t ants = min_u64(n, 16), planes = n / ants;
+  uint64_t tiles = ceil_div(l, 2), halves = n >= 16 ? 2 : 1, window = n >= 16 ? 4 : 8;
+  uint64_t gram_folds = l > 2 ? ceil_div(l, 2) : 1;
+  uint64_t reduce = l > 2 ? ants : ants / 4;
+  uint64_t words = n == 8 ? ceil_div(l, 2) : l;
+  uint64_t gram_window = max_u64(max_u64(l, 4), reduce + (words > 4 ? words - 4 : 0));
+  uint64_t gram = l <= 8 ? gram_folds * planes * gram_window : 32 * tiles * planes;
+  uint64_t filter = 2 * (halves * tiles * l * planes + 1);
+  uint64_t precode = ceil_div(elements, window) * planes * max_u64(4 * l, 16);
+
+  return gram + filter + precode + 20;
+}
+
+int sq_model_dl_group_cost(int antennas, int layers, int elements, int last_group)
+{
+  uint64_t planes = antennas > 16 ? (uint64_t)antennas / 16 : 1;
+  uint64_t cycles;
+
+  if (antennas < 8 || layers < 1 || elements < 1)
+    return 0;
+  if (array_dim != 16)
+    return (int)dl_folded_cycles((uint64_t)antennas, (uint64_t)layers, (uint64_t)elements);
+
+  /* the job's last window is issued whole even when only its first chunk holds elements */
+  cycles = sq_model_dl_group_cycles(antennas, layers, (uint64_t)elements);
+  if (last_group)
+    cycles += antennas >= 16 ? planes * 8 : 3 * 4;
+  return (int)cycles;
+}
+
 void sq_model_cost(int dir, int antennas, int layers, int first, int last, int group_size,
                    int symbols, uint64_t *array_cycles, uint64_t *inv_cycles)
 {
-  uint64_t planes, groups, g, blocks, elements, array = 0, inv = 0, fixed, pass, scale;
+  uint64_t planes, groups, g, blocks, elements, array = 0, inv = 0, fixed, pass;
   uint64_t ant = (uint64_t)antennas, lay = (uint64_t)layers, dim = (uint64_t)array_dim;
 
   *array_cycles = 0;
@@ -140,7 +173,6 @@ void sq_model_cost(int dir, int antennas, int layers, int first, int last, int g
     return;
   planes = (antennas > 16 ? ant : 16) / 16;
   groups = ceil_div((uint64_t)(last - first + 1), (uint64_t)group_size);
-  scale = (16 / dim) * (16 / dim);
   fixed = dir == 0 ? ul_fixed_cycles(ant, lay) : 0;
   pass = (lay <= dim / 2 ? 1 : lay <= dim ? 2 : 4) * 16 * planes;
 
@@ -154,10 +186,7 @@ void sq_model_cost(int dir, int antennas, int layers, int first, int last, int g
     if (dir == 0) {
       array += fixed + ceil_div(elements, 2 * dim) * pass;
     } else {
-      array += sq_model_dl_group_cycles(antennas, layers, elements) * scale;
-      /* the job's last window is issued whole even when only its first chunk holds elements */
-      if (g + 1 == groups)
-        array += (ant >= 16 ? planes * 8 : 3 * 4) * scale;
+      array += (uint64_t)sq_model_dl_group_cost(antennas, layers, (int)elements, g + 1 == groups);
     }
     inv += layers <= 8 ? 20 * lay : ceil_div(75 * lay * lay * ceil_div(lay, 4), 64);
   }

@@ -125,8 +125,12 @@ void sq_model_dl_precode(int antennas, int layers, const uint32_t *w, const uint
 void sq_model_dl_record(const sq_model_dl_group_t *group, int layers, uint32_t group_index,
                         uint32_t tag, uint8_t *record);
 
-/* array cycles of one downlink group of the given resource elements */
+/* array cycles of one downlink group of the given resource elements at D = 16 */
 uint64_t sq_model_dl_group_cycles(int antennas, int layers, uint64_t elements);
+
+/* admitted array cycles of one downlink group at the array size set; at D = 16 the last group of a
+   job also carries the job's last window. The int types match a SystemVerilog DPI import. */
+int sq_model_dl_group_cost(int antennas, int layers, int elements, int last_group);
 
 /* admission cost of one job from its descriptor fields, without touching the slot sums */
 void sq_model_cost(int dir, int antennas, int layers, int first, int last, int group_size,

@@ -317,6 +317,28 @@ static void test_cost(void)
   expect(array == 16 + 32 + 11 * 4 + 12, "cost 8x2 seven symbols");
   sq_model_cost(1, 16, 16, 0, 4, 2, 3, &array, &inv);
   expect(array == 2 * (16 + 32 + 9 * 8) + (16 + 32 + 5 * 8) + 8 && inv == 3 * 1200, "cost 16x16 partial group");
+
+  /* layout size: folded passes, no charge for the last window */
+  sq_model_set_array_dim(4);
+  sq_model_cost(1, 64, 16, 0, 0, 1, 12, &array, &inv);
+  expect(array == 1024 + 2050 + 36 * 256 + 20 && inv == 1200, "cost 64x16 G1 S12 at D = 4");
+  sq_model_cost(1, 64, 16, 0, 12, 1, 12, &array, &inv);
+  expect(array == 13 * 12310 && 10 * array <= 9ull * SQ_SLOT_LEN_RESET, "cost 13 groups of 64x16 at D = 4 fit");
+  sq_model_cost(1, 64, 16, 0, 13, 1, 12, &array, &inv);
+  expect(10 * array > 9ull * SQ_SLOT_LEN_RESET, "cost 14 groups of 64x16 at D = 4 exceed the limit");
+  sq_model_cost(1, 8, 1, 0, 0, 1, 1, &array, &inv);
+  expect(array == 4 + 4 + 2 * 16 + 20 && inv == 20, "cost 8x1 one block one symbol at D = 4");
+  sq_model_cost(1, 16, 16, 0, 4, 2, 3, &array, &inv);
+  expect(array == 2 * (256 + 514 + 18 * 64 + 20) + (256 + 514 + 9 * 64 + 20), "cost 16x16 partial group at D = 4");
+  sq_model_cost(1, 32, 5, 0, 0, 1, 1, &array, &inv);
+  expect(array == 3 * 2 * 17 + 2 * (2 * 3 * 5 * 2 + 1) + 3 * 2 * 20 + 20, "cost 32x5 Gram folds at D = 4");
+  sq_model_cost(1, 8, 8, 0, 2, 1, 2, &array, &inv);
+  expect(array == 3 * (4 * 8 + 2 * (4 * 8 + 1) + 3 * 32 + 20), "cost 8x8 at D = 4");
+  expect(sq_model_dl_group_cost(64, 16, 144, 1) == 12310 && sq_model_dl_group_cost(8, 1, 12, 0) == 60,
+         "group cost at D = 4 with and without the last group");
+  sq_model_set_array_dim(16);
+  expect(sq_model_dl_group_cost(64, 16, 144, 1) == 768 + 32 && sq_model_dl_group_cost(64, 16, 144, 0) == 768,
+         "group cost at D = 16 with and without the last window");
 }
 
 static uint32_t admit(int group_size, int symbols, int last, sq_model_result_t *res)
