@@ -39,6 +39,16 @@ module sq_tb_cost_mon
     initial sq_model_set_array_dim(int'(D));
   end
 
+  import "DPI-C" function int sq_model_dl_group_cost(
+    input int antennas,
+    input int layers,
+    input int elements,
+    input int last_group
+  );
+
+  // downlink groups are held to the model's cost on the layout size only
+  localparam bit CHECK_DL = D < 16;
+
   function automatic int max2(input int a, input int b);
     return (a > b) ? a : b;
   endfunction
@@ -88,6 +98,18 @@ module sq_tb_cost_mon
     return cycles;
   endfunction
 
+  function automatic longint dl_group_bound(input job_t job, input int group);
+    int prbs;
+    prbs = int'(job.prb_last) - int'(job.prb_first) + 1;
+    prbs = min2(int'(job.group_prb), prbs - group * int'(job.group_prb));
+    return longint'(sq_model_dl_group_cost(
+        int'(job.antennas),
+        int'(job.layers),
+        12 * prbs * int'(job.symbols),
+        int'(group + 1 == int'(job.groups))
+    ));
+  endfunction
+
   // totals of the job that ended
   task automatic close_job();
     if (!job_open) return;
@@ -116,12 +138,13 @@ module sq_tb_cost_mon
         for (int g = 0; g < int'(MAX_GROUPS); g++) begin
           owned[g] = 0;
           admitted[g] = 0;
-          if (i_job.dir == DIR_UL && g < groups) begin
-            admitted[g] = group_bound(i_job, g);
+          if (g < groups) begin
+            if (i_job.dir == DIR_UL) admitted[g] = group_bound(i_job, g);
+            else if (CHECK_DL) admitted[g] = dl_group_bound(i_job, g);
             job_total += admitted[g];
           end
         end
-        job_open = i_job.dir == DIR_UL;
+        job_open = i_job.dir == DIR_UL || CHECK_DL;
       end
       if (i_cost_valid && job_open) begin
         rtl_total = longint'(i_cost_cycles);
