@@ -236,6 +236,9 @@
       bit known = 0;
       set_watchdog(3000000);
       bring_up(RING_LOG2);
+
+      // the eight groups cost about 369,000 array cycles on the layout size
+      if (dim < 16) set_param(REG_SLOT_LEN, 32'h0010_0000);
       job.layout();
       one.push_back(job);
       sb_clear();
@@ -394,9 +397,65 @@
       print_bus_stats();
     endtask
 
+    function automatic void expect_done(sq_tb_job jobs[$], string label);
+      foreach (jobs[i]) begin
+        bit [31:0] status = memory.read32(jobs[i].desc + DESC_STATUS);
+        if (int'(status & 32'hff) != STATUS_DONE) fail($sformatf("%s: job %0d status 0x%08h", label, i, status));
+      end
+    endfunction
+
+    // the largest downlink shape on the layout size, each job in its own slot
+    task automatic test_d4_dl_64x16();
+      sq_tb_job jobs[$];
+      set_watchdog(4000000);
+      bring_up(RING_LOG2);
+      use_bus(BUS_DEFAULT, 0);
+      jobs.push_back(dl_job(MODE_ZF, 64, 16, 40, 43, 1, 3));
+      jobs.push_back(dl_job(MODE_RZF, 64, 16, 263, 272, 4, 2));
+      jobs.push_back(dl_job(MODE_ZF, 64, 16, 100, 104, 2, 2));
+      foreach (jobs[i]) jobs[i].slot = i;
+      dl_layout(jobs);
+      run_batch(jobs, "downlink 64 x 16, G = 1, 4 and 2");
+      expect_done(jobs, "64 x 16");
+      print_bus_stats();
+    endtask
+
+    // short jobs of every antenna count, layer count and group size, each in its own slot
+    task automatic test_d4_dl_shapes();
+      sq_tb_job jobs[$];
+      int counts[4] = '{8, 16, 32, 64};
+      set_watchdog(6000000);
+      bring_up(RING_LOG2);
+      for (int i = 0; i < 12; i++) begin
+        int n = counts[i%4];
+        int top = n < 16 ? n : 16;
+        int l = 1 + int'($urandom % top);
+        int g = 1 << ($urandom % 3);
+        int first = int'($urandom % 273);
+        int last = first + int'($urandom % (2 * g));
+        int mode = $urandom % 2 ? MODE_ZF : MODE_RZF;
+        fill_t fill;
+        if (i == 3) l = 16;
+        if (i == 4) l = 1;
+        if (last > 272) last = 272;
+        jobs.push_back(dl_job(mode, n, l, first, last, g, 1 + int'($urandom % 2)));
+        jobs[i].noise = random_noise();
+        jobs[i].slot  = i;
+        fill = '{256 + int'($urandom % 12000), 256 + int'($urandom % 12000), int'($urandom % 3),
+                 int'($urandom % 2)};
+        jobs[i].layout(fill);
+        $display("shape job %0d: DL %s rho 0x%08h", i, jobs[i].shape(), jobs[i].noise);
+      end
+      use_bus('{int'($urandom % 201), 30 + int'($urandom % 70), 30 + int'($urandom % 70),
+                30 + int'($urandom % 70), 30 + int'($urandom % 70), 30 + int'($urandom % 70)}, 4);
+      run_batch(jobs, "downlink shapes");
+      expect_done(jobs, "downlink shapes");
+      print_bus_stats();
+    endtask
+
     function automatic void list_downlink_tests();
       $display("dl_smoke dl_zf dl_rzf dl_random dl_layers_one dl_square_8x8_zf dl_zero_group dl_identical_zf");
-      $display("ul_dl_switch dl_abort dl_err_read dl_budget dl_reset_mid_job");
+      $display("ul_dl_switch dl_abort dl_err_read dl_budget dl_reset_mid_job d4_dl_64x16 d4_dl_shapes");
     endfunction
 
     task automatic run_downlink_test(input string name, output bit found);
@@ -415,6 +474,8 @@
         "dl_err_read": test_dl_err_read();
         "dl_budget": test_dl_budget();
         "dl_reset_mid_job": test_dl_reset_mid_job();
+        "d4_dl_64x16": test_d4_dl_64x16();
+        "d4_dl_shapes": test_d4_dl_shapes();
         default: found = 1'b0;
       endcase
     endtask
