@@ -51,7 +51,10 @@ BUS_ERROR and ABORTED records, abort, the register file, the ring pointers and i
    * - ``sq_model_dl_precode``, ``sq_model_dl_record``
      - Precoding of one resource element and the 128-byte record of one downlink group.
    * - ``sq_model_dl_group_cycles``
-     - Array cycles of one downlink group, as used by the admission cost.
+     - Array cycles of one downlink group at D = 16.
+   * - ``sq_model_set_array_dim``, ``sq_model_dl_group_cost``
+     - The array size D that admission costs for (16 unless set), and the admitted array cycles of
+       one downlink group at that size, which the cost monitor uses.
    * - ``sq_model_stub_record``
      - The record of a group that did not run (BUS_ERROR or ABORTED).
    * - ``sq_model_gj``
@@ -99,8 +102,10 @@ command fails on any failure, on a crash and on a suite that prints no such line
        (32 x 5 RZF with two planes, five layer slots padded to eight and a partial last group,
        8 x 1 ZF with a partial last group, 64 x 16 ZF with an all-zero group, 16 x 3 RZF), the
        status word, the downlink record layout, the cost per group at L = 1, 4, 8, 12 and 16 and
-       N = 8, and admission at the boundaries of the downlink cost.
-     - 29
+       N = 8, and admission at the boundaries of the downlink cost. At D = 4 the cost of the
+       64 x 16 group of the Downlink cost subsection, 13 such groups within the limit and 14 over
+       it, the 8 x 1 group, and 16 x 16 (partial last group), 32 x 5 and 8 x 8 jobs.
+     - 38
    * - binary32 (Python)
      - ``fadd``, ``fsub`` and ``fmul`` against softfloatpy with tininess before rounding on
        40,000 random operand pairs per operator (cancellation, tininess and overflow boundaries)
@@ -562,6 +567,17 @@ responses of its group's outputs. A DONE record and its group's outputs match th
 record of a group that did not run holds only its index, status and tag, and no byte outside the
 model's footprint is written.
 
+Cost monitor
+~~~~~~~~~~~~
+
+``sq_tb_cost_mon.sv`` counts every cycle in which the array issue slot is owned and charges it to
+the group named in the owning command, so a precoding window that straddles two groups counts for
+the first. A retry Gram is counted apart. The monitor fails when a group owns more cycles than it
+was admitted, and when the admitted array cycles of a job (from ``sq_jobq_cost``) differ from the
+sum of its group bounds. Uplink groups are held to the bound of the Admission section at both
+sizes. Downlink groups are held to ``sq_model_dl_group_cost`` at D = 4 only, because at D = 16 the
+downlink cost bounds a whole job and not each group.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -644,16 +660,146 @@ and ``r = -1`` aborts ``d`` cycles after STATUS.BUSY is read). The test ``sinr_r
 simulator run of its own: ``run.sh`` starts ``dv/scripts/sinr_rtl.py``, which runs the simulator
 once with ``+test=case_sinr_rtl`` on the case file it wrote, and takes that script's verdict.
 
-At the layout size D = 4 the array does not yet run every shape, so ``run.sh d4`` runs the tests
-whose jobs stay at N = 8 and L <= 2 (``smoke``, ``regs``, ``ul_symbols``, ``desc_invalid``,
-``admission``, ``admission_slot``, ``reset_mid_job``, ``abort``, ``abort_prefetch``,
-``disable_prefetch`` and the five ``err_*`` tests) and ``d4_ul_64x8``, one 64 x 8 job of four
-groups, which is listed as a known issue until the array runs that shape. The testbench passes D to the tests, which then use N = 8 and L = 2
-where they use N = 16 and L = 4 at D = 16, and ``admission_slot`` leaves out its
-inversion-bound jobs.
-The command builds its own simulator with ``make -C dv/tb BUILD=build/tb4 DUT_PARAMS=-GD=4``
-(``BUILD`` in the environment selects another folder). A build folder records its parameters and
-is verilated again when they change.
+Layout size
+~~~~~~~~~~~
+
+``bash dv/tb/run.sh d4`` builds its own simulator at D = 4 with ``make -C dv/tb BUILD=build/tb4
+DUT_PARAMS=-GD=4`` (``BUILD`` in the environment selects another folder) and runs the list
+``d4_tests`` of ``run.sh``. A build folder records its parameters and is verilated again when they
+change. The array folds every uplink and downlink shape onto its 4 x 4 cells, so the list holds the
+tests whose jobs finish within seconds at D = 4, and two tests of its own, ``d4_ul_64x8`` and
+``d4_dl_64x16``, for the largest shape of each direction.
+
+The testbench passes D to the tests. The expected admission cost and the cost monitor's bound of
+every downlink group then come from the reference model at D = 4. Where a test uses N = 16 and
+L = 4 at D = 16 (``desc_invalid``, ``admission``, ``reset_mid_job`` and the abort, prefetch and
+bus error tests), it uses N = 8 and L = 2. ``admission_slot`` leaves out its inversion-bound jobs,
+and ``dl_err_read`` sets SLOT_LEN to 2^20 so that its eight groups (about 369,000 array cycles at
+D = 4) are admitted. The other tests run their D = 16 jobs unchanged. ``dl_budget`` is not in the
+list, because it checks the D = 16 rows of the downlink cost table. Tests outside the list run at
+D = 16 only.
+
+The table gives the simulated cycles of each test and its wall time at seed 1, measured with two
+simulations in parallel on a shared 8-core machine. The whole list takes about 82 seconds of
+simulation, and the simulator build 2 to 8 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Wall time (s)
+   * - ``smoke``
+     - 993
+     - 0.6
+   * - ``regs``
+     - 297
+     - 0.3
+   * - ``ul_symbols``
+     - 16,913
+     - 2.2
+   * - ``desc_invalid``
+     - 3,325
+     - 0.7
+   * - ``admission``
+     - 3,906
+     - 0.7
+   * - ``admission_slot``
+     - 6,427
+     - 1.1
+   * - ``reset_mid_job``
+     - 4,461
+     - 1.4
+   * - ``abort``
+     - 9,029
+     - 1.5
+   * - ``abort_prefetch``
+     - 7,569
+     - 1.5
+   * - ``disable_prefetch``
+     - 8,980
+     - 1.6
+   * - ``err_sample_read``
+     - 2,907
+     - 0.6
+   * - ``err_sample_write``
+     - 3,948
+     - 1.0
+   * - ``err_record_write``
+     - 5,610
+     - 1.5
+   * - ``err_desc_read``
+     - 3,372
+     - 0.7
+   * - ``err_status_write``
+     - 1,184
+     - 0.5
+   * - ``d4_ul_64x8``
+     - 6,387
+     - 1.5
+   * - ``ul_antennas``
+     - 7,771
+     - 1.7
+   * - ``ul_layers``
+     - 14,035
+     - 1.8
+   * - ``ul_random``
+     - 65,379
+     - 7.1
+   * - ``case_ul_mmse_sigma2_zero``
+     - 2,485
+     - 0.7
+   * - ``case_ul_planes_partial_group``
+     - 3,935
+     - 0.6
+   * - ``case_ul_condition``
+     - 4,458
+     - 0.8
+   * - ``case_ul_square_8x8_zf``
+     - 2,370
+     - 0.4
+   * - ``d4_dl_64x16``
+     - 68,439
+     - 5.7
+   * - ``d4_dl_shapes``
+     - 40,588
+     - 3.5
+   * - ``dl_smoke``
+     - 979
+     - 0.3
+   * - ``dl_zf``
+     - 46,103
+     - 4.5
+   * - ``dl_rzf``
+     - 46,103
+     - 3.7
+   * - ``dl_random``
+     - 96,747
+     - 7.9
+   * - ``dl_layers_one``
+     - 12,351
+     - 1.5
+   * - ``dl_square_8x8_zf``
+     - 10,438
+     - 1.0
+   * - ``dl_zero_group``
+     - 45,835
+     - 3.9
+   * - ``dl_identical_zf``
+     - 5,684
+     - 0.7
+   * - ``ul_dl_switch``
+     - 36,629
+     - 2.9
+   * - ``dl_abort``
+     - 25,415
+     - 2.2
+   * - ``dl_err_read``
+     - 195,680
+     - 9.7
+   * - ``dl_reset_mid_job``
+     - 39,854
+     - 3.6
 
 Test plan
 ---------
@@ -812,6 +958,17 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
    * - ``d4_ul_64x8`` (D = 4 only)
      - 64 x 8 MMSE over four groups with S = 2.
      - Scoreboard.
+   * - ``d4_dl_64x16`` (D = 4 only)
+     - DL 64 x 16 under the default backpressure, each job in its own slot: ZF over resource
+       blocks 40 to 43 (G = 1, S = 3), RZF over 263 to 272 (G = 4, partial last group, S = 2) and
+       ZF over 100 to 104 (G = 2, partial last group, S = 2).
+     - Scoreboard, every job DONE.
+   * - ``d4_dl_shapes`` (D = 4 only)
+     - Twelve short DL jobs, each in its own slot. N takes 8, 16, 32 and 64 in turn, L is random
+       up to min(N, 16) (16 and 1 once each), and G, the first resource block, up to two groups
+       with partial last groups, S of 1 or 2, ZF or RZF, regularization, input levels and strides
+       with gaps are random, as are the bus settings.
+     - Scoreboard, every job DONE.
    * - ``dl_smoke``
      - DL ZF, N = 16, L = 4, resource blocks 0 to 1, G = 1, S = 1, no bus latency.
      - Scoreboard, JOB_CYCLES.
@@ -899,7 +1056,9 @@ cycles per resource element. ``ul_phase_counters`` first compared each counter w
 admission table that the uplink used before admission became an upper bound (CNT_FILTER 384
 against 400, CNT_DETECT 2,953 against 2,880). Once the Admission section stated the cost as an
 upper bound of the group's array cycles, the test was changed to that rule, and the counters sum
-to 3,657 cycles against 3,980 admitted. The D = 4 list (23 tests) passes. Its ``ul_random`` first stopped on the scheduler's assertion
+to 3,657 cycles against 3,980 admitted. The D = 4 list (37 tests) passes at seed 1 (Layout size).
+At D = 4 ``dl_err_read`` was first REFUSED, because its eight 64 x 16 groups cost about 369,000
+array cycles there, so it now sets SLOT_LEN to 2^20 at D = 4. The D = 4 ``ul_random`` first stopped on the scheduler's assertion
 ``pass_fifo_order``: the last detection pass of a job was still running its empty folds when the
 next job started and reset the pass queue, which the scheduler now keeps across a job switch. In both prefetch tests
 the descriptor of B had been read before the abort or the disable at every seed.
