@@ -680,7 +680,7 @@ list, because it checks the D = 16 rows of the downlink cost table. Tests outsid
 D = 16 only.
 
 The table gives the simulated cycles of each test and its wall time at seed 1, measured with two
-simulations in parallel on a shared 8-core machine. The whole list takes about 82 seconds of
+simulations in parallel on a shared 8-core machine. The whole list takes about 81 seconds of
 simulation, and the simulator build 2 to 8 minutes.
 
 .. list-table::
@@ -691,115 +691,115 @@ simulation, and the simulator build 2 to 8 minutes.
      - Wall time (s)
    * - ``smoke``
      - 993
-     - 0.6
+     - 0.2
    * - ``regs``
      - 297
-     - 0.3
+     - 0.2
    * - ``ul_symbols``
      - 16,913
-     - 2.2
+     - 1.5
    * - ``desc_invalid``
      - 3,325
-     - 0.7
+     - 0.4
    * - ``admission``
      - 3,906
-     - 0.7
+     - 0.4
    * - ``admission_slot``
      - 6,427
-     - 1.1
+     - 0.6
    * - ``reset_mid_job``
      - 4,461
-     - 1.4
+     - 0.5
    * - ``abort``
      - 9,029
-     - 1.5
+     - 0.9
    * - ``abort_prefetch``
      - 7,569
-     - 1.5
+     - 0.5
    * - ``disable_prefetch``
      - 8,980
-     - 1.6
+     - 0.9
    * - ``err_sample_read``
      - 2,907
-     - 0.6
+     - 0.4
    * - ``err_sample_write``
      - 3,948
-     - 1.0
+     - 0.4
    * - ``err_record_write``
      - 5,610
-     - 1.5
+     - 0.4
    * - ``err_desc_read``
      - 3,372
-     - 0.7
+     - 0.5
    * - ``err_status_write``
      - 1,184
-     - 0.5
+     - 0.1
    * - ``d4_ul_64x8``
      - 6,387
-     - 1.5
+     - 0.6
    * - ``ul_antennas``
      - 7,771
-     - 1.7
+     - 0.8
    * - ``ul_layers``
      - 14,035
-     - 1.8
+     - 1.2
    * - ``ul_random``
      - 65,379
-     - 7.1
+     - 5.2
    * - ``case_ul_mmse_sigma2_zero``
      - 2,485
-     - 0.7
+     - 0.4
    * - ``case_ul_planes_partial_group``
      - 3,935
-     - 0.6
+     - 0.5
    * - ``case_ul_condition``
      - 4,458
-     - 0.8
+     - 0.5
    * - ``case_ul_square_8x8_zf``
      - 2,370
-     - 0.4
+     - 0.3
    * - ``d4_dl_64x16``
      - 68,439
-     - 5.7
+     - 4.6
    * - ``d4_dl_shapes``
      - 40,588
-     - 3.5
+     - 3.2
    * - ``dl_smoke``
      - 979
      - 0.3
    * - ``dl_zf``
      - 46,103
-     - 4.5
+     - 3.9
    * - ``dl_rzf``
      - 46,103
-     - 3.7
+     - 3.8
    * - ``dl_random``
      - 96,747
-     - 7.9
+     - 10.1
    * - ``dl_layers_one``
      - 12,351
-     - 1.5
+     - 1.4
    * - ``dl_square_8x8_zf``
      - 10,438
-     - 1.0
+     - 0.9
    * - ``dl_zero_group``
      - 45,835
-     - 3.9
+     - 4.9
    * - ``dl_identical_zf``
      - 5,684
-     - 0.7
+     - 0.8
    * - ``ul_dl_switch``
      - 36,629
-     - 2.9
+     - 3.6
    * - ``dl_abort``
      - 25,415
-     - 2.2
+     - 2.3
    * - ``dl_err_read``
      - 195,680
-     - 9.7
+     - 18.7
    * - ``dl_reset_mid_job``
      - 39,854
-     - 3.6
+     - 5.1
 
 Test plan
 ---------

@@ -237,7 +237,7 @@
       set_watchdog(3000000);
       bring_up(RING_LOG2);
 
-      // the eight groups cost about 369,000 array cycles on the layout size
+      // at D = 4 the eight groups cost about 369,000 array cycles, more than the default slot admits
       if (dim < 16) set_param(REG_SLOT_LEN, 32'h0010_0000);
       job.layout();
       one.push_back(job);
