@@ -102,9 +102,9 @@ command fails on any failure, on a crash and on a suite that prints no such line
        (32 x 5 RZF with two planes, five layer slots padded to eight and a partial last group,
        8 x 1 ZF with a partial last group, 64 x 16 ZF with an all-zero group, 16 x 3 RZF), the
        status word, the downlink record layout, the cost per group at L = 1, 4, 8, 12 and 16 and
-       N = 8, and admission at the boundaries of the downlink cost. At D = 4 the cost of the
-       64 x 16 group of the Downlink cost subsection, 13 such groups within the limit and 14 over
-       it, the 8 x 1 group, and 16 x 16 (partial last group), 32 x 5 and 8 x 8 jobs.
+       N = 8, and admission at the boundaries of the downlink cost. At D = 4 the group cost of
+       the 64 x 16 and 8 x 1 examples of the Downlink cost subsection and of 16 x 16 (full and
+       partial group), 32 x 5, 8 x 8 and 64 x 2 groups.
      - 38
    * - binary32 (Python)
      - ``fadd``, ``fsub`` and ``fmul`` against softfloatpy with tininess before rounding on

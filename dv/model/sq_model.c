@@ -128,20 +128,27 @@ static uint64_t ul_fixed_cycles(uint64_t n, uint64_t l)
   return cycles;
 }
 
-/* downlink group at D = 4, where every pass is folded; the Gram of L <= 8 is the uplink Gram */
-static uint64_t dl_folded_cycles(uint64_t n, uint64_t l, uint64_t elements)
+/* downlink Gram pass at D = 4; for L <= 8 it is the uplink Gram */
+static uint64_t dl_folded_gram(uint64_t n, uint64_t l)
 {
   uint64_t ants = min_u64(n, 16), planes = n / ants;
-  uint64_t tiles = ceil_div(l, 2), halves = n >= 16 ? 2 : 1, window = n >= 16 ? 4 : 8;
   uint64_t gram_folds = l > 2 ? ceil_div(l, 2) : 1;
   uint64_t reduce = l > 2 ? ants : ants / 4;
   uint64_t words = n == 8 ? ceil_div(l, 2) : l;
-  uint64_t gram_window = max_u64(max_u64(l, 4), reduce + (words > 4 ? words - 4 : 0));
-  uint64_t gram = l <= 8 ? gram_folds * planes * gram_window : 32 * tiles * planes;
+  uint64_t window = max_u64(max_u64(l, 4), reduce + (words > 4 ? words - 4 : 0));
+
+  return l <= 8 ? gram_folds * planes * window : 32 * ceil_div(l, 2) * planes;
+}
+
+/* downlink group at D = 4, where every pass is folded */
+static uint64_t dl_folded_cycles(uint64_t n, uint64_t l, uint64_t elements)
+{
+  uint64_t planes = n / min_u64(n, 16), tiles = ceil_div(l, 2);
+  uint64_t halves = n >= 16 ? 2 : 1, window = n >= 16 ? 4 : 8;
   uint64_t filter = 2 * (halves * tiles * l * planes + 1);
   uint64_t precode = ceil_div(elements, window) * planes * max_u64(4 * l, 16);
 
-  return gram + filter + precode + 20;
+  return dl_folded_gram(n, l) + filter + precode + 20;
 }
 
 int sq_model_dl_group_cost(int antennas, int layers, int elements, int last_group)
