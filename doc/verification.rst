@@ -571,12 +571,14 @@ Cost monitor
 ~~~~~~~~~~~~
 
 ``sq_tb_cost_mon.sv`` counts every cycle in which the array issue slot is owned and charges it to
-the group named in the owning command, so a precoding window that straddles two groups counts for
-the first. A retry Gram is counted apart. The monitor fails when a group owns more cycles than it
-was admitted, and when the admitted array cycles of a job (from ``sq_jobq_cost``) differ from the
-sum of its group bounds. Uplink groups are held to the bound of the Admission section at both
-sizes. Downlink groups are held to ``sq_model_dl_group_cost`` at D = 4 only, because at D = 16 the
-downlink cost bounds a whole job and not each group.
+the group named in the owning command. It fails when a group owns more cycles than it was
+admitted, and when the admitted array cycles of a job (from ``sq_jobq_cost``) differ from the sum
+of its group bounds. A retry Gram is counted apart.
+
+Uplink groups are held to the bound of the Admission section at both sizes. Downlink groups are
+held to ``sq_model_dl_group_cost`` at D = 4, where a precoding window that straddles two groups
+counts for the first (interface chapter, Downlink cost). At D = 16 the downlink cost bounds a
+whole job on a stall-free stream and not each group, so downlink jobs are not monitored there.
 
 Cover points
 ~~~~~~~~~~~~
