@@ -317,6 +317,25 @@ static void test_cost(void)
   expect(array == 16 + 32 + 11 * 4 + 12, "cost 8x2 seven symbols");
   sq_model_cost(1, 16, 16, 0, 4, 2, 3, &array, &inv);
   expect(array == 2 * (16 + 32 + 9 * 8) + (16 + 32 + 5 * 8) + 8 && inv == 3 * 1200, "cost 16x16 partial group");
+
+  /* layout size: folded passes, no charge for the last window */
+  sq_model_set_array_dim(4);
+  expect(sq_model_dl_group_cost(64, 16, 144, 1) == 1024 + 2050 + 36 * 256 + 20, "cost 64x16 G1 S12 at D = 4");
+  expect(sq_model_dl_group_cost(64, 16, 144, 0) == 12310, "cost 64x16 G1 S12 at D = 4 before the last group");
+  expect(sq_model_dl_group_cost(8, 1, 12, 1) == 4 + 4 + 2 * 16 + 20, "cost 8x1 one block one symbol at D = 4");
+  expect(sq_model_dl_group_cost(16, 16, 72, 0) == 256 + 514 + 18 * 64 + 20 &&
+             sq_model_dl_group_cost(16, 16, 36, 1) == 256 + 514 + 9 * 64 + 20,
+         "cost 16x16 full and partial group at D = 4");
+  expect(sq_model_dl_group_cost(32, 5, 12, 1) == 3 * 2 * 17 + 2 * (2 * 3 * 5 * 2 + 1) + 3 * 2 * 20 + 20,
+         "cost 32x5 Gram folds at D = 4");
+  expect(sq_model_dl_group_cost(8, 8, 24, 0) == 4 * 8 + 2 * (4 * 8 + 1) + 3 * 32 + 20, "cost 8x8 at D = 4");
+  expect(sq_model_dl_group_cost(64, 2, 24, 0) == 4 * 4 + 2 * (2 * 2 * 4 + 1) + 6 * 4 * 16 + 20,
+         "cost 64x2 one quadrant Gram, short precoding commands at D = 4");
+  sq_model_cost(1, 16, 16, 0, 4, 2, 3, &array, &inv);
+  expect(array >= 2 * (256 + 514 + 18 * 64 + 20) + (256 + 514 + 9 * 64 + 20), "job cost at D = 4 holds its groups");
+  sq_model_set_array_dim(16);
+  expect(sq_model_dl_group_cost(64, 16, 144, 1) == 768 + 32 && sq_model_dl_group_cost(64, 16, 144, 0) == 768,
+         "group cost at D = 16 with and without the last window");
 }
 
 static uint32_t admit(int group_size, int symbols, int last, sq_model_result_t *res)
