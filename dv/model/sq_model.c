@@ -20,6 +20,7 @@ typedef struct {
 static int slot_valid;
 static uint32_t slot_number;
 static uint64_t slot_array_sum, slot_inv_sum;
+static uint32_t retry_max = SQ_RETRY_MAX_RESET;
 
 void sq_model_reset(void)
 {
@@ -27,6 +28,12 @@ void sq_model_reset(void)
   slot_number = 0;
   slot_array_sum = 0;
   slot_inv_sum = 0;
+  retry_max = SQ_RETRY_MAX_RESET;
+}
+
+void sq_model_set_retry_max(uint32_t value)
+{
+  retry_max = value & SQ_RETRY_MAX_MASK;
 }
 
 static uint32_t read32(const sq_model_mem_t *mem, uint64_t addr)
@@ -97,8 +104,9 @@ static uint64_t min_u64(uint64_t a, uint64_t b)
   return a < b ? a : b;
 }
 
-/* Gram, filter and gate cycles of one uplink group, as the array's pass lengths bound them */
-static uint64_t ul_fixed_cycles(uint64_t n, uint64_t l)
+/* Gram, filter and gate cycles of one uplink group, as the array's pass lengths bound them, and
+   the Gram term alone */
+static uint64_t ul_fixed_cycles(uint64_t n, uint64_t l, uint64_t *gram)
 {
   uint64_t q = (uint64_t)array_dim / 2, ants = min_u64(n, 16), planes = n / ants;
   uint64_t row_tiles = l > q ? ceil_div(l, q) : 1;
@@ -113,6 +121,7 @@ static uint64_t ul_fixed_cycles(uint64_t n, uint64_t l)
   uint64_t flt_window = (planes - 1) * min_u64(flt_folds * l, 16);
   uint64_t cycles;
 
+  *gram = 0;
   if (l == 0)
     return 0;
   if (det_beats + ants > 17 && det_beats + ants - 17 > drain_left)
@@ -120,6 +129,7 @@ static uint64_t ul_fixed_cycles(uint64_t n, uint64_t l)
   cycles = gram_folds * planes * window;
   if (drain_left + 1 > planes * window)
     cycles += drain_left + 1 - planes * window;
+  *gram = cycles;
   cycles += flt_folds * planes * l;
   if (drain_left + 1 > l)
     cycles += drain_left + 1 - l;
@@ -128,10 +138,35 @@ static uint64_t ul_fixed_cycles(uint64_t n, uint64_t l)
   return cycles;
 }
 
+static uint64_t inversion_cycles(uint64_t lay)
+{
+  return lay <= 8 ? 20 * lay : ceil_div(75 * lay * lay * ceil_div(lay, 4), 64);
+}
+
+void sq_model_retry_cost(int dir, int antennas, int layers, uint64_t *array_cycles,
+                         uint64_t *inv_cycles)
+{
+  uint64_t gram, scale = (16 / (uint64_t)array_dim) * (16 / (uint64_t)array_dim);
+
+  *array_cycles = 0;
+  *inv_cycles = 0;
+  if (antennas < 8 || layers < 1)
+    return;
+  if (dir == 0)
+    ul_fixed_cycles((uint64_t)antennas, (uint64_t)layers, &gram);
+  else
+    gram = sq_model_dl_gram_cycles(antennas, layers) * scale;
+
+  /* the pass after a retry can wait for the retry's drain */
+  *array_cycles = gram + 16;
+  *inv_cycles = inversion_cycles((uint64_t)layers);
+}
+
 void sq_model_cost(int dir, int antennas, int layers, int first, int last, int group_size,
                    int symbols, uint64_t *array_cycles, uint64_t *inv_cycles)
 {
-  uint64_t planes, groups, g, blocks, elements, array = 0, inv = 0, fixed, pass, scale;
+  uint64_t planes, groups, g, blocks, elements, array = 0, inv = 0, fixed = 0, pass, scale, gram;
+  uint64_t retries, retry_array, retry_inv;
   uint64_t ant = (uint64_t)antennas, lay = (uint64_t)layers, dim = (uint64_t)array_dim;
 
   *array_cycles = 0;
@@ -141,7 +176,8 @@ void sq_model_cost(int dir, int antennas, int layers, int first, int last, int g
   planes = (antennas > 16 ? ant : 16) / 16;
   groups = ceil_div((uint64_t)(last - first + 1), (uint64_t)group_size);
   scale = (16 / dim) * (16 / dim);
-  fixed = dir == 0 ? ul_fixed_cycles(ant, lay) : 0;
+  if (dir == 0)
+    fixed = ul_fixed_cycles(ant, lay, &gram);
   pass = (lay <= dim / 2 ? 1 : lay <= dim ? 2 : 4) * 16 * planes;
 
   for (g = 0; g < groups; g++) {
@@ -159,8 +195,14 @@ void sq_model_cost(int dir, int antennas, int layers, int first, int last, int g
       if (g + 1 == groups)
         array += (ant >= 16 ? planes * 8 : 3 * 4) * scale;
     }
-    inv += layers <= 8 ? 20 * lay : ceil_div(75 * lay * lay * ceil_div(lay, 4), 64);
+    inv += inversion_cycles(lay);
   }
+
+  /* every retry the job may take */
+  retries = min_u64(retry_max, groups);
+  sq_model_retry_cost(dir, antennas, layers, &retry_array, &retry_inv);
+  array += retries * retry_array;
+  inv += retries * retry_inv;
 
   *array_cycles = array;
   *inv_cycles = inv;
@@ -240,8 +282,8 @@ static int floor_half(int value)
 /* Gram, loading, inversion and the one retry of one group, shared by both directions. Returns 1
    for a singular group. The inverse is left as the engine wrote it. */
 int sq_model_group_inverse(const sq_model_regs_t *regs, const uint32_t *h, int antennas, int n,
-                           uint32_t lambda0, uint32_t *dmax_out, uint32_t *lambda_out,
-                           uint32_t *flags, uint32_t *inverse)
+                           uint32_t lambda0, int retry_allowed, uint32_t *dmax_out,
+                           uint32_t *lambda_out, uint32_t *flags, uint32_t *inverse)
 {
   int64_t acc_re, acc_im;
   sq_cf_t gram[MAX_LAYERS][MAX_LAYERS];
@@ -277,6 +319,10 @@ int sq_model_group_inverse(const sq_model_regs_t *regs, const uint32_t *h, int a
   /* loading, inversion and the one retry */
   failed = 1;
   for (attempt = 0; attempt < 2 && failed; attempt++) {
+    if (attempt == 1 && !retry_allowed) {
+      *flags |= SQ_FLAG_RETRY_DENIED;
+      break;
+    }
     if (attempt == 0) {
       lambda = lambda0;
     } else {
@@ -313,8 +359,9 @@ int sq_model_group_inverse(const sq_model_regs_t *regs, const uint32_t *h, int a
   return singular;
 }
 
-int sq_model_ul_filter(const sq_model_regs_t *regs, int mode, int antennas, int layers,
-                       uint32_t sigma2, const uint32_t *h, uint32_t *w, sq_model_group_t *group)
+static int ul_filter(const sq_model_regs_t *regs, int mode, int antennas, int layers,
+                     uint32_t sigma2, int retry_allowed, const uint32_t *h, uint32_t *w,
+                     sq_model_group_t *group)
 {
   int64_t acc_re, acc_im;
   sq_cf_t filter[MAX_LAYERS][MAX_LAYERS];
@@ -329,8 +376,8 @@ int sq_model_ul_filter(const sq_model_regs_t *regs, int mode, int antennas, int 
   memset(group, 0, sizeof *group);
   sigma2 = sq_flush(sigma2);
 
-  singular = sq_model_group_inverse(regs, h, antennas, n, mode == 0 ? sigma2 : 0, NULL, &lambda,
-                                    &group->flags, inverse);
+  singular = sq_model_group_inverse(regs, h, antennas, n, mode == 0 ? sigma2 : 0, retry_allowed,
+                                    NULL, &lambda, &group->flags, inverse);
   group->lambda = lambda;
 
   /* per-layer factors */
@@ -420,6 +467,12 @@ int sq_model_ul_filter(const sq_model_regs_t *regs, int mode, int antennas, int 
   return 0;
 }
 
+int sq_model_ul_filter(const sq_model_regs_t *regs, int mode, int antennas, int layers,
+                       uint32_t sigma2, const uint32_t *h, uint32_t *w, sq_model_group_t *group)
+{
+  return ul_filter(regs, mode, antennas, layers, sigma2, 1, h, w, group);
+}
+
 void sq_model_ul_detect(int antennas, int layers, const uint32_t *w, const sq_model_group_t *group,
                         const uint32_t *y, uint32_t *x)
 {
@@ -476,7 +529,7 @@ int sq_model_run_job(const sq_model_regs_t *regs, const sq_model_mem_t *mem, uin
                      sq_model_result_t *res)
 {
   descriptor_t d;
-  uint32_t cause, groups, g;
+  uint32_t cause, groups, g, allowance, first_failures = 0;
   uint64_t array_cycles, inv_cycles, array_sum, inv_sum, limit;
   uint32_t h[MAX_ANT * MAX_UL_LAYERS], w[MAX_UL_LAYERS * MAX_ANT], y[MAX_ANT], x[MAX_UL_LAYERS];
   uint8_t record[128];
@@ -516,18 +569,19 @@ int sq_model_run_job(const sq_model_regs_t *regs, const sq_model_mem_t *mem, uin
   slot_array_sum = array_sum;
   slot_inv_sum = inv_sum;
 
+  groups = (uint32_t)ceil_div((uint64_t)(d.last - d.first + 1), (uint64_t)d.group_size);
+  allowance = retry_max < groups ? retry_max : groups;
+
   if (d.dir != 0) {
     sq_dl_job_t dl = {d.mode, d.antennas, d.layers, d.first, d.last, d.group_size, d.symbols,
                       d.noise, d.tag, d.h, d.in, d.out, d.rec,
-                      d.ant_sym_stride, d.ant_plane_stride, d.lay_sym_stride};
-    groups = (uint32_t)ceil_div((uint64_t)(d.last - d.first + 1), (uint64_t)d.group_size);
+                      d.ant_sym_stride, d.ant_plane_stride, d.lay_sym_stride, allowance};
     res->record_flags_or = sq_model_dl_job(regs, mem, &dl);
     finish(mem, desc_addr, res, SQ_STATUS_DONE, res->record_flags_or, groups);
     return 0;
   }
 
   /* uplink groups */
-  groups = (uint32_t)ceil_div((uint64_t)(d.last - d.first + 1), (uint64_t)d.group_size);
   plane_ant = d.antennas < 16 ? d.antennas : 16;
   planes = d.antennas / plane_ant;
   padded = 1;
@@ -548,7 +602,10 @@ int sq_model_run_job(const sq_model_regs_t *regs, const sq_model_mem_t *mem, uin
           h[(p * plane_ant + a) * d.layers + l] =
               read32(mem, d.h + g * block_bytes + 4ull * (uint64_t)(plane_ant * (d.layers * p + l) + a));
 
-    sq_model_ul_filter(regs, d.mode, d.antennas, d.layers, d.noise, h, w, &group);
+    /* retries are granted in group order, a group at the reference floor does not count */
+    ul_filter(regs, d.mode, d.antennas, d.layers, d.noise, first_failures < allowance, h, w, &group);
+    if (group.flags & (SQ_FLAG_RETRIED | SQ_FLAG_RETRY_DENIED))
+      first_failures++;
 
     for (s = 0; s < d.symbols; s++)
       for (c = 0; c < 12 * blocks; c++) {

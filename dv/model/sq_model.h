@@ -37,6 +37,7 @@ typedef struct {
 #define SQ_FLAG_REF_FLOOR 0x04u
 #define SQ_FLAG_LAYER_FLOOR 0x08u
 #define SQ_FLAG_SINR_SAT 0x10u
+#define SQ_FLAG_RETRY_DENIED 0x20u
 
 /* register reset values */
 #define SQ_SLOT_LEN_RESET 184320u
@@ -44,12 +45,17 @@ typedef struct {
 #define SQ_RETRY_LOAD_RESET 0x3c000000u
 #define SQ_MMSE_FLOOR_RESET 0x35800000u
 #define SQ_REF_FLOOR_RESET 0x2f800000u
+#define SQ_RETRY_MAX_RESET 8u
+#define SQ_RETRY_MAX_MASK 0x1ffu
 
 #define SQ_SINR_MAX 0x49800000u
 #define SQ_QNAN 0x7fc00000u
 
-/* block reset: clears the admission slot sums */
+/* block reset: clears the admission slot sums and sets RETRY_MAX to its reset value */
 void sq_model_reset(void);
+
+/* RETRY_MAX as the block reads it when it costs the next jobs (bits 8:0 kept) */
+void sq_model_set_retry_max(uint32_t retry_max);
 
 /* Runs the descriptor at desc_addr as the block would. Inputs are read through mem->read8 and every
    byte the block writes (outputs with padding layers, records, the status word at desc_addr + 0x3c)
@@ -128,9 +134,14 @@ void sq_model_dl_record(const sq_model_dl_group_t *group, int layers, uint32_t g
 /* array cycles of one downlink group of the given resource elements */
 uint64_t sq_model_dl_group_cycles(int antennas, int layers, uint64_t elements);
 
-/* admission cost of one job from its descriptor fields, without touching the slot sums */
+/* admission cost of one job from its descriptor fields, with the retries that RETRY_MAX allows
+   it, without touching the slot sums */
 void sq_model_cost(int dir, int antennas, int layers, int first, int last, int group_size,
                    int symbols, uint64_t *array_cycles, uint64_t *inv_cycles);
+
+/* what admission charges for one retry of a group of this shape */
+void sq_model_retry_cost(int dir, int antennas, int layers, uint64_t *array_cycles,
+                         uint64_t *inv_cycles);
 
 /* array dimension D of the build that admission costs for, 16 (the default) or 4 */
 void sq_model_set_array_dim(int dim);

@@ -78,8 +78,8 @@ static void filter_pass(int antennas, int layers, const uint32_t *h, int16_t coe
     }
 }
 
-int sq_model_dl_filter(const sq_model_regs_t *regs, int mode, int antennas, int layers, uint32_t rho,
-                       const uint32_t *h, uint32_t *w, sq_model_dl_group_t *group)
+static int dl_filter(const sq_model_regs_t *regs, int mode, int antennas, int layers, uint32_t rho,
+                     int retry_allowed, const uint32_t *h, uint32_t *w, sq_model_dl_group_t *group)
 {
   sq_cf_t inverse[MAX_LAYERS][MAX_LAYERS], scaled[MAX_LAYERS];
   uint32_t result[2 * MAX_LAYERS * MAX_LAYERS];
@@ -95,8 +95,8 @@ int sq_model_dl_filter(const sq_model_regs_t *regs, int mode, int antennas, int 
   memset(group, 0, sizeof *group);
   plane_ant = antennas < PLANE_ANT ? antennas : PLANE_ANT;
   planes = antennas / plane_ant;
-  singular = sq_model_group_inverse(regs, h, antennas, n, mode == 2 ? sq_flush(rho) : 0, &dmax,
-                                    &lambda, &group->flags, result);
+  singular = sq_model_group_inverse(regs, h, antennas, n, mode == 2 ? sq_flush(rho) : 0,
+                                    retry_allowed, &dmax, &lambda, &group->flags, result);
   group->lambda = lambda;
 
   for (i = 0; i < n; i++)
@@ -180,6 +180,12 @@ int sq_model_dl_filter(const sq_model_regs_t *regs, int mode, int antennas, int 
   return 0;
 }
 
+int sq_model_dl_filter(const sq_model_regs_t *regs, int mode, int antennas, int layers, uint32_t rho,
+                       const uint32_t *h, uint32_t *w, sq_model_dl_group_t *group)
+{
+  return dl_filter(regs, mode, antennas, layers, rho, 1, h, w, group);
+}
+
 void sq_model_dl_precode(int antennas, int layers, const uint32_t *w, const uint32_t *s, uint32_t *z)
 {
   int a, j;
@@ -220,14 +226,20 @@ void sq_model_dl_record(const sq_model_dl_group_t *group, int layers, uint32_t g
   }
 }
 
+uint64_t sq_model_dl_gram_cycles(int antennas, int layers)
+{
+  uint64_t planes = antennas > 16 ? (uint64_t)antennas / 16 : 1;
+  uint64_t gram = layers > 8 ? (uint64_t)antennas : planes * (uint64_t)layers;
+
+  return gram < 16 ? 16 : gram;
+}
+
 uint64_t sq_model_dl_group_cycles(int antennas, int layers, uint64_t elements)
 {
   uint64_t planes = antennas > 16 ? (uint64_t)antennas / 16 : 1, lay = (uint64_t)layers;
   uint64_t gram, filter, precode, slices = (elements + 7) / 8;
 
-  gram = layers > 8 ? (uint64_t)antennas : planes * lay;
-  if (gram < 16)
-    gram = 16;
+  gram = sq_model_dl_gram_cycles(antennas, layers);
   filter = 2 * ((planes - 1) * lay + 16);
   precode = antennas >= 16 ? slices * planes * 8 : slices * 4;
   return gram + filter + precode;
@@ -254,7 +266,7 @@ static void write32(const sq_model_mem_t *mem, uint64_t addr, uint32_t value)
 uint32_t sq_model_dl_job(const sq_model_regs_t *regs, const sq_model_mem_t *mem, const sq_dl_job_t *job)
 {
   uint32_t h[MAX_ANT * MAX_LAYERS], w[MAX_ANT * MAX_LAYERS], s[MAX_LAYERS], z[MAX_ANT];
-  uint32_t groups, g, flags = 0;
+  uint32_t groups, g, flags = 0, first_failures = 0;
   uint8_t record[128];
   sq_model_dl_group_t group;
   int plane_ant, planes, slots, blocks, symbol, c, a, l, p;
@@ -282,7 +294,10 @@ uint32_t sq_model_dl_job(const sq_model_regs_t *regs, const sq_model_mem_t *mem,
               read32(mem, job->h + g * block_bytes +
                               4ull * (uint64_t)(plane_ant * (job->layers * p + l) + a));
 
-    sq_model_dl_filter(regs, job->mode, job->antennas, job->layers, job->rho, h, w, &group);
+    dl_filter(regs, job->mode, job->antennas, job->layers, job->rho,
+              first_failures < job->retry_allowance, h, w, &group);
+    if (group.flags & (SQ_FLAG_RETRIED | SQ_FLAG_RETRY_DENIED))
+      first_failures++;
 
     for (symbol = 0; symbol < job->symbols; symbol++)
       for (c = 0; c < 12 * blocks; c++) {

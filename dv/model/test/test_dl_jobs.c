@@ -297,29 +297,34 @@ static void test_record_layout(void)
   expect(ok, "downlink record layout");
 }
 
+/* every job here may take min(8, groups) retries of one Gram pass, 16 cycles and one inversion */
 static void test_cost(void)
 {
   uint64_t array, inv;
 
+  sq_model_reset();
   sq_model_cost(1, 64, 16, 0, 272, 1, 12, &array, &inv);
-  expect(array == 273ull * 768 + 32 && inv == 273ull * 1200, "cost 64x16 G1 S12 is 768 and 1200 per group plus the last window");
+  expect(array == 273ull * 768 + 32 + 8 * (64 + 16) && inv == 281ull * 1200,
+         "cost 64x16 G1 S12 is 768 and 1200 per group plus the last window and eight retries");
   sq_model_cost(1, 64, 4, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 2 * (3 * 4 + 16) + 2 * 4 * 8 + 32 && inv == 80, "cost 64x4 one block one symbol");
+  expect(array == 16 + 2 * (3 * 4 + 16) + 2 * 4 * 8 + 32 + (16 + 16) && inv == 2 * 80, "cost 64x4 one block one symbol");
   sq_model_cost(1, 64, 1, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 2 * (3 + 16) + 2 * 4 * 8 + 32 && inv == 20, "cost 64x1 one block one symbol");
+  expect(array == 16 + 2 * (3 + 16) + 2 * 4 * 8 + 32 + (16 + 16) && inv == 2 * 20, "cost 64x1 one block one symbol");
   sq_model_cost(1, 64, 8, 0, 0, 1, 1, &array, &inv);
-  expect(array == 32 + 2 * (24 + 16) + 2 * 4 * 8 + 32 && inv == 160, "cost 64x8 Gram above the drain");
+  expect(array == 32 + 2 * (24 + 16) + 2 * 4 * 8 + 32 + (32 + 16) && inv == 2 * 160, "cost 64x8 Gram above the drain");
   sq_model_cost(1, 32, 12, 0, 0, 1, 1, &array, &inv);
-  expect(array == 32 + 2 * (12 + 16) + 2 * 2 * 8 + 16 && inv == (75 * 1728 + 255) / 256, "cost 32x12 Gram of N");
+  expect(array == 32 + 2 * (12 + 16) + 2 * 2 * 8 + 16 + (32 + 16) && inv == 2 * ((75 * 1728 + 255) / 256),
+         "cost 32x12 Gram of N");
   sq_model_cost(1, 8, 8, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 32 + 2 * 4 + 12 && inv == 160, "cost 8x8 square");
+  expect(array == 16 + 32 + 2 * 4 + 12 + (16 + 16) && inv == 2 * 160, "cost 8x8 square");
   sq_model_cost(1, 8, 2, 0, 0, 1, 7, &array, &inv);
-  expect(array == 16 + 32 + 11 * 4 + 12, "cost 8x2 seven symbols");
+  expect(array == 16 + 32 + 11 * 4 + 12 + (16 + 16), "cost 8x2 seven symbols");
   sq_model_cost(1, 16, 16, 0, 4, 2, 3, &array, &inv);
-  expect(array == 2 * (16 + 32 + 9 * 8) + (16 + 32 + 5 * 8) + 8 && inv == 3 * 1200, "cost 16x16 partial group");
+  expect(array == 2 * (16 + 32 + 9 * 8) + (16 + 32 + 5 * 8) + 8 + 3 * (16 + 16) && inv == 6 * 1200,
+         "cost 16x16 partial group");
 }
 
-static uint32_t admit(int group_size, int symbols, int last, sq_model_result_t *res)
+static uint32_t admit(int group_size, int symbols, int last, uint32_t retry_max, sq_model_result_t *res)
 {
   job_t job = {1, 64, 16, 0, 0, 0, 0, 0, 0, 1};
   int rc;
@@ -329,6 +334,7 @@ static uint32_t admit(int group_size, int symbols, int last, sq_model_result_t *
   job.last = last;
   memset(memory.bytes + H_ADDR, 0, IN_ADDR - H_ADDR);
   sq_model_reset();
+  sq_model_set_retry_max(retry_max);
   rc = run(&reset_regs, &job, res);
   return rc == 0 ? res->status_word & 0xffu : 0;
 }
@@ -338,21 +344,84 @@ static void test_boundaries(void)
   sq_model_result_t res;
   uint32_t code;
 
-  code = admit(1, 14, 137, &res);
-  expect(code == SQ_STATUS_DONE && res.groups == 138 && res.inv_cycles == 165600 && res.array_cycles == 119232 + 32,
-         "admission 64x16 G1 138 groups S14 accepted");
-  code = admit(1, 1, 138, &res);
-  expect(code == SQ_STATUS_REFUSED && res.inv_cycles == 166800, "admission 64x16 G1 139 groups refused");
-  code = admit(2, 10, 272, &res);
-  expect(code == SQ_STATUS_DONE && res.groups == 137 && res.array_cycles == 157344 + 32 && res.inv_cycles == 164400,
-         "admission 64x16 G2 S10 accepted");
-  code = admit(2, 11, 272, &res);
-  expect(code == SQ_STATUS_REFUSED && res.array_cycles == 170464 + 32, "admission 64x16 G2 S11 refused");
-  code = admit(4, 11, 272, &res);
-  expect(code == SQ_STATUS_DONE && res.groups == 69 && res.array_cycles == 157408 + 32,
+  /* with RETRY_MAX at its reset value, eight retries of 80 array and 1,200 inversion cycles */
+  code = admit(1, 14, 129, 8, &res);
+  expect(code == SQ_STATUS_DONE && res.groups == 130 && res.inv_cycles == 165600 &&
+             res.array_cycles == 130 * 864 + 32 + 8 * 80,
+         "admission 64x16 G1 130 groups S14 accepted");
+  code = admit(1, 1, 130, 8, &res);
+  expect(code == SQ_STATUS_REFUSED && res.inv_cycles == 166800, "admission 64x16 G1 131 groups refused");
+  code = admit(2, 10, 272, 8, &res);
+  expect(code == SQ_STATUS_REFUSED && res.array_cycles == 157344 + 32 + 640 && res.inv_cycles == 174000,
+         "admission 64x16 G2 S10 refused on inversion cycles");
+  code = admit(4, 11, 272, 8, &res);
+  expect(code == SQ_STATUS_DONE && res.groups == 69 && res.array_cycles == 157408 + 32 + 640 &&
+             res.inv_cycles == 92400,
          "admission 64x16 G4 S11 accepted");
-  code = admit(4, 12, 272, &res);
-  expect(code == SQ_STATUS_REFUSED && res.array_cycles == 170496 + 32, "admission 64x16 G4 S12 refused");
+  code = admit(4, 12, 272, 8, &res);
+  expect(code == SQ_STATUS_REFUSED && res.array_cycles == 170496 + 32 + 640, "admission 64x16 G4 S12 refused");
+
+  /* without retries the boundaries of the groups alone */
+  code = admit(1, 14, 137, 0, &res);
+  expect(code == SQ_STATUS_DONE && res.groups == 138 && res.inv_cycles == 165600 && res.array_cycles == 119232 + 32,
+         "admission 64x16 G1 138 groups S14 accepted without retries");
+  code = admit(1, 1, 138, 0, &res);
+  expect(code == SQ_STATUS_REFUSED && res.inv_cycles == 166800, "admission 64x16 G1 139 groups refused without retries");
+  code = admit(2, 10, 272, 0, &res);
+  expect(code == SQ_STATUS_DONE && res.groups == 137 && res.array_cycles == 157344 + 32 && res.inv_cycles == 164400,
+         "admission 64x16 G2 S10 accepted without retries");
+  code = admit(2, 11, 272, 0, &res);
+  expect(code == SQ_STATUS_REFUSED && res.array_cycles == 170464 + 32, "admission 64x16 G2 S11 refused without retries");
+  sq_model_reset();
+}
+
+/* three failing groups of six with RETRY_MAX 1: the first is retried, the others are denied */
+static void test_retry_allowance(void)
+{
+  job_t job = {1, 16, 4, 1, 1, 0, 0, 5, 0, 0x0000d00du};
+  sq_model_result_t res;
+  uint64_t base_array, base_inv, retry_array, retry_inv;
+  int failing[3] = {1, 2, 4}, i, g, a, k, rc, ok = 1, zeros = 1;
+
+  fill_inputs(&job, -1);
+  for (i = 0; i < 3; i++)
+    for (a = 0; a < 16; a++)
+      put32(H_ADDR + 256ull * (uint64_t)failing[i] + 4ull * (uint64_t)(16 + a),
+            get32(H_ADDR + 256ull * (uint64_t)failing[i] + 4ull * (uint64_t)a));
+
+  sq_model_reset();
+  sq_model_set_retry_max(0);
+  sq_model_cost(1, 16, 4, 0, 5, 1, 1, &base_array, &base_inv);
+  sq_model_retry_cost(1, 16, 4, &retry_array, &retry_inv);
+  sq_model_set_retry_max(1);
+  rc = run(&reset_regs, &job, &res);
+
+  for (g = 0; g < 6; g++) {
+    uint32_t flags = get32(REC_ADDR + 128ull * (uint64_t)g) >> 24, want = 0;
+    if (g == 1)
+      want = SQ_FLAG_RETRIED;
+    if (g == 2 || g == 4)
+      want = SQ_FLAG_SINGULAR | SQ_FLAG_RETRY_DENIED;
+    ok &= flags == want;
+  }
+  expect(rc == 0 && ok && ((res.status_word >> 8) & 0xffu) == (SQ_FLAG_RETRIED | SQ_FLAG_SINGULAR | SQ_FLAG_RETRY_DENIED),
+         "downlink retry allowance 1: group 1 retried, groups 2 and 4 denied");
+  expect(res.array_cycles == base_array + retry_array && res.inv_cycles == base_inv + retry_inv &&
+             retry_array == 16 + 16 && retry_inv == 80,
+         "downlink retry allowance 1: cost charges one retry");
+
+  /* denied groups: ZF loading 0, shift 15, zero scales and zero antenna samples */
+  for (i = 1; i < 3; i++) {
+    uint64_t base = REC_ADDR + 128ull * (uint64_t)failing[i];
+    zeros &= get32(base + 4) == 0 && get32(base + 0x0c) == 0;
+    for (k = 0; k < 4; k++)
+      zeros &= memory.bytes[base + 0x10 + (uint64_t)k] == 15 && get32(base + 0x40 + 4ull * (uint64_t)k) == 0;
+    for (k = 0; k < 12; k++)
+      for (a = 0; a < 16; a++)
+        zeros &= get32(OUT_ADDR + 4ull * (uint64_t)(16 * (12 * failing[i] + k) + a)) == 0;
+  }
+  expect(zeros, "downlink retry denied: first loading, zero scales and outputs");
+  sq_model_reset();
 }
 
 int main(void)
@@ -361,6 +430,7 @@ int main(void)
   test_cost();
   test_footprint();
   test_boundaries();
+  test_retry_allowance();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

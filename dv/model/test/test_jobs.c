@@ -220,32 +220,58 @@ static void test_cost(void)
 {
   uint64_t array, inv;
 
+  /* RETRY_MAX at reset charges min(8, groups) retries of Gram + 16 array and one inversion */
+  sq_model_reset();
+  sq_model_retry_cost(0, 64, 8, &array, &inv);
+  expect(array == 32 + 16 && inv == 160, "retry cost uplink 64x8");
+  sq_model_retry_cost(1, 64, 16, &array, &inv);
+  expect(array == 64 + 16 && inv == 1200, "retry cost downlink 64x16");
+  sq_model_retry_cost(1, 8, 2, &array, &inv);
+  expect(array == 16 + 16 && inv == 40, "retry cost downlink 8x2");
   sq_model_cost(0, 64, 8, 0, 272, 1, 12, &array, &inv);
-  expect(array == 273 * (32 + 40 + 5 * 64 + 2 * 3) && inv == 43680,
+  expect(array == 273 * (32 + 40 + 5 * 64 + 2 * 3) + 8 * 48 && inv == 43680 + 8 * 160,
          "cost uplink 64x8 273 PRB G1 S12");
   expect(10 * array < 9 * SQ_SLOT_LEN_RESET, "cost uplink reference job under 90% of the slot");
   sq_model_cost(1, 64, 16, 0, 272, 1, 9, &array, &inv);
-  expect(inv == 327600, "cost downlink 64x16 G1 inversion");
+  expect(inv == 327600 + 8 * 1200, "cost downlink 64x16 G1 inversion");
   sq_model_cost(1, 64, 16, 0, 272, 2, 11, &array, &inv);
-  expect(array == 170464 + 32 && inv == 164400, "cost downlink 64x16 G2 S11");
+  expect(array == 170464 + 32 + 8 * 80 && inv == 164400 + 8 * 1200, "cost downlink 64x16 G2 S11");
   sq_model_cost(1, 64, 16, 0, 272, 4, 11, &array, &inv);
-  expect(array == 157408 + 32 && inv == 82800, "cost downlink 64x16 G4 S11");
+  expect(array == 157408 + 32 + 8 * 80 && inv == 82800 + 8 * 1200, "cost downlink 64x16 G4 S11");
   sq_model_cost(1, 64, 16, 0, 272, 4, 12, &array, &inv);
-  expect(array == 170496 + 32, "cost downlink 64x16 G4 S12");
+  expect(array == 170496 + 32 + 8 * 80, "cost downlink 64x16 G4 S12");
   sq_model_cost(0, 8, 8, 0, 0, 1, 1, &array, &inv);
-  expect(array == 8 + 8 + 2 * 27 + 16 && inv == 160, "cost uplink 8x8 one element row");
+  expect(array == 8 + 8 + 2 * 27 + 16 + (8 + 16) && inv == 2 * 160, "cost uplink 8x8 one element row");
   sq_model_cost(0, 32, 3, 10, 14, 2, 3, &array, &inv);
-  expect(array == 2 * (16 + 19 + 2 * 24 + 3 * 32) + (16 + 19 + 2 * 24 + 2 * 32) && inv == 3 * 60,
+  expect(array == 2 * (16 + 19 + 2 * 24 + 3 * 32) + (16 + 19 + 2 * 24 + 2 * 32) + 3 * (16 + 16) &&
+             inv == 3 * 60 + 3 * 60,
          "cost uplink partial group");
   sq_model_cost(1, 16, 9, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 32 + 2 * 8 + 8 && inv == 285, "cost downlink 16x9");
+  expect(array == 16 + 32 + 2 * 8 + 8 + (16 + 16) && inv == 2 * 285, "cost downlink 16x9");
+
+  /* RETRY_MAX 0 leaves the groups alone, and only bits 8:0 count */
+  sq_model_set_retry_max(0);
+  sq_model_cost(0, 64, 8, 0, 272, 1, 12, &array, &inv);
+  expect(array == 273 * (32 + 40 + 5 * 64 + 2 * 3) && inv == 43680, "cost uplink 64x8 without retries");
+  sq_model_set_retry_max(0x200 | 3);
+  sq_model_cost(0, 64, 8, 0, 272, 1, 12, &array, &inv);
+  expect(array == 273 * (32 + 40 + 5 * 64 + 2 * 3) + 3 * 48 && inv == 43680 + 3 * 160,
+         "cost RETRY_MAX takes bits 8:0");
+  sq_model_set_retry_max(0x1ff);
+  sq_model_cost(0, 32, 3, 10, 14, 2, 3, &array, &inv);
+  expect(inv == 3 * 60 + 3 * 60, "cost retries capped at the group count");
+  sq_model_reset();
+  sq_model_cost(0, 64, 8, 0, 272, 1, 12, &array, &inv);
+  expect(inv == 43680 + 8 * 160, "cost RETRY_MAX back to 8 after reset");
 
   /* layout size: four row tiles of the Gram, eight filter folds, four detection folds */
   sq_model_set_array_dim(4);
   sq_model_cost(0, 64, 8, 0, 0, 1, 12, &array, &inv);
-  expect(array == 320 + 256 + 18 * 256 && inv == 160, "cost uplink 64x8 at D = 4");
+  expect(array == 320 + 256 + 18 * 256 + (320 + 16) && inv == 2 * 160, "cost uplink 64x8 at D = 4");
   sq_model_cost(0, 8, 2, 0, 0, 1, 1, &array, &inv);
-  expect(array == 4 + 2 + 2 * 27 + 2 * 16 && inv == 40, "cost uplink 8x2 at D = 4");
+  expect(array == 4 + 2 + 2 * 27 + 2 * 16 + (4 + 16) && inv == 2 * 40, "cost uplink 8x2 at D = 4");
+  sq_model_cost(1, 64, 16, 0, 0, 1, 1, &array, &inv);
+  expect(array == 16 * (64 + 128 + 2 * 4 * 8 + 32) + 16 * 64 + 16, "cost downlink retry at D = 4");
   sq_model_set_array_dim(16);
 }
 
@@ -288,10 +314,14 @@ static void test_admission(void)
   expect(code == SQ_STATUS_REFUSED, "admission downlink 64x16 G2 S12 refused");
   job.symbols = 11;
   code = status_code(&job, &res, &rc);
-  expect(code == SQ_STATUS_REFUSED, "admission downlink 64x16 G2 S11 refused (170464 cycles)");
+  expect(code == SQ_STATUS_REFUSED, "admission downlink 64x16 G2 S11 refused (171136 cycles)");
   job.symbols = 10;
   code = status_code(&job, &res, &rc);
-  expect(rc == 0 && code == SQ_STATUS_DONE && res.groups == 137, "admission downlink 64x16 G2 S10 accepted");
+  expect(rc == 0 && code == SQ_STATUS_REFUSED && res.inv_cycles == 164400 + 8 * 1200,
+         "admission downlink 64x16 G2 S10 refused on the inversions of its retries");
+  sq_model_set_retry_max(0);
+  code = status_code(&job, &res, &rc);
+  expect(rc == 0 && code == SQ_STATUS_DONE && res.groups == 137, "admission downlink 64x16 G2 S10 accepted without retries");
 
   /* exact boundary: a job at exactly 90% of the slot */
   sq_model_reset();
@@ -299,9 +329,9 @@ static void test_admission(void)
   job.antennas = 16;
   job.layers = 2;
   job.first = 0;
-  job.symbols = 1;
+  job.symbols = 3;
   for (job.last = 0; job.last < 40; job.last++) {
-    sq_model_cost(0, 16, 2, 0, job.last, 1, 1, &res.array_cycles, &res.inv_cycles);
+    sq_model_cost(0, 16, 2, 0, job.last, 1, 3, &res.array_cycles, &res.inv_cycles);
     if (res.array_cycles % 9 == 0)
       break;
   }
@@ -509,7 +539,7 @@ static void test_full_slot(void)
   sq_model_reset();
   rc = sq_model_run_job(&reset_regs, &full, DESC_ADDR, &res);
   expect(rc == 0 && (res.status_word & 0xff) == SQ_STATUS_DONE && res.groups == 273 &&
-             res.array_cycles == 108654 && res.inv_cycles == 43680,
+             res.array_cycles == 108654 + 8 * 48 && res.inv_cycles == 43680 + 8 * 160,
          "full uplink slot 64x8 273 groups 12 symbols");
   expect(hashed.writes == 12ull * 273 * 12 * 8 * 4 + 273 * 128 + 4 && hashed.outside == 0,
          "full uplink slot write count");
@@ -523,6 +553,134 @@ static void test_full_slot(void)
   expect(rc, "stub record layout");
 }
 
+/* retry allowance: a job takes at most RETRY_MAX retries, granted in group order */
+
+#define RETRY_GROUPS 10
+
+static const int failing[] = {1, 3, 4, 6, 8};
+
+static void retry_inputs(void)
+{
+  uint32_t addr, g, a;
+
+  srand(23);
+  for (addr = H_ADDR; addr < H_ADDR + 256 * RETRY_GROUPS; addr++)
+    memory.bytes[addr] = (uint8_t)rand();
+  for (addr = IN_ADDR; addr < IN_ADDR + 0x10000; addr++)
+    memory.bytes[addr] = (uint8_t)rand();
+
+  /* layer 1 copies layer 0 in the failing groups, group 5 is all zero */
+  for (g = 0; g < sizeof failing / sizeof failing[0]; g++)
+    for (a = 0; a < 16; a++)
+      put32(H_ADDR + 256 * (uint32_t)failing[g] + 4 * (16 + a), get32(H_ADDR + 256 * (uint32_t)failing[g] + 4 * a));
+  memset(memory.bytes + H_ADDR + 256 * 5, 0, 256);
+}
+
+/* flags of every record; returns the number of retried and of denied groups */
+static void retry_flags(uint32_t *flags, int *retried, int *denied)
+{
+  int g;
+
+  *retried = 0;
+  *denied = 0;
+  for (g = 0; g < RETRY_GROUPS; g++) {
+    flags[g] = get32(REC_ADDR + 128 * (uint32_t)g) >> 24;
+    *retried += (flags[g] & SQ_FLAG_RETRIED) != 0;
+    *denied += (flags[g] & SQ_FLAG_RETRY_DENIED) != 0;
+  }
+}
+
+static void test_retry_allowance(void)
+{
+  job_t job = default_job();
+  sq_model_result_t res;
+  uint64_t base_array, base_inv, retry_array, retry_inv;
+  uint32_t flags[RETRY_GROUPS], retry_max, g;
+  int rc, retried, denied, ok;
+  char name[96];
+
+  job.mode = 1;
+  job.last = RETRY_GROUPS - 1;
+  job.symbols = 1;
+  retry_inputs();
+  sq_model_retry_cost(0, 16, 4, &retry_array, &retry_inv);
+  sq_model_set_retry_max(0);
+  sq_model_cost(0, 16, 4, 0, RETRY_GROUPS - 1, 1, 1, &base_array, &base_inv);
+
+  for (retry_max = 0; retry_max <= 6; retry_max++) {
+    uint32_t grants = retry_max < 5 ? retry_max : 5, allowance = retry_max < 10 ? retry_max : 10;
+    uint32_t want_or = SQ_FLAG_SINGULAR | SQ_FLAG_REF_FLOOR;
+
+    sq_model_reset();
+    sq_model_set_retry_max(retry_max);
+    rc = run(&reset_regs, &job, &res);
+    retry_flags(flags, &retried, &denied);
+
+    /* the first failures up to the allowance are retried, the later ones denied */
+    ok = rc == 0 && (res.status_word & 0xff) == SQ_STATUS_DONE;
+    for (g = 0; g < 5; g++) {
+      uint32_t at = (uint32_t)failing[g];
+      ok &= flags[at] == (g < grants ? SQ_FLAG_RETRIED : SQ_FLAG_SINGULAR | SQ_FLAG_RETRY_DENIED);
+    }
+    ok &= flags[5] == (SQ_FLAG_SINGULAR | SQ_FLAG_REF_FLOOR);
+    ok &= flags[0] == 0 && flags[2] == 0 && flags[7] == 0 && flags[9] == 0;
+    want_or |= grants ? SQ_FLAG_RETRIED : 0;
+    want_or |= grants < 5 ? SQ_FLAG_RETRY_DENIED | SQ_FLAG_SINGULAR : 0;
+    ok &= ((res.status_word >> 8) & 0xff) == want_or;
+    snprintf(name, sizeof name, "retry allowance %u: %d retried, %d denied", retry_max, retried, denied);
+    expect(ok && retried == (int)grants && denied == 5 - (int)grants, name);
+
+    snprintf(name, sizeof name, "retry allowance %u: cost charges %u retries", retry_max, allowance);
+    expect(res.array_cycles == base_array + allowance * retry_array &&
+               res.inv_cycles == base_inv + allowance * retry_inv,
+           name);
+  }
+
+  /* a denied group keeps its first loading and delivers zeros, a granted one is the group function */
+  sq_model_reset();
+  sq_model_set_retry_max(2);
+  rc = run(&reset_regs, &job, &res);
+  ok = rc == 0;
+  for (g = 0; g < 5; g++) {
+    uint32_t base = REC_ADDR + 128 * (uint32_t)failing[g], k, s, addr;
+    if (g < 2)
+      continue;
+    ok &= get32(base + 4) == 0 && get32(base + 0x0c) == 0;
+    for (k = 0; k < 4; k++)
+      ok &= memory.bytes[base + 0x10 + k] == 18 && get32(base + 0x40 + 4 * k) == 0;
+    for (s = 0; s < 1; s++)
+      for (addr = 0; addr < 12 * 4 * 4; addr++)
+        ok &= memory.bytes[OUT_ADDR + 4 * 4 * 12 * (uint32_t)failing[g] + addr] == 0;
+  }
+  expect(ok, "retry denied: first loading, zero factors and outputs");
+  {
+    uint32_t h[16 * 4], w[4 * 16], a, l;
+    uint8_t record[128];
+    sq_model_group_t group;
+
+    for (l = 0; l < 4; l++)
+      for (a = 0; a < 16; a++)
+        h[a * 4 + l] = get32(H_ADDR + 256 * 3 + 4 * (16 * l + a));
+    sq_model_ul_filter(&reset_regs, 1, 16, 4, job.noise, h, w, &group);
+    sq_model_ul_record(&group, 4, 3, job.tag, record);
+    expect(group.flags == SQ_FLAG_RETRIED && memcmp(record, memory.bytes + REC_ADDR + 128 * 3, 128) == 0,
+           "retry granted: record of the group function");
+  }
+
+  /* only bits 8:0 of the register count, and a reset restores 8 */
+  sq_model_reset();
+  sq_model_set_retry_max(0x600);
+  rc = run(&reset_regs, &job, &res);
+  retry_flags(flags, &retried, &denied);
+  expect(rc == 0 && retried == 0 && denied == 5 && res.array_cycles == base_array,
+         "retry allowance takes bits 8:0");
+  sq_model_reset();
+  rc = run(&reset_regs, &job, &res);
+  retry_flags(flags, &retried, &denied);
+  expect(rc == 0 && retried == 5 && denied == 0 && res.inv_cycles == base_inv + 8 * retry_inv,
+         "retry allowance 8 after reset");
+}
+
 int main(void)
 {
   test_field_checks();
@@ -530,6 +688,7 @@ int main(void)
   test_admission();
   test_footprint();
   test_full_slot();
+  test_retry_allowance();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
