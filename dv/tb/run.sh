@@ -19,7 +19,8 @@ ci_tests="ul_full ul_full_backpressure sinr_rtl smoke regs ul_antennas ul_layers
   disable_prefetch err_sample_read err_sample_write err_record_write err_desc_read err_status_write
   ul_identical_zf ul_layers_one ul_square_8x8_zf ul_zero_group ul_weak_rayleigh ul_singular_batch abort_retry
   err_record_unmapped dl_smoke dl_zf dl_rzf dl_random dl_layers_one dl_square_8x8_zf dl_zero_group dl_identical_zf
-  ul_dl_switch dl_abort dl_err_read ul_phase_counters dl_budget dl_reset_mid_job"
+  ul_dl_switch dl_abort dl_err_read ul_phase_counters dl_budget dl_reset_mid_job ul_retry_allowance
+  dl_retry_allowance retry_max_zero"
 long_tests="ul_full ul_full_backpressure"
 
 # tests listed in the known issues run in the full list only, so that the mutant runs, which use
@@ -29,7 +30,8 @@ known_tests=""
 # uplink tests on the layout size, which folds every uplink shape onto its 4 by 4 array
 d4_tests="smoke regs ul_symbols desc_invalid admission admission_slot reset_mid_job abort abort_prefetch disable_prefetch
   err_sample_read err_sample_write err_record_write err_desc_read err_status_write d4_ul_64x8 ul_antennas ul_layers
-  ul_random case_ul_mmse_sigma2_zero case_ul_planes_partial_group case_ul_condition case_ul_square_8x8_zf"
+  ul_random case_ul_mmse_sigma2_zero case_ul_planes_partial_group case_ul_condition case_ul_square_8x8_zf
+  ul_retry_allowance retry_max_zero"
 
 case_dir=$root/dv/tests/cases/top
 for file in "$case_dir"/*.txt; do

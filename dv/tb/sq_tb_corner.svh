@@ -251,9 +251,11 @@
       if (waited < 0) fail("abort during a retry: STATUS.IDLE not set");
       void'(sb_check_terminated(job, STATUS_ABORTED, 1'b0));
       sb_check_writes_inside(one);
+      // RETRY_MAX at reset grants groups 4 to 11 their retry and denies the later ones
       for (int g = 0; g < job.groups; g++)
       if (int'(record_word(job, g, 0) >> 16 & 32'hff) == STATUS_DONE &&
-          record_flags(job, g) != (g >= 4 ? FLAG_RETRIED : 8'h00))
+          record_flags(job, g) != (g < 4 ? 8'h00 : g < 4 + int'(regs.retry_max) ? FLAG_RETRIED :
+                                   FLAG_SINGULAR | FLAG_RETRY_DENIED))
         fail($sformatf("abort during a retry: group %0d flags 0x%02h", g, record_flags(job, g)));
 
       enable(1'b1);

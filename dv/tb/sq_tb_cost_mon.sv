@@ -15,7 +15,10 @@ module sq_tb_cost_mon
 
     // admitted array cycles of the running job, sampled while valid
     input logic i_cost_valid,
-    input logic [23:0] i_cost_cycles
+    input logic [23:0] i_cost_cycles,
+
+    // RETRY_MAX the job was costed with, all ones for a job the testbench never costed
+    input logic [31:0] i_retry_max
 );
 
   localparam int unsigned MAX_GROUPS = 1 << GROUP_W;
@@ -24,6 +27,13 @@ module sq_tb_cost_mon
   longint owned[MAX_GROUPS];
   longint admitted[MAX_GROUPS];
   longint retry_cycles;
+  longint retry_allowance;
+  int retries;
+  int retries_allowed;
+  array_cmd_t last_cmd;
+  bit last_retry;
+  bit after_retry;
+  int delay_left;
   longint job_total;
   longint rtl_total;
   bit rtl_seen;
@@ -47,8 +57,9 @@ module sq_tb_cost_mon
     return (a < b) ? a : b;
   endfunction
 
-  // upper bound of the array cycles of one uplink group, as the array chapter gives it
-  function automatic longint group_bound(input job_t job, input int group);
+  // upper bound of the array cycles of one uplink group, as the array chapter gives it, or of its
+  // Gram pass alone
+  function automatic longint group_bound(input job_t job, input int group, input bit gram_only = 1'b0);
     int n;
     int l;
     int ants;
@@ -82,6 +93,7 @@ module sq_tb_cost_mon
     drain_left = max2(min2(l, int'(Q)) - 1, int'(D) / layer_tiles - 17 + ants);
     flt_window = (planes - 1) * min2(flt_folds * l, 16);
     cycles = gram_folds * planes * window + max2(0, drain_left + 1 - planes * window);
+    if (gram_only) return cycles;
     cycles += flt_folds * planes * l + max2(0, drain_left + 1 - l);
     cycles += 2 * max2(0, int'(ARRAY_FLT_TAIL) - flt_window);
     cycles += longint'((elems + 2 * int'(D) - 1) / (2 * int'(D))) * layer_tiles * 16 * planes;
@@ -91,13 +103,22 @@ module sq_tb_cost_mon
   // totals of the job that ended
   task automatic close_job();
     if (!job_open) return;
-    if (rtl_seen && rtl_total != job_total) begin
-      $error("cost monitor: admitted array cycles %0d, sum of the group bounds %0d", rtl_total,
-             job_total);
+    if (rtl_seen && rtl_total != job_total + retry_allowance) begin
+      $error("cost monitor: admitted array cycles %0d, sum of the group bounds %0d and %0d retry cycles",
+             rtl_total, job_total, retry_allowance);
+    end
+    if (retries > retries_allowed) begin
+      $error("cost monitor: job %0d took %0d retries, RETRY_MAX allows %0d", jobs, retries,
+             retries_allowed);
+    end
+    if (retry_cycles > retry_allowance) begin
+      $error("cost monitor: retries and the passes they delayed own %0d cycles, admitted %0d",
+             retry_cycles, retry_allowance);
+      over++;
     end
     $display(
-        "cost monitor: job %0d, %0d groups, highest use of a group bound %0.1f%%, %0d retry cycles",
-        jobs, groups, 100.0 * worst_use, retry_cycles);
+        "cost monitor: job %0d, %0d groups, highest use of a group bound %0.1f%%, %0d retries in %0d of %0d admitted cycles",
+        jobs, groups, 100.0 * worst_use, retries, retry_cycles, retry_allowance);
     job_open = 1'b0;
   endtask
 
@@ -112,6 +133,10 @@ module sq_tb_cost_mon
         job_total = 0;
         rtl_seen = 1'b0;
         retry_cycles = 0;
+        retries = 0;
+        last_retry = 1'b0;
+        after_retry = 1'b0;
+        delay_left = 0;
         worst_use = 0.0;
         for (int g = 0; g < int'(MAX_GROUPS); g++) begin
           owned[g] = 0;
@@ -122,21 +147,42 @@ module sq_tb_cost_mon
           end
         end
         job_open = i_job.dir == DIR_UL;
+
+        // every retry that RETRY_MAX allows the job, at its Gram pass and the 16-cycle drain wait
+        if (job_open && i_retry_max == '1) begin
+          $error("cost monitor: job tag 0x%08h was never costed by the testbench", i_job.tag);
+        end
+        retries_allowed = min2(int'(i_retry_max & 32'h1ff), groups);
+        retry_allowance = job_open ? retries_allowed * (group_bound(i_job, 0, 1'b1) + 16) : 0;
       end
       if (i_cost_valid && job_open) begin
         rtl_total = longint'(i_cost_cycles);
         rtl_seen  = 1'b1;
       end
 
-      // every owned cycle goes to the group of its command, a retry Gram to no group
+      // every owned cycle goes to the group of its command, a retry Gram to the retry allowance,
+      // and so do the cycles by which the pass after a retry overruns its group's bound
       // slots of the previous job's last pass can run after the next job has started
       if (i_slot_valid && job_open && i_slot_cmd.epoch == i_job.epoch) begin
+        bit new_pass;
+        new_pass = i_slot_cmd != last_cmd;
         if (i_slot_cmd.retry) begin
+          if (!last_retry || i_slot_cmd.group != last_cmd.group) retries++;
           retry_cycles++;
+          after_retry = 1'b1;
         end else begin
           int g;
           g = int'(i_slot_cmd.group);
+          if (new_pass) begin
+            delay_left = after_retry ? 16 : 0;
+            after_retry = 1'b0;
+          end
           owned[g]++;
+          if (owned[g] > admitted[g] && delay_left > 0) begin
+            owned[g]--;
+            retry_cycles++;
+            delay_left--;
+          end
           if (owned[g] > admitted[g]) begin
             $error("cost monitor: group %0d owns the array for %0d cycles, admitted %0d (%s)", g,
                    owned[g], admitted[g], i_slot_cmd.phase.name());
@@ -146,6 +192,8 @@ module sq_tb_cost_mon
             worst_use = real'(owned[g]) / real'(admitted[g]);
           end
         end
+        last_cmd   = i_slot_cmd;
+        last_retry = i_slot_cmd.retry;
       end
     end
   end

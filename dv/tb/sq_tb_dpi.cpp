@@ -27,12 +27,13 @@ static void model_write8(void *context, uint64_t addr, uint8_t value) {
 
 int sq_tb_model_run(long long desc, unsigned int slot_len, unsigned int pivot_thresh,
                     unsigned int retry_load, unsigned int mmse_floor, unsigned int ref_floor,
-                    unsigned int *status_word, unsigned int *groups, unsigned int *flags_or,
+                    unsigned int retry_max, unsigned int *status_word, unsigned int *groups, unsigned int *flags_or,
                     unsigned long long *array_cycles, unsigned long long *inv_cycles) {
   sq_model_regs_t regs = {slot_len, pivot_thresh, retry_load, mmse_floor, ref_floor};
   sq_model_mem_t mem = {model_read8, model_write8, 0};
   sq_model_result_t result = {};
   cached_line = -1;
+  sq_model_set_retry_max(retry_max);
   int rc = sq_model_run_job(&regs, &mem, (uint64_t)desc, &result);
   cached_line = -1;
   *status_word = result.status_word;
@@ -46,9 +47,19 @@ int sq_tb_model_run(long long desc, unsigned int slot_len, unsigned int pivot_th
 void sq_tb_model_reset() { sq_model_reset(); }
 
 void sq_tb_model_cost(int dir, int antennas, int layers, int first, int last, int group_size,
-                      int symbols, unsigned long long *array_cycles, unsigned long long *inv_cycles) {
+                      int symbols, unsigned int retry_max, unsigned long long *array_cycles,
+                      unsigned long long *inv_cycles) {
   uint64_t array = 0, inv = 0;
+  sq_model_set_retry_max(retry_max);
   sq_model_cost(dir, antennas, layers, first, last, group_size, symbols, &array, &inv);
+  *array_cycles = array;
+  *inv_cycles = inv;
+}
+
+void sq_tb_model_retry_cost(int dir, int antennas, int layers, unsigned long long *array_cycles,
+                            unsigned long long *inv_cycles) {
+  uint64_t array = 0, inv = 0;
+  sq_model_retry_cost(dir, antennas, layers, &array, &inv);
   *array_cycles = array;
   *inv_cycles = inv;
 }

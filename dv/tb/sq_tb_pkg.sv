@@ -16,6 +16,7 @@ package sq_tb_pkg;
   localparam bit [11:0] REG_RETRY_LOAD = 12'h030;
   localparam bit [11:0] REG_MMSE_FLOOR = 12'h034;
   localparam bit [11:0] REG_REF_FLOOR = 12'h038;
+  localparam bit [11:0] REG_RETRY_MAX = 12'h03c;
   localparam bit [11:0] REG_LAST_TAG = 12'h040;
   localparam bit [11:0] REG_LAST_STATUS = 12'h044;
   localparam bit [11:0] REG_ERR_CODE = 12'h048;
@@ -37,6 +38,8 @@ package sq_tb_pkg;
   localparam bit [31:0] RETRY_LOAD_RESET = 32'h3c00_0000;
   localparam bit [31:0] MMSE_FLOOR_RESET = 32'h3580_0000;
   localparam bit [31:0] REF_FLOOR_RESET = 32'h2f80_0000;
+  localparam bit [31:0] RETRY_MAX_RESET = 32'd8;
+  localparam bit [31:0] RETRY_MAX_MASK = 32'h0000_01ff;
   localparam bit [31:0] CTRL_ENABLE = 32'h1;
   localparam bit [31:0] CTRL_ABORT = 32'h2;
   localparam bit [31:0] STATUS_IDLE = 32'h1;
@@ -95,6 +98,7 @@ package sq_tb_pkg;
   localparam bit [7:0] FLAG_REF_FLOOR = 8'h04;
   localparam bit [7:0] FLAG_LAYER_FLOOR = 8'h08;
   localparam bit [7:0] FLAG_SINR_SAT = 8'h10;
+  localparam bit [7:0] FLAG_RETRY_DENIED = 8'h20;
 
   // record
   localparam int REC_BYTES = 128;
@@ -319,6 +323,7 @@ package sq_tb_pkg;
     bit [31:0] retry_load;
     bit [31:0] mmse_floor;
     bit [31:0] ref_floor;
+    bit [31:0] retry_max;
   } model_regs_t;
 
   localparam model_regs_t REGS_RESET = '{
@@ -326,10 +331,18 @@ package sq_tb_pkg;
       PIVOT_THRESH_RESET,
       RETRY_LOAD_RESET,
       MMSE_FLOOR_RESET,
-      REF_FLOOR_RESET
+      REF_FLOOR_RESET,
+      RETRY_MAX_RESET
   };
 
   model_regs_t regs = REGS_RESET;
+
+  // RETRY_MAX each job was costed with, by tag, for the cost monitor
+  bit [31:0] job_retry_max[bit [31:0]];
+
+  function automatic bit [31:0] costed_retry_max(bit [31:0] tag);
+    return job_retry_max.exists(tag) ? job_retry_max[tag] : '1;
+  endfunction
 
   import "DPI-C" context function int sq_tb_model_run(
     input longint desc,
@@ -338,6 +351,7 @@ package sq_tb_pkg;
     input int unsigned retry_load,
     input int unsigned mmse_floor,
     input int unsigned ref_floor,
+    input int unsigned retry_max,
     output int unsigned status_word,
     output int unsigned groups,
     output int unsigned flags_or,
@@ -353,6 +367,14 @@ package sq_tb_pkg;
     input int last,
     input int group_size,
     input int symbols,
+    input int unsigned retry_max,
+    output longint unsigned array_cycles,
+    output longint unsigned inv_cycles
+  );
+  import "DPI-C" function void sq_tb_model_retry_cost(
+    input int dir,
+    input int antennas,
+    input int layers,
     output longint unsigned array_cycles,
     output longint unsigned inv_cycles
   );
@@ -610,7 +632,8 @@ package sq_tb_pkg;
       longint unsigned array_cycles;
       inv = 0;
       if (group < 1 || antennas < 8 || layers < 1 || last < first) return 0;
-      sq_tb_model_cost(dir, antennas, layers, first, last, group, symbols, array_cycles, inv);
+      sq_tb_model_cost(dir, antennas, layers, first, last, group, symbols, regs.retry_max, array_cycles,
+                       inv);
       return array_cycles;
     endfunction
 
@@ -644,9 +667,10 @@ package sq_tb_pkg;
 
     static function automatic void sb_predict(sq_tb_job job);
       job.model_rc = sq_tb_model_run(job.desc, regs.slot_len, regs.pivot_thresh, regs.retry_load,
-                                     regs.mmse_floor, regs.ref_floor, job.status_word, job.model_groups,
-                                     job.flags_or, job.model_array, job.model_inv);
+                                     regs.mmse_floor, regs.ref_floor, regs.retry_max, job.status_word,
+                                     job.model_groups, job.flags_or, job.model_array, job.model_inv);
       job.predicted = 1'b1;
+      job_retry_max[job.tag] = regs.retry_max & RETRY_MAX_MASK;
       if (job.model_rc != 0)
         fail($sformatf("model: run_job returned %0d for the job at 0x%0h", job.model_rc, job.desc));
       info($sformatf("model: job 0x%08h status 0x%08h groups %0d flags 0x%02h array %0d inversion %0d",
@@ -851,7 +875,7 @@ package sq_tb_pkg;
         if (cov_group != null && int'(jobs[j].status_word[7:0]) == STATUS_DONE)
           for (int g = 0; g < jobs[j].groups; g++) begin
             bit [31:0] word = record_word(jobs[j], g, 0);
-            cov_group.sample(jobs[j].mode, word[24], word[25], word[26], word[27], word[28]);
+            cov_group.sample(jobs[j].mode, word[24], word[25], word[26], word[27], word[28], word[29]);
           end
       end
       return int'(missing + wrong + repeated);
@@ -1125,7 +1149,8 @@ package sq_tb_pkg;
       bit singular,
       bit ref_floor,
       bit layer_floor,
-      bit sinr_sat
+      bit sinr_sat,
+      bit retry_denied
   );
     cp_mode: coverpoint mode {bins mmse = {MODE_MMSE}; bins zf = {MODE_ZF};}
     cp_retried: coverpoint retried {bins no = {0}; bins yes = {1};}
@@ -1133,6 +1158,7 @@ package sq_tb_pkg;
     cp_ref_floor: coverpoint ref_floor {bins no = {0}; bins yes = {1};}
     cp_layer_floor: coverpoint layer_floor {bins no = {0}; bins yes = {1};}
     cp_sinr_sat: coverpoint sinr_sat {bins no = {0}; bins yes = {1};}
+    cp_retry_denied: coverpoint retry_denied {bins no = {0}; bins yes = {1};}
     x_mode_retried: cross cp_mode, cp_retried;
     x_retried_singular: cross cp_retried, cp_singular;
     x_mode_ref_floor: cross cp_mode, cp_ref_floor;

@@ -41,6 +41,7 @@
         REG_RETRY_LOAD: regs.retry_load = value;
         REG_MMSE_FLOOR: regs.mmse_floor = value;
         REG_REF_FLOOR: regs.ref_floor = value;
+        REG_RETRY_MAX: regs.retry_max = value & RETRY_MAX_MASK;
         default: ;
       endcase
     endtask
@@ -177,7 +178,7 @@
       bit [31:0] value;
       bit err;
       reg_value_t resets[$];
-      bit [11:0] unmapped[$] = '{12'h03c, 12'h054, 12'h058, 12'h05c, 12'h064, 12'h070, 12'h07c,
+      bit [11:0] unmapped[$] = '{12'h054, 12'h058, 12'h05c, 12'h064, 12'h070, 12'h07c,
                                  12'h100, 12'h400, 12'hffc};
       set_watchdog(100000);
 
@@ -202,6 +203,7 @@
           '{REG_RETRY_LOAD, RETRY_LOAD_RESET},
           '{REG_MMSE_FLOOR, MMSE_FLOOR_RESET},
           '{REG_REF_FLOOR, REF_FLOOR_RESET},
+          '{REG_RETRY_MAX, RETRY_MAX_RESET},
           '{REG_LAST_TAG, 0},
           '{REG_LAST_STATUS, 0},
           '{REG_ERR_CODE, 0},
@@ -247,6 +249,15 @@
       if (err) fail("write without strobes: pslverr");
       read_reg(REG_MMSE_FLOOR, value);
       if (value != MMSE_FLOOR_RESET) fail($sformatf("MMSE_FLOOR after a write without strobes reads 0x%08h", value));
+      write_reg(REG_RETRY_MAX, 32'hffff_ffff);
+      read_reg(REG_RETRY_MAX, value);
+      if (value != RETRY_MAX_MASK) fail($sformatf("RETRY_MAX written with all ones reads 0x%08h", value));
+      apb_write(REG_RETRY_MAX, 32'h0000_0003, 4'h2, err);
+      read_reg(REG_RETRY_MAX, value);
+      if (value != 32'h0000_00ff) fail($sformatf("RETRY_MAX after a write of byte 1 alone reads 0x%08h", value));
+      write_reg(REG_RETRY_MAX, 32'h0000_0003);
+      read_reg(REG_RETRY_MAX, value);
+      if (value != 32'h0000_0003) fail($sformatf("RETRY_MAX reads 0x%08h, written 3", value));
       write_reg(REG_IRQ_ENABLE, IRQ_ALL);
       read_reg(REG_IRQ_ENABLE, value);
       if (value != IRQ_ALL) fail($sformatf("IRQ_ENABLE reads 0x%08h", value));
@@ -266,6 +277,8 @@
       if (value != CTRL_ENABLE) fail($sformatf("CTRL written in the first cycle after reset reads 0x%08h", value));
       read_reg(REG_RING_SIZE, value);
       if (value != 0) fail($sformatf("RING_SIZE after reset reads 0x%08h", value));
+      read_reg(REG_RETRY_MAX, value);
+      if (value != RETRY_MAX_RESET) fail($sformatf("RETRY_MAX after the second reset reads 0x%08h", value));
     endtask
 
     // the reference job, measured against the target under latency alone
@@ -565,31 +578,35 @@
       sq_tb_job probe;
       sq_tb_job first[$];
       sq_tb_job jobs[$];
-      longint unsigned cost = 0, inv = 0, array_cycles = 0, model_array, model_inv;
-      int prbs;
+      longint unsigned cost = 1, inv = 0, array_cycles = 0, model_array, model_inv;
+      int prbs, symbols;
       int n = mid_antennas(), l = mid_layers();
       bit [31:0] slot_len;
       int slots[5] = '{2, 2, 3, 3, 4};
       int want[5] = '{STATUS_DONE, STATUS_REFUSED, STATUS_DONE, STATUS_INVALID, STATUS_DONE};
       set_watchdog(3000000);
       bring_up(RING_LOG2);
-      for (prbs = 1; prbs < 60; prbs++) begin
-        probe = ul_job(MODE_MMSE, n, l, 0, prbs - 1, 1, 2);
-        array_cycles = probe.expected_cost(inv);
-        cost = array_cycles > inv ? array_cycles : inv;
-        if (cost % 9 == 0) break;
-      end
-      sq_tb_model_cost(DIR_UL, n, l, 0, prbs - 1, 1, 2, model_array, model_inv);
+      // the retry term can keep one symbol count off multiples of 9, so the search spans several
+      for (symbols = 2; symbols < 6 && cost % 9 != 0; symbols++)
+        for (prbs = 1; prbs < 60; prbs++) begin
+          probe = ul_job(MODE_MMSE, n, l, 0, prbs - 1, 1, symbols);
+          array_cycles = probe.expected_cost(inv);
+          cost = array_cycles > inv ? array_cycles : inv;
+          if (cost % 9 == 0) break;
+        end
+      symbols--;
+      if (cost % 9 != 0) fail("admission: no job shape with a cost divisible by 9");
+      sq_tb_model_cost(DIR_UL, n, l, 0, prbs - 1, 1, symbols, regs.retry_max, model_array, model_inv);
       if (model_array != array_cycles || model_inv != inv)
         fail($sformatf("admission cost: testbench %0d/%0d, model %0d/%0d", array_cycles, inv,
                        model_array, model_inv));
       slot_len = 32'(cost * 10 / 9);
-      $display("admission: %0d PRBs cost %0d array and %0d inversion cycles, SLOT_LEN %0d", prbs,
-               array_cycles, inv, slot_len);
+      $display("admission: %0d PRBs and %0d symbols cost %0d array and %0d inversion cycles, SLOT_LEN %0d",
+               prbs, symbols, array_cycles, inv, slot_len);
 
       // one cycle short of the boundary
       set_param(REG_SLOT_LEN, slot_len - 1);
-      first.push_back(ul_job(MODE_MMSE, n, l, 0, prbs - 1, 1, 2));
+      first.push_back(ul_job(MODE_MMSE, n, l, 0, prbs - 1, 1, symbols));
       first[0].slot = 1;
       first[0].layout();
       run_batch(first, "one cycle over the budget");
@@ -599,7 +616,7 @@
       // exactly at 90 %, then the same slot again, then a new slot
       set_param(REG_SLOT_LEN, slot_len);
       for (int i = 0; i < 5; i++) begin
-        jobs.push_back(ul_job(MODE_MMSE, n, l, 0, prbs - 1, 1, 2));
+        jobs.push_back(ul_job(MODE_MMSE, n, l, 0, prbs - 1, 1, symbols));
         jobs[i].slot = slots[i];
         jobs[i].layout();
       end
@@ -1301,6 +1318,7 @@
 
     `include "sq_tb_corner.svh"
     `include "sq_tb_downlink.svh"
+    `include "sq_tb_retry.svh"
 
     function automatic void list_tests();
       $display("smoke regs ul_full ul_full_backpressure ul_antennas ul_layers ul_groups ul_symbols ul_ring");
@@ -1309,6 +1327,7 @@
       $display("err_sample_write err_record_write err_desc_read err_status_write job abort_one case_NAME");
       list_corner_tests();
       list_downlink_tests();
+      list_retry_tests();
     endfunction
 
     task automatic run_test(input string name, output bit found);
@@ -1348,6 +1367,7 @@
         else begin
           run_corner_test(name, found);
           if (!found) run_downlink_test(name, found);
+          if (!found) run_retry_test(name, found);
         end
       endcase
     endtask

@@ -177,7 +177,7 @@ module sq_tb_top #(
       .o_irq(irq)
   );
 
-  sq_tb_cost_mon #(.D(D), .SET_MODEL_DIM(1'b1)) u_cost_mon (.i_clk(clk), .i_rst_n(rst_n), .i_job(u_dut.job), .i_job_start(u_dut.job_start), .i_slot_valid(u_dut.u_array.u_seq.slot_v), .i_slot_cmd(u_dut.u_array.u_seq.slot_cmd), .i_cost_valid(u_dut.job_start), .i_cost_cycles(u_dut.u_jobq.u_cost.o_array_cycles));
+  sq_tb_cost_mon #(.D(D), .SET_MODEL_DIM(1'b1)) u_cost_mon (.i_clk(clk), .i_rst_n(rst_n), .i_job(u_dut.job), .i_job_start(u_dut.job_start), .i_slot_valid(u_dut.u_array.u_seq.slot_v), .i_slot_cmd(u_dut.u_array.u_seq.slot_cmd), .i_cost_valid(u_dut.job_start), .i_cost_cycles(u_dut.u_jobq.u_cost.o_array_cycles), .i_retry_max(costed_retry_max(u_dut.job.tag)));
 
   sq_tb_axi_mem #(
       .PORT  (PORT_DM),
