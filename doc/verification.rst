@@ -20,8 +20,11 @@ group loop with a partial last group, and the uplink and downlink signal chains 
 chapter bit for bit. An accepted downlink job writes its antenna samples ``z`` for every plane and
 symbol, its records and its status word, with the same footprint rules as an uplink job. The
 downlink chain is in ``sq_model_dl.c`` and reuses the Gauss-Jordan inversion and the binary32
-operators of the uplink. The admission sums are the only state kept between calls, and ``sq_model_reset`` clears them
-on a block reset.
+operators of the uplink. The admission sums and RETRY_MAX are the only state kept between calls.
+``sq_model_reset`` clears the sums and sets RETRY_MAX to its reset value of 8, as a block reset
+does, and the testbench sets RETRY_MAX to the value each job is costed with before it runs the
+job. The retry allowance is decided in the job's group loop, so the group functions below always
+grant the retry.
 
 The following are left to the testbench: bus transactions and their order, bus errors and the
 BUS_ERROR and ABORTED records, abort, the register file, the ring pointers and interrupts.
@@ -36,9 +39,14 @@ BUS_ERROR and ABORTED records, abort, the register file, the ring pointers and i
      - Runs one descriptor against a memory image and returns the status word, group count, OR of
        the record flags and the admission cost.
    * - ``sq_model_reset``
-     - Clears the admission sums, as ``i_rst_n`` does.
+     - Clears the admission sums and sets RETRY_MAX to 8, as ``i_rst_n`` does.
+   * - ``sq_model_set_retry_max``
+     - RETRY_MAX for the jobs run or costed next (bits 8:0).
    * - ``sq_model_cost``
-     - Array and inversion cycles of a job from its fields, without touching the sums.
+     - Array and inversion cycles of a job from its fields, including the retries that RETRY_MAX
+       allows it, without touching the sums.
+   * - ``sq_model_retry_cost``
+     - Array and inversion cycles that admission charges for one retry of a group.
    * - ``sq_model_ul_filter``
      - One uplink group from its channel to the 16-bit filter ``W``, the shifts and the record
        values.
@@ -91,16 +99,21 @@ command fails on any failure, on a crash and on a suite that prints no such line
        budget boundaries, admission at exactly 90% and one cycle over, slot sums across INVALID
        and REFUSED jobs, the complete write footprint of a job with planes, padding layers and a
        partial last group, the record layout, job outputs against the group functions, the
-       record of a group that did not run, and a full uplink slot (64 x 8, 273 groups, 12
-       symbols, in about 0.3 seconds).
-     - 67
+       record of a group that did not run, a full uplink slot (64 x 8, 273 groups, 12
+       symbols, in about 0.3 seconds), and the retry allowance: a ZF job of ten groups with five
+       failing groups and an all-zero group, run with RETRY_MAX from 0 to 6, with the retried
+       and denied groups, the status flags and the retry term of the cost for each value, the
+       loading and zero outputs of a denied group, bits 8:0 of RETRY_MAX and its reset value.
+     - 97
    * - downlink jobs (C)
      - The complete write footprint and values of downlink jobs against the group functions
        (32 x 5 RZF with two planes, five layer slots padded to eight and a partial last group,
        8 x 1 ZF with a partial last group, 64 x 16 ZF with an all-zero group, 16 x 3 RZF), the
        status word, the downlink record layout, the cost per group at L = 1, 4, 8, 12 and 16 and
-       N = 8, and admission at the boundaries of the downlink cost.
-     - 29
+       N = 8, admission at the boundaries of the downlink cost with and without the retry term,
+       and a ZF job with three failing groups at RETRY_MAX 1 (one retried, two denied with zero
+       outputs, one retry charged).
+     - 35
    * - binary32 (Python)
      - ``fadd``, ``fsub`` and ``fmul`` against softfloatpy with tininess before rounding on
        40,000 random operand pairs per operator (cancellation, tininess and overflow boundaries)
@@ -260,7 +273,7 @@ block reset.
        group holds only block 272.
    * - ``descriptors``
      - One descriptor per field check, a misaligned output address, then 100 equal jobs in one
-       slot at a slot length of 2,000 cycles (90 accepted, 10 refused) and one job in the next
+       slot at a slot length of 2,000 cycles (13 accepted, 87 refused) and one job in the next
        slot.
 
 Accuracy
@@ -562,6 +575,18 @@ responses of its group's outputs. A DONE record and its group's outputs match th
 record of a group that did not run holds only its index, status and tag, and no byte outside the
 model's footprint is written.
 
+Cost monitor
+~~~~~~~~~~~~
+
+``sq_tb_cost_mon.sv`` counts every cycle in which the array issue slot is owned by an uplink
+command of the running job and charges it to the command's group, which may own at most the
+array cycles that the Admission section admits for it. The Gram passes of retries are charged to
+the job's retry allowance of ``min(RETRY_MAX, n)`` times the Gram term plus 16 cycles, and so are
+the cycles by which the pass after a retry overruns its group's bound, up to 16 per retry. The
+monitor fails when a group or the retry allowance is exceeded, when a job takes more retries than
+RETRY_MAX allows, and when the group bounds and the allowance do not add up to the cost computed
+by the job queue. It takes RETRY_MAX from the value with which the testbench costed the job.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -589,7 +614,8 @@ new stimulus.
        7 to 11, 12, 13, 14) of every posted job that passes the field checks.
      - mode x N, mode x L, N x L, G x partial last group
    * - ``cg_group``
-     - Mode and each record flag (RETRIED, SINGULAR, REF_FLOOR, LAYER_FLOOR, SINR_SAT) of every
+     - Mode and each record flag (RETRIED, SINGULAR, REF_FLOOR, LAYER_FLOOR, SINR_SAT,
+       RETRY_DENIED) of every
        group of a DONE job.
      - mode x RETRIED, RETRIED x SINGULAR, mode x REF_FLOOR
    * - ``cg_outcome``
@@ -647,7 +673,8 @@ once with ``+test=case_sinr_rtl`` on the case file it wrote, and takes that scri
 At the layout size D = 4 the array does not yet run every shape, so ``run.sh d4`` runs the tests
 whose jobs stay at N = 8 and L <= 2 (``smoke``, ``regs``, ``ul_symbols``, ``desc_invalid``,
 ``admission``, ``admission_slot``, ``reset_mid_job``, ``abort``, ``abort_prefetch``,
-``disable_prefetch`` and the five ``err_*`` tests) and ``d4_ul_64x8``, one 64 x 8 job of four
+``disable_prefetch``, the five ``err_*`` tests, ``ul_retry_allowance`` and ``retry_max_zero``)
+and ``d4_ul_64x8``, one 64 x 8 job of four
 groups, which is listed as a known issue until the array runs that shape. The testbench passes D to the tests, which then use N = 8 and L = 2
 where they use N = 16 and L = 4 at D = 16, and ``admission_slot`` leaves out its
 inversion-bound jobs.
@@ -676,7 +703,8 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
      - ID read in the first cycle after the initial reset, then every register and counter at
        reset, unmapped addresses, field widths, byte strobes, abort while idle, a second reset
        with CTRL written in its first cycle.
-     - Reset values, PSLVERR, read-back.
+     - Reset values, PSLVERR, read-back, RETRY_MAX at 8 after both resets and bits 31:9 reading
+       0.
    * - ``ul_full``
      - N = 64, L = 8, resource blocks 0 to 272, G = 1, S = 12, latency up to 200 cycles and no
        other backpressure.
@@ -720,7 +748,8 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
      - A job one cycle over 90% of the slot, a job exactly at 90%, the same slot again, a new
        slot, an INVALID job and a smaller job in a further slot.
      - REFUSED and accepted as computed by the testbench's own cost formula, which is also
-       compared with the model's.
+       compared with the model's. Both include the retry term of RETRY_MAX at reset, so the
+       search for a cost divisible by 9 runs over symbol counts 2 to 5.
    * - ``admission_slot``
      - SLOT_LEN set so that one array-bound job (8 x 1, 19 groups) costs two thirds of the limit.
        Two such jobs in one slot, a small job in the same slot, the same job in two further slots,
@@ -799,8 +828,8 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
    * - ``abort_retry``
      - ZF 16 x 4 over 24 groups, identical columns from group 4 on, abort as soon as CNT_RETRY
        moves, then a ZF job with a retry.
-     - Termination invariants, status ABORTED, ENABLE cleared, IDLE, RETRIED on every DONE group
-       from 4 on, the next job by scoreboard.
+     - Termination invariants, status ABORTED, ENABLE cleared, IDLE, RETRIED on DONE groups 4 to
+       11 and SINGULAR with RETRY_DENIED from group 12 on, the next job by scoreboard.
    * - ``err_record_unmapped``
      - 8 x 2 over 220 groups with DECERR on the record area from group 200 on, then a clean
        job.
@@ -859,8 +888,10 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
    * - ``dl_budget``
      - DL ZF 64 x 16 over 273 resource blocks with G = 4, S = 12 in one slot and S = 11 in the next,
        latency only.
-     - Costs as in the downlink cost table, S = 12 REFUSED, S = 11 by scoreboard with JOB_CYCLES
-       within SLOT_LEN. CNT_PRECODE cycles per resource element are printed.
+     - Costs as in the downlink cost table plus eight retries of 80 array and 1,200 inversion
+       cycles (171,168 array cycles at S = 12, 158,080 and 92,400 at S = 11), S = 12 REFUSED,
+       S = 11 by scoreboard with JOB_CYCLES within SLOT_LEN. CNT_PRECODE cycles per resource
+       element are printed.
    * - ``dl_reset_mid_job``
      - DL RZF 32 x 8 over 14 groups with S = 4 under random bus settings, reset after the fifth
        record with CTRL written in the first cycle out of reset, then a DL ZF job from a fresh
@@ -868,6 +899,25 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
        cycle, then a DL RZF job.
      - Writes only inside the footprint of the interrupted jobs, registers at reset, later jobs by
        scoreboard.
+   * - ``ul_retry_allowance``
+     - RETRY_MAX 2. A ZF job of twelve groups (16 x 4, or 8 x 2 at D = 4) with identical user
+       columns in groups 1, 4, 5, 8 and 10 and an all-zero group 3, an MMSE job, and a ZF job
+       with failing groups 0 and 2.
+     - Scoreboard, RETRIED on groups 1 and 4, SINGULAR and RETRY_DENIED with loading 0 and zero
+       outputs on groups 5, 8 and 10, REF_FLOOR and SINGULAR on group 3, RETRIED on both failing
+       groups of the last job, no other flag, status flags, CNT_RETRY advanced by four.
+   * - ``dl_retry_allowance``
+     - The same in the downlink (16 x 4 ZF, RZF, ZF).
+     - As ``ul_retry_allowance``.
+   * - ``retry_max_zero``
+     - RETRY_MAX 0 with two failing groups in an UL ZF job and a DL ZF job (the DL job at
+       D = 16 only). Then job A (24 groups, four failing) posted at RETRY_MAX 0, RETRY_MAX
+       written to 3 once STATUS.BUSY is read, and job B (eight groups, four failing) posted
+       after the write. Last, SLOT_LEN set so that a job fits without a retry: the job is posted
+       at RETRY_MAX 1 and again, in another slot, at RETRY_MAX 0.
+     - Scoreboard, every failing group denied at RETRY_MAX 0 and no retry counted, A with every
+       failing group denied and B with three retried and the fourth denied (CNT_RETRY advanced by
+       three), the job REFUSED at RETRY_MAX 1 and DONE at RETRY_MAX 0.
 
 Planned tests
 ~~~~~~~~~~~~~
