@@ -753,8 +753,9 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
    * - ``admission_slot``
      - SLOT_LEN set so that one array-bound job (8 x 1, 19 groups) costs two thirds of the limit.
        Two such jobs in one slot, a small job in the same slot, the same job in two further slots,
-       then the same pattern with an inversion-bound job (8 x 8), and an array-bound job in the
-       slot of an inversion-bound one.
+       then the same pattern with an inversion-bound job (8 x 8 over seven groups, so that its
+       eight retries keep its inversion cost near the array cost of the first), and an
+       array-bound job in the slot of an inversion-bound one.
      - Scoreboard. The second job of each slot is REFUSED, the small job and the others are
        accepted (the two sums are kept apart), as the model's admission gives.
    * - ``ul_backpressure``

@@ -665,8 +665,9 @@
       x_array = probe.expected_cost(x_inv);
       probe = ul_job(MODE_MMSE, 8, 1, 0, 1, 1, 4);
       small_array = probe.expected_cost(small_inv);
+      // Y keeps to seven groups, so its inversion cost with eight retries stays near X's array cost
       if (with_inversion) begin
-        probe   = ul_job(MODE_MMSE, 8, 8, 0, 9, 1, 1);
+        probe   = ul_job(MODE_MMSE, 8, 8, 0, 6, 1, 1);
         y_array = probe.expected_cost(y_inv);
       end
 
@@ -686,7 +687,7 @@
       for (int i = 0; i < count; i++) begin
         if (kinds[i] == "X") jobs.push_back(ul_job(MODE_MMSE, 8, 1, 0, x_last, 1, 4));
         else if (kinds[i] == "s") jobs.push_back(ul_job(MODE_MMSE, 8, 1, 0, 1, 1, 4));
-        else jobs.push_back(ul_job(MODE_MMSE, 8, 8, 0, 9, 1, 1));
+        else jobs.push_back(ul_job(MODE_MMSE, 8, 8, 0, 6, 1, 1));
         jobs[i].slot = slots[i];
         jobs[i].layout();
       end
