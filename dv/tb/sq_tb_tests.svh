@@ -912,7 +912,7 @@
       c_array = c.expected_cost(c_inv);
       pair = a_array + (b_array > c_array ? b_array : c_array);
       slot_len = 32'((pair * 10 + 8) / 9);
-      if (10 * (a_inv + b_inv + c_inv) > 9 * longint'(slot_len) ||
+      if (10 * (a_inv + (b_inv > c_inv ? b_inv : c_inv)) > 9 * longint'(slot_len) ||
           10 * (a_array + b_array + c_array) <= 9 * longint'(slot_len))
         fail($sformatf("%s: costs %0d, %0d and %0d do not fit SLOT_LEN %0d as intended", label, a_array,
                        b_array, c_array, slot_len));
