@@ -26,12 +26,12 @@ module sq_tb_cost_mon
 
   longint owned[MAX_GROUPS];
   longint admitted[MAX_GROUPS];
+  bit retried[MAX_GROUPS];
   longint retry_cycles;
   longint retry_allowance;
   int retries;
   int retries_allowed;
   array_cmd_t last_cmd;
-  bit last_retry;
   bit after_retry;
   int delay_left;
   longint job_total;
@@ -134,13 +134,13 @@ module sq_tb_cost_mon
         rtl_seen = 1'b0;
         retry_cycles = 0;
         retries = 0;
-        last_retry = 1'b0;
         after_retry = 1'b0;
         delay_left = 0;
         worst_use = 0.0;
         for (int g = 0; g < int'(MAX_GROUPS); g++) begin
           owned[g] = 0;
           admitted[g] = 0;
+          retried[g] = 1'b0;
           if (i_job.dir == DIR_UL && g < groups) begin
             admitted[g] = group_bound(i_job, g);
             job_total += admitted[g];
@@ -167,7 +167,8 @@ module sq_tb_cost_mon
         bit new_pass;
         new_pass = i_slot_cmd != last_cmd;
         if (i_slot_cmd.retry) begin
-          if (!last_retry || i_slot_cmd.group != last_cmd.group) retries++;
+          if (!retried[i_slot_cmd.group]) retries++;
+          retried[i_slot_cmd.group] = 1'b1;
           retry_cycles++;
           after_retry = 1'b1;
         end else begin
@@ -192,8 +193,7 @@ module sq_tb_cost_mon
             worst_use = real'(owned[g]) / real'(admitted[g]);
           end
         end
-        last_cmd   = i_slot_cmd;
-        last_retry = i_slot_cmd.retry;
+        last_cmd = i_slot_cmd;
       end
     end
   end

@@ -55,11 +55,3 @@ void sq_tb_model_cost(int dir, int antennas, int layers, int first, int last, in
   *array_cycles = array;
   *inv_cycles = inv;
 }
-
-void sq_tb_model_retry_cost(int dir, int antennas, int layers, unsigned long long *array_cycles,
-                            unsigned long long *inv_cycles) {
-  uint64_t array = 0, inv = 0;
-  sq_model_retry_cost(dir, antennas, layers, &array, &inv);
-  *array_cycles = array;
-  *inv_cycles = inv;
-}

@@ -371,13 +371,6 @@ package sq_tb_pkg;
     output longint unsigned array_cycles,
     output longint unsigned inv_cycles
   );
-  import "DPI-C" function void sq_tb_model_retry_cost(
-    input int dir,
-    input int antennas,
-    input int layers,
-    output longint unsigned array_cycles,
-    output longint unsigned inv_cycles
-  );
 
   export "DPI-C" function sq_tb_model_line;
   export "DPI-C" function sq_tb_model_write8;
