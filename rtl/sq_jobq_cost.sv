@@ -31,10 +31,10 @@ module sq_jobq_cost
   localparam int unsigned CHUNK_CYC_W = 10;
   localparam int unsigned SHAPES = 2 * 4 * NUM_L;
   localparam int unsigned Q = D / 2;
-  // A UL chunk is one detection pass of 2D elements. A DL chunk is 8 elements at D = 16 and one
-  // whole precoding window below it (4 elements, 8 at N = 8), which is then charged per group.
+  // A UL chunk is one detection pass of 2D elements, a DL chunk one whole precoding window (16
+  // elements at D = 16, 4 below it, twice that at N = 8), charged per group because a group whose
+  // next group's filter is late ends in a window of its own.
   localparam int unsigned UL_CHUNK_SHIFT = $clog2(D / 2);
-  localparam int unsigned DL_CHUNK_SHIFT = 1;
   localparam bit DL_FOLDED = D < 16;
   localparam int unsigned DL_GATE_CYCLES = 2 * (ARRAY_FLT_TAIL - 17);
 
@@ -90,6 +90,7 @@ module sq_jobq_cost
           end else if (!DL_FOLDED) begin
             cycles = (l > 8) ? n : max2(planes * l, 16);
             cycles += 2 * ((planes - 1) * l + 16);
+            cycles += int'(DL_GATE_CYCLES);
           end else begin
             // folded downlink: gram as the uplink up to 8 layers, two column halves above
             row_tiles = max2((l + 1) / 2, 1);
@@ -123,7 +124,7 @@ module sq_jobq_cost
           if (dir == 0) begin
             cycles = ((l <= int'(Q)) ? 1 : (l <= 2 * int'(Q)) ? 2 : 4) * 16 * planes;
           end else if (!DL_FOLDED) begin
-            cycles = (n >= 16) ? planes * 8 : 4;
+            cycles = planes * 16;
           end else begin
             cycles = planes * max2(4 * l, 16);
           end
@@ -162,7 +163,6 @@ module sq_jobq_cost
   logic [1:0] prb_span_low;
   logic [$clog2(SHAPES)-1:0] shape;
   logic [1:0] s1_chunk_shift_r;
-  logic [1:0] s1_chunk_pad_r;
   logic [GROUP_W-1:0] s1_groups_r;
   logic [GS_W-1:0] s1_gs_full_r;
   logic [GS_W-1:0] s1_gs_last_r;
@@ -274,13 +274,12 @@ module sq_jobq_cost
   assign shape = {i_job.dir, ant_class, i_job.layers};
 
   always_ff @(posedge i_clk) begin
-    s1_chunk_shift_r <= (i_job.dir == DIR_UL) ? 2'(UL_CHUNK_SHIFT) :
-        !DL_FOLDED ? 2'(DL_CHUNK_SHIFT) : (ant_class == 2'd0) ? 2'd1 : 2'd0;
-    // the last DL window of a job is issued whole even when only its first chunk holds elements
-    if (i_job.dir == DIR_UL || DL_FOLDED) begin
-      s1_chunk_pad_r <= 2'd0;
+    if (i_job.dir == DIR_UL) begin
+      s1_chunk_shift_r <= 2'(UL_CHUNK_SHIFT);
+    end else if (!DL_FOLDED) begin
+      s1_chunk_shift_r <= (ant_class == 2'd0) ? 2'd3 : 2'd2;
     end else begin
-      s1_chunk_pad_r <= (ant_class == 2'd0) ? 2'd3 : 2'd1;
+      s1_chunk_shift_r <= (ant_class == 2'd0) ? 2'd1 : 2'd0;
     end
     s1_groups_r <= i_job.groups;
     s1_gs_full_r <= GS_W'(i_job.symbols) << group_shift;
@@ -299,7 +298,7 @@ module sq_jobq_cost
   always_ff @(posedge i_clk) begin
     s2_groups_r <= s1_groups_r;
     s2_chunks_full_r <= (tri_full + chunk_round) >> s1_chunk_shift_r;
-    s2_chunks_last_r <= ((tri_last + chunk_round) >> s1_chunk_shift_r) + TRI_W'(s1_chunk_pad_r);
+    s2_chunks_last_r <= (tri_last + chunk_round) >> s1_chunk_shift_r;
     s2_chunk_cycles_r <= s1_chunk_cycles_r;
     s2_fixed_r <= s1_fixed_r;
     s2_inv_total_r <= COST_W'(s1_groups_r) * COST_W'(s1_inv_group_r);

@@ -163,19 +163,12 @@ static uint64_t dl_folded_cycles(uint64_t n, uint64_t l, uint64_t elements)
 
 int sq_model_dl_group_cost(int antennas, int layers, int elements, int last_group)
 {
-  uint64_t planes = antennas > 16 ? (uint64_t)antennas / 16 : 1;
-  uint64_t cycles;
-
+  (void)last_group;
   if (antennas < 8 || layers < 1 || elements < 1)
     return 0;
   if (array_dim != 16)
     return (int)dl_folded_cycles((uint64_t)antennas, (uint64_t)layers, (uint64_t)elements);
-
-  /* the job's last window is issued whole even when only its first chunk holds elements */
-  cycles = sq_model_dl_group_cycles(antennas, layers, (uint64_t)elements);
-  if (last_group)
-    cycles += antennas >= 16 ? planes * 8 : 3 * 4;
-  return (int)cycles;
+  return (int)sq_model_dl_group_cycles(antennas, layers, (uint64_t)elements);
 }
 
 static uint64_t inversion_cycles(uint64_t lay)

@@ -237,12 +237,15 @@ uint64_t sq_model_dl_gram_cycles(int antennas, int layers)
 uint64_t sq_model_dl_group_cycles(int antennas, int layers, uint64_t elements)
 {
   uint64_t planes = antennas > 16 ? (uint64_t)antennas / 16 : 1, lay = (uint64_t)layers;
-  uint64_t gram, filter, precode, slices = (elements + 7) / 8;
+  uint64_t gram, filter, precode, windows;
 
   gram = sq_model_dl_gram_cycles(antennas, layers);
   filter = 2 * ((planes - 1) * lay + 16);
-  precode = antennas >= 16 ? slices * planes * 8 : slices * 4;
-  return gram + filter + precode;
+  /* whole windows of 16 elements (32 at N = 8), each plane command 16 cycles */
+  windows = antennas >= 16 ? (elements + 15) / 16 : (elements + 31) / 32;
+  precode = windows * planes * 16;
+  /* filter-store gate after the write passes of the group and of the next group */
+  return gram + filter + precode + 20;
 }
 
 /* job */

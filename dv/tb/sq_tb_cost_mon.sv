@@ -62,8 +62,6 @@ module sq_tb_cost_mon
     input int layers
   );
 
-  // downlink groups are held to the model's cost on the layout size only
-  localparam bit CHECK_DL = D < 16;
 
   function automatic int max2(input int a, input int b);
     return (a > b) ? a : b;
@@ -171,11 +169,11 @@ module sq_tb_cost_mon
           retried[g] = 1'b0;
           if (g < groups) begin
             if (i_job.dir == DIR_UL) admitted[g] = group_bound(i_job, g);
-            else if (CHECK_DL) admitted[g] = dl_group_bound(i_job, g);
+            else admitted[g] = dl_group_bound(i_job, g);
             job_total += admitted[g];
           end
         end
-        job_open = i_job.dir == DIR_UL || CHECK_DL;
+        job_open = 1'b1;
 
         // every retry that RETRY_MAX allows the job, at its Gram pass and the 16-cycle drain wait
         if (job_open && i_retry_max == '1) begin

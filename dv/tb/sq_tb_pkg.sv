@@ -38,7 +38,7 @@ package sq_tb_pkg;
   localparam bit [31:0] RETRY_LOAD_RESET = 32'h3c00_0000;
   localparam bit [31:0] MMSE_FLOOR_RESET = 32'h3580_0000;
   localparam bit [31:0] REF_FLOOR_RESET = 32'h2f80_0000;
-  localparam bit [31:0] RETRY_MAX_RESET = 32'd8;
+  localparam bit [31:0] RETRY_MAX_RESET = 32'd511;
   localparam bit [31:0] RETRY_MAX_MASK = 32'h0000_01ff;
   localparam bit [31:0] CTRL_ENABLE = 32'h1;
   localparam bit [31:0] CTRL_ABORT = 32'h2;
