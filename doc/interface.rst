@@ -536,8 +536,9 @@ delivered as after a second failure, with zero outputs and the flags SINGULAR an
 reference floor is never inverted and does not count. The grant does not depend on the order in
 which the engine finishes its inversions. CNT_RETRY counts granted retries only. At the reset
 value of RETRY_MAX every failing group is retried. A smaller value lets larger jobs fit at the
-cost of RETRY_DENIED groups beyond the allowance. Consecutive accepted
-jobs with the same slot number share a slot: their costs add up. A job with a different slot
+cost of RETRY_DENIED groups beyond the allowance.
+
+Consecutive accepted jobs with the same slot number share a slot: their costs add up. A job with a different slot
 number than the previous accepted job starts a new sum, and so does the first job after reset. A
 job is refused (status REFUSED, no records) when either sum including the job would exceed
 ``9 * SLOT_LEN / 10``, that is when ``10 * sum > 9 * SLOT_LEN``. A refused job does not add to the
@@ -547,26 +548,26 @@ sums. An INVALID job leaves the sums unchanged.
    :header-rows: 1
    :widths: 46 10 22 22
 
-   * - Job, 273 resource blocks
+   * - Job, 273 resource blocks, RETRY_MAX at reset
      - D
      - Array cycles
      - Inversion cycles
    * - UL 64 x 8, G = 1, S = 12
      - 16
-     - 108,654
-     - 43,680
+     - 121,758
+     - 87,360
    * - UL 64 x 8, G = 1, S = 12
      - 4
-     - 1,415,232
-     - 43,680
+     - 1,506,960
+     - 87,360
    * - DL 64 x 16, G = 2, S = 11
      - 16
-     - 170,496
-     - 164,400
+     - 188,548
+     - 328,800
    * - DL 64 x 16, G = 4, S = 12
      - 16
-     - 170,528
-     - 82,800
+     - 177,396
+     - 165,600
 
 Downlink cost
 ~~~~~~~~~~~~~
@@ -575,14 +576,13 @@ A downlink group uses the array for one Gram pass, two filter passes (the norm p
 pass of the numerics chapter) and its precoding passes. The cost of each phase depends on the
 array dimension D of the build.
 
-At D = 16 these passes take the following array cycles per group on a stall-free stream, and the
-admission cost counts the same figures.
+At D = 16 the array cycles of group ``g`` are the sum of these terms:
 
 .. list-table::
    :header-rows: 1
    :widths: 22 39 39
 
-   * - Phase
+   * - Term
      - N >= 16
      - N = 8
    * - Gram
@@ -592,17 +592,21 @@ admission cost counts the same figures.
      - ``2 * ((P - 1) * L + 16)``
      - ``32``
    * - Precoding
-     - ``ceil(E_g / 8) * P * 8``
-     - ``ceil(E_g / 8) * 4``
+     - ``ceil(E_g / 16) * P * 16``
+     - ``ceil(E_g / 32) * 16``
+   * - Gate allowance
+     - ``20``
+     - ``20``
 
 A pass that follows a precoding pass waits for that pass's drain of 16 cycles. The first plane of
-a filter pass therefore lasts 16 cycles, and a Gram pass lasts at least 16 cycles. Both filter
-passes and the Gram pass of a group normally follow precoding passes, so the cost counts the wait
-for every group. Precoding is issued in windows of two chunks of eight elements at N >= 16 and four
-at N = 8, and consecutive groups share windows, so only the last window of a job can be partly
-empty. It still takes the cycles of a whole window, so the last group of a job is charged one more
-chunk at N >= 16 (``P * 8`` cycles) and three more at N = 8 (12 cycles). At D = 16 the downlink
-terms therefore bound the array cycles of a whole job, not of each group.
+a filter pass therefore lasts 16 cycles, and a Gram pass lasts at least 16 cycles, so the Gram and
+filter terms include that wait. Precoding is issued in windows of 16 elements at N >= 16 and 32
+at N = 8, one command of 16 cycles per plane, and a command counts for the group named in it. A
+window that straddles two groups counts for the first, so a group starts at most
+``ceil(E_g / 16)`` windows (``ceil(E_g / 32)`` at N = 8). A window straddles only when the next
+group's filter is already written, and a group whose next group is late, after a retry for
+example, ends in a window of its own, which the per-group term covers. The gate allowance covers
+the filter-store gate, as at D = 4 below.
 
 At D = 4 every downlink pass is folded (array chapter, Downlink at D = 4), and the cost of a group
 is an upper bound of the array cycles that the group's own commands occupy, including every cycle
@@ -643,36 +647,60 @@ group's commands read its own slot and that of the next group. The inversion cyc
 the uplink formula for the same L at both array sizes.
 
 At D = 16 and N = 64, L = 16 and 273 resource blocks, a group of G = 1 and S = 12 costs 64 + 128
-+ 576 = 768 array cycles and 1,200 inversion cycles, and the job adds 32 cycles for its last
-window. With SLOT_LEN at its reset value the limit is 165,888 cycles, and the largest accepted
-jobs are the following.
++ 576 + 20 = 788 array cycles and 1,200 inversion cycles, and each retry the job may take adds 80
+array cycles and 1,200 inversion cycles. With SLOT_LEN at its reset value the limit is 165,888
+cycles, and the largest accepted jobs are the following, at the reset value of RETRY_MAX (every
+group may retry) and at RETRY_MAX = 0.
 
 .. list-table::
    :header-rows: 1
 
    * - G
+     - RETRY_MAX
      - Largest accepted job
      - Array cycles
      - Inversion cycles
      - Smallest refused job
    * - 1
+     - 511
+     - 69 groups, any S
+     - 68,724 at S = 14
+     - 165,600
+     - 70 groups (168,000 inversion cycles)
+   * - 2
+     - 511
+     - 138 blocks, any S
+     - 112,884 at S = 14
+     - 165,600
+     - 139 blocks (168,000 inversion cycles)
+   * - 4
+     - 511
+     - 273 blocks, S = 11
+     - 164,340
+     - 165,600
+     - S = 12 (177,396 array cycles)
+   * - 1
+     - 0
      - 138 groups, any S
-     - 119,264 at S = 14
+     - 126,408 at S = 14
      - 165,600
      - 139 groups (166,800 inversion cycles)
    * - 2
+     - 0
      - 273 blocks, S = 10
-     - 157,376
+     - 160,116
      - 164,400
-     - S = 11 (170,496 array cycles)
+     - S = 11 (177,588 array cycles)
    * - 4
+     - 0
      - 273 blocks, S = 11
-     - 157,440
+     - 158,820
      - 82,800
-     - S = 12 (170,528 array cycles)
+     - S = 12 (171,876 array cycles)
 
 At D = 4 the same group (N = 64, L = 16, G = 1, S = 12) costs 1,024 (Gram) + 2,050 (filter) +
-36 x 256 = 9,216 (precoding) + 20 = 12,310 array cycles, so at most 13 such groups fit the limit.
+36 x 256 = 9,216 (precoding) + 20 = 12,310 array cycles, so at most 13 such groups fit the limit
+without retries and 12 at the reset value of RETRY_MAX.
 A group of N = 8, L = 1, G = 1 and S = 1 costs 4 + 4 + 2 x 16 + 20 = 60 array cycles.
 
 Status codes
