@@ -303,12 +303,12 @@
       jobs[0].slot = 1;
       jobs[1].slot = 2;
       dl_layout(jobs);
-      // the table's figures plus the eight retries of RETRY_MAX at reset, 80 and 1,200 cycles each
-      if (jobs[1].expected_cost(inv) != 157440 + 640 || inv != 82800 + 9600)
-        fail($sformatf("S = 11 costs %0d array and %0d inversion cycles, expected 158,080 and 92,400",
+      // the figures of the Downlink cost table, a retry of 80 and 1,200 cycles for each group
+      if (jobs[1].expected_cost(inv) != 164340 || inv != 165600)
+        fail($sformatf("S = 11 costs %0d array and %0d inversion cycles, expected 164,340 and 165,600",
                        jobs[1].expected_cost(inv), inv));
-      if (jobs[0].expected_cost(inv) != 170528 + 640)
-        fail($sformatf("S = 12 costs %0d array cycles, expected 171,168", jobs[0].expected_cost(inv)));
+      if (jobs[0].expected_cost(inv) != 177396)
+        fail($sformatf("S = 12 costs %0d array cycles, expected 177,396", jobs[0].expected_cost(inv)));
       foreach (phase_counters[i]) read_reg(phase_counters[i], phase_start[i]);
       read_reg(REG_CNT_PRECODE, precode_start);
       run_batch(jobs, "largest accepted 64 x 16 job at G = 4");

@@ -297,30 +297,31 @@ static void test_record_layout(void)
   expect(ok, "downlink record layout");
 }
 
-/* every job here may take min(8, groups) retries of one Gram pass, 16 cycles and one inversion */
+/* every job here may take a retry per group of one Gram pass, 16 cycles and one inversion; at
+   D = 16 precoding is charged in whole windows of 16 elements (32 at N = 8) per group */
 static void test_cost(void)
 {
   uint64_t array, inv;
 
   sq_model_reset();
   sq_model_cost(1, 64, 16, 0, 272, 1, 12, &array, &inv);
-  expect(array == 273ull * 768 + 32 + 8 * (64 + 16) && inv == 281ull * 1200,
-         "cost 64x16 G1 S12 is 768 and 1200 per group plus the last window and eight retries");
+  expect(array == 273ull * (64 + 128 + 9 * 64 + 20) + 273ull * (64 + 16) && inv == 546ull * 1200,
+         "cost 64x16 G1 S12 is 788 and 1200 per group and a retry per group");
   sq_model_cost(1, 64, 4, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 2 * (3 * 4 + 16) + 2 * 4 * 8 + 32 + (16 + 16) && inv == 2 * 80, "cost 64x4 one block one symbol");
+  expect(array == 16 + 2 * (3 * 4 + 16) + 4 * 16 + 20 + (16 + 16) && inv == 2 * 80, "cost 64x4 one block one symbol");
   sq_model_cost(1, 64, 1, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 2 * (3 + 16) + 2 * 4 * 8 + 32 + (16 + 16) && inv == 2 * 20, "cost 64x1 one block one symbol");
+  expect(array == 16 + 2 * (3 + 16) + 4 * 16 + 20 + (16 + 16) && inv == 2 * 20, "cost 64x1 one block one symbol");
   sq_model_cost(1, 64, 8, 0, 0, 1, 1, &array, &inv);
-  expect(array == 32 + 2 * (24 + 16) + 2 * 4 * 8 + 32 + (32 + 16) && inv == 2 * 160, "cost 64x8 Gram above the drain");
+  expect(array == 32 + 2 * (24 + 16) + 4 * 16 + 20 + (32 + 16) && inv == 2 * 160, "cost 64x8 Gram above the drain");
   sq_model_cost(1, 32, 12, 0, 0, 1, 1, &array, &inv);
-  expect(array == 32 + 2 * (12 + 16) + 2 * 2 * 8 + 16 + (32 + 16) && inv == 2 * ((75 * 1728 + 255) / 256),
+  expect(array == 32 + 2 * (12 + 16) + 2 * 16 + 20 + (32 + 16) && inv == 2 * ((75 * 1728 + 255) / 256),
          "cost 32x12 Gram of N");
   sq_model_cost(1, 8, 8, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 32 + 2 * 4 + 12 + (16 + 16) && inv == 2 * 160, "cost 8x8 square");
+  expect(array == 16 + 32 + 16 + 20 + (16 + 16) && inv == 2 * 160, "cost 8x8 square");
   sq_model_cost(1, 8, 2, 0, 0, 1, 7, &array, &inv);
-  expect(array == 16 + 32 + 11 * 4 + 12 + (16 + 16), "cost 8x2 seven symbols");
+  expect(array == 16 + 32 + 3 * 16 + 20 + (16 + 16), "cost 8x2 seven symbols");
   sq_model_cost(1, 16, 16, 0, 4, 2, 3, &array, &inv);
-  expect(array == 2 * (16 + 32 + 9 * 8) + (16 + 32 + 5 * 8) + 8 + 3 * (16 + 16) && inv == 6 * 1200,
+  expect(array == 2 * (16 + 32 + 5 * 16 + 20) + (16 + 32 + 3 * 16 + 20) + 3 * (16 + 16) && inv == 6 * 1200,
          "cost 16x16 partial group");
 
   /* layout size: folded passes, no charge for the last window */
@@ -339,8 +340,8 @@ static void test_cost(void)
   sq_model_cost(1, 16, 16, 0, 4, 2, 3, &array, &inv);
   expect(array >= 2 * (256 + 514 + 18 * 64 + 20) + (256 + 514 + 9 * 64 + 20), "job cost at D = 4 holds its groups");
   sq_model_set_array_dim(16);
-  expect(sq_model_dl_group_cost(64, 16, 144, 1) == 768 + 32 && sq_model_dl_group_cost(64, 16, 144, 0) == 768,
-         "group cost at D = 16 with and without the last window");
+  expect(sq_model_dl_group_cost(64, 16, 144, 1) == 788 && sq_model_dl_group_cost(64, 16, 144, 0) == 788,
+         "group cost at D = 16 the same for the last group");
 }
 
 static uint32_t admit(int group_size, int symbols, int last, uint32_t retry_max, sq_model_result_t *res)
@@ -363,34 +364,32 @@ static void test_boundaries(void)
   sq_model_result_t res;
   uint32_t code;
 
-  /* with RETRY_MAX at its reset value, eight retries of 80 array and 1,200 inversion cycles */
-  code = admit(1, 14, 129, 8, &res);
-  expect(code == SQ_STATUS_DONE && res.groups == 130 && res.inv_cycles == 165600 &&
-             res.array_cycles == 130 * 864 + 32 + 8 * 80,
-         "admission 64x16 G1 130 groups S14 accepted");
-  code = admit(1, 1, 130, 8, &res);
-  expect(code == SQ_STATUS_REFUSED && res.inv_cycles == 166800, "admission 64x16 G1 131 groups refused");
-  code = admit(2, 10, 272, 8, &res);
-  expect(code == SQ_STATUS_REFUSED && res.array_cycles == 157344 + 32 + 640 && res.inv_cycles == 174000,
-         "admission 64x16 G2 S10 refused on inversion cycles");
-  code = admit(4, 11, 272, 8, &res);
-  expect(code == SQ_STATUS_DONE && res.groups == 69 && res.array_cycles == 157408 + 32 + 640 &&
-             res.inv_cycles == 92400,
+  /* with RETRY_MAX at its reset value every group may retry, 80 array and 1,200 inversion cycles */
+  code = admit(1, 14, 68, 511, &res);
+  expect(code == SQ_STATUS_DONE && res.groups == 69 && res.inv_cycles == 165600 &&
+             res.array_cycles == 69 * (64 + 128 + 11 * 64 + 20) + 69 * 80,
+         "admission 64x16 G1 69 groups S14 accepted");
+  code = admit(1, 1, 69, 511, &res);
+  expect(code == SQ_STATUS_REFUSED && res.inv_cycles == 168000, "admission 64x16 G1 70 groups refused");
+  code = admit(2, 10, 272, 511, &res);
+  expect(code == SQ_STATUS_REFUSED && res.inv_cycles == 328800, "admission 64x16 G2 S10 refused on inversion cycles");
+  code = admit(4, 11, 272, 511, &res);
+  expect(code == SQ_STATUS_DONE && res.groups == 69 && res.array_cycles == 164340 && res.inv_cycles == 165600,
          "admission 64x16 G4 S11 accepted");
-  code = admit(4, 12, 272, 8, &res);
-  expect(code == SQ_STATUS_REFUSED && res.array_cycles == 170496 + 32 + 640, "admission 64x16 G4 S12 refused");
+  code = admit(4, 12, 272, 511, &res);
+  expect(code == SQ_STATUS_REFUSED && res.array_cycles == 177396, "admission 64x16 G4 S12 refused");
 
   /* without retries the boundaries of the groups alone */
   code = admit(1, 14, 137, 0, &res);
-  expect(code == SQ_STATUS_DONE && res.groups == 138 && res.inv_cycles == 165600 && res.array_cycles == 119232 + 32,
+  expect(code == SQ_STATUS_DONE && res.groups == 138 && res.inv_cycles == 165600 && res.array_cycles == 126408,
          "admission 64x16 G1 138 groups S14 accepted without retries");
   code = admit(1, 1, 138, 0, &res);
   expect(code == SQ_STATUS_REFUSED && res.inv_cycles == 166800, "admission 64x16 G1 139 groups refused without retries");
   code = admit(2, 10, 272, 0, &res);
-  expect(code == SQ_STATUS_DONE && res.groups == 137 && res.array_cycles == 157344 + 32 && res.inv_cycles == 164400,
+  expect(code == SQ_STATUS_DONE && res.groups == 137 && res.array_cycles == 160116 && res.inv_cycles == 164400,
          "admission 64x16 G2 S10 accepted without retries");
   code = admit(2, 11, 272, 0, &res);
-  expect(code == SQ_STATUS_REFUSED && res.array_cycles == 170464 + 32, "admission 64x16 G2 S11 refused without retries");
+  expect(code == SQ_STATUS_REFUSED && res.array_cycles == 177588, "admission 64x16 G2 S11 refused without retries");
   sq_model_reset();
 }
 

@@ -220,7 +220,7 @@ static void test_cost(void)
 {
   uint64_t array, inv;
 
-  /* RETRY_MAX at reset charges min(8, groups) retries of Gram + 16 array and one inversion */
+  /* RETRY_MAX at reset charges every group a retry of Gram + 16 array and one inversion */
   sq_model_reset();
   sq_model_retry_cost(0, 64, 8, &array, &inv);
   expect(array == 32 + 16 && inv == 160, "retry cost uplink 64x8");
@@ -229,17 +229,21 @@ static void test_cost(void)
   sq_model_retry_cost(1, 8, 2, &array, &inv);
   expect(array == 16 + 16 && inv == 40, "retry cost downlink 8x2");
   sq_model_cost(0, 64, 8, 0, 272, 1, 12, &array, &inv);
-  expect(array == 273 * (32 + 40 + 5 * 64 + 2 * 3) + 8 * 48 && inv == 43680 + 8 * 160,
+  expect(array == 273 * (32 + 40 + 5 * 64 + 2 * 3) + 273 * 48 && inv == 2 * 43680,
          "cost uplink 64x8 273 PRB G1 S12");
   expect(10 * array < 9 * SQ_SLOT_LEN_RESET, "cost uplink reference job under 90% of the slot");
   sq_model_cost(1, 64, 16, 0, 272, 1, 9, &array, &inv);
-  expect(inv == 327600 + 8 * 1200, "cost downlink 64x16 G1 inversion");
+  expect(inv == 2 * 327600, "cost downlink 64x16 G1 inversion");
   sq_model_cost(1, 64, 16, 0, 272, 2, 11, &array, &inv);
-  expect(array == 170464 + 32 + 8 * 80 && inv == 164400 + 8 * 1200, "cost downlink 64x16 G2 S11");
+  /* whole windows of 16 elements per group and the 20-cycle gate allowance */
+  expect(array == 136 * (64 + 128 + 17 * 64 + 20) + (64 + 128 + 9 * 64 + 20) + 137 * 80 &&
+             inv == 2 * 164400,
+         "cost downlink 64x16 G2 S11");
   sq_model_cost(1, 64, 16, 0, 272, 4, 11, &array, &inv);
-  expect(array == 157408 + 32 + 8 * 80 && inv == 82800 + 8 * 1200, "cost downlink 64x16 G4 S11");
+  expect(array == 68 * (64 + 128 + 33 * 64 + 20) + (64 + 128 + 9 * 64 + 20) + 69 * 80 && inv == 2 * 82800,
+         "cost downlink 64x16 G4 S11");
   sq_model_cost(1, 64, 16, 0, 272, 4, 12, &array, &inv);
-  expect(array == 170496 + 32 + 8 * 80, "cost downlink 64x16 G4 S12");
+  expect(array == 68 * (64 + 128 + 36 * 64 + 20) + (64 + 128 + 9 * 64 + 20) + 69 * 80, "cost downlink 64x16 G4 S12");
   sq_model_cost(0, 8, 8, 0, 0, 1, 1, &array, &inv);
   expect(array == 8 + 8 + 2 * 27 + 16 + (8 + 16) && inv == 2 * 160, "cost uplink 8x8 one element row");
   sq_model_cost(0, 32, 3, 10, 14, 2, 3, &array, &inv);
@@ -247,7 +251,7 @@ static void test_cost(void)
              inv == 3 * 60 + 3 * 60,
          "cost uplink partial group");
   sq_model_cost(1, 16, 9, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 32 + 2 * 8 + 8 + (16 + 16) && inv == 2 * 285, "cost downlink 16x9");
+  expect(array == 16 + 32 + 16 + 20 + (16 + 16) && inv == 2 * 285, "cost downlink 16x9");
 
   /* RETRY_MAX 0 leaves the groups alone, and only bits 8:0 count */
   sq_model_set_retry_max(0);
@@ -262,7 +266,7 @@ static void test_cost(void)
   expect(inv == 3 * 60 + 3 * 60, "cost retries capped at the group count");
   sq_model_reset();
   sq_model_cost(0, 64, 8, 0, 272, 1, 12, &array, &inv);
-  expect(inv == 43680 + 8 * 160, "cost RETRY_MAX back to 8 after reset");
+  expect(inv == 2 * 43680, "cost RETRY_MAX back to 511 after reset");
 
   /* layout size: four row tiles of the Gram, eight filter folds, four detection folds */
   sq_model_set_array_dim(4);
@@ -271,7 +275,7 @@ static void test_cost(void)
   sq_model_cost(0, 8, 2, 0, 0, 1, 1, &array, &inv);
   expect(array == 4 + 2 + 2 * 27 + 2 * 16 + (4 + 16) && inv == 2 * 40, "cost uplink 8x2 at D = 4");
   sq_model_cost(1, 64, 16, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 * (64 + 128 + 2 * 4 * 8 + 32) + 16 * 64 + 16, "cost downlink retry at D = 4");
+  expect(array == 1024 + 2050 + 3 * 4 * 64 + 20 + (1024 + 16), "cost downlink retry at D = 4");
   sq_model_set_array_dim(16);
 }
 
@@ -317,7 +321,7 @@ static void test_admission(void)
   expect(code == SQ_STATUS_REFUSED, "admission downlink 64x16 G2 S11 refused (171136 cycles)");
   job.symbols = 10;
   code = status_code(&job, &res, &rc);
-  expect(rc == 0 && code == SQ_STATUS_REFUSED && res.inv_cycles == 164400 + 8 * 1200,
+  expect(rc == 0 && code == SQ_STATUS_REFUSED && res.inv_cycles == 2 * 164400,
          "admission downlink 64x16 G2 S10 refused on the inversions of its retries");
   sq_model_set_retry_max(0);
   code = status_code(&job, &res, &rc);
@@ -539,7 +543,7 @@ static void test_full_slot(void)
   sq_model_reset();
   rc = sq_model_run_job(&reset_regs, &full, DESC_ADDR, &res);
   expect(rc == 0 && (res.status_word & 0xff) == SQ_STATUS_DONE && res.groups == 273 &&
-             res.array_cycles == 108654 + 8 * 48 && res.inv_cycles == 43680 + 8 * 160,
+             res.array_cycles == 108654 + 273 * 48 && res.inv_cycles == 2 * 43680,
          "full uplink slot 64x8 273 groups 12 symbols");
   expect(hashed.writes == 12ull * 273 * 12 * 8 * 4 + 273 * 128 + 4 && hashed.outside == 0,
          "full uplink slot write count");
@@ -667,7 +671,7 @@ static void test_retry_allowance(void)
            "retry granted: record of the group function");
   }
 
-  /* only bits 8:0 of the register count, and a reset restores 8 */
+  /* only bits 8:0 of the register count, and a reset restores 511 */
   sq_model_reset();
   sq_model_set_retry_max(0x600);
   rc = run(&reset_regs, &job, &res);
@@ -677,8 +681,8 @@ static void test_retry_allowance(void)
   sq_model_reset();
   rc = run(&reset_regs, &job, &res);
   retry_flags(flags, &retried, &denied);
-  expect(rc == 0 && retried == 5 && denied == 0 && res.inv_cycles == base_inv + 8 * retry_inv,
-         "retry allowance 8 after reset");
+  expect(rc == 0 && retried == 5 && denied == 0 && res.inv_cycles == base_inv + 10 * retry_inv,
+         "retry allowance 511 after reset");
 }
 
 int main(void)
