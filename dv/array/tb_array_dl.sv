@@ -752,9 +752,10 @@ module tb_array_dl;
     return 2 * ((planes - 1) * sh.layers + 16);
   endfunction
 
+  // whole windows of 16 elements (32 at N = 8) per group, and the filter-store gate
   function automatic int adm_precode(int count);
     if (D != 16) return adm4_precode(count) + ADM4_GATE;
-    return (sh.ants == 8) ? (count + 7) / 8 * 4 : (count + 7) / 8 * planes * 8;
+    return ((sh.ants == 8) ? (count + 31) / 32 * 16 : (count + 15) / 16 * planes * 16) + ADM4_GATE;
   endfunction
 
   task automatic run_shape(shape_t s);
@@ -810,15 +811,11 @@ module tb_array_dl;
     pre_cycles = cycles_phase[PH_PRECODE] - base_phase[PH_PRECODE];
     pre_adm = 0;
     for (int g = 0; g < s.groups; g++) pre_adm += adm_precode(elems[g]);
-    // at D = 16 the last window of a job is charged whole, at D = 4 every group is bounded alone
-    if (D == 16) pre_adm += (sh.ants == 8) ? 3 * 4 : planes * 8;
-    if (D != 16) begin
-      for (int g = 0; g < s.groups; g++) begin
-        int bound;
-        bound = adm_gram() + adm_filter() + adm_precode(elems[g]);
-        check(owned_group[g] <= bound, $sformatf(
-              "group %0d owns %0d array cycles, admitted %0d", g, owned_group[g], bound));
-      end
+    for (int g = 0; g < s.groups; g++) begin
+      int bound;
+      bound = adm_gram() + adm_filter() + adm_precode(elems[g]);
+      check(owned_group[g] <= bound, $sformatf(
+            "group %0d owns %0d array cycles, admitted %0d", g, owned_group[g], bound));
     end
     $display(
         "shape %s: gram %0d cycles for %0d passes (admitted %0d each), filter %0d for %0d (admitted %0d per pair), precode %0d for %0d commands (admitted %0d)",
