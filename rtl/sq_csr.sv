@@ -84,6 +84,7 @@ module sq_csr
   word_t retry_load_r;
   word_t mmse_floor_r;
   word_t ref_floor_r;
+  logic [RETRY_MAX_W-1:0] retry_max_r;
   word_t last_tag_r;
   word_t last_status_r;
   logic [ERR_CODE_W-1:0] err_code_r;
@@ -134,6 +135,7 @@ module sq_csr
       REG_RETRY_LOAD[APB_ADDR_W-1:2]: read_value = retry_load_r;
       REG_MMSE_FLOOR[APB_ADDR_W-1:2]: read_value = mmse_floor_r;
       REG_REF_FLOOR[APB_ADDR_W-1:2]: read_value = ref_floor_r;
+      REG_RETRY_MAX[APB_ADDR_W-1:2]: read_value[RETRY_MAX_W-1:0] = retry_max_r;
       REG_LAST_TAG[APB_ADDR_W-1:2]: read_value = last_tag_r;
       REG_LAST_STATUS[APB_ADDR_W-1:2]: read_value = last_status_r;
       REG_ERR_CODE[APB_ADDR_W-1:2]: read_value[ERR_CODE_W-1:0] = err_code_r;
@@ -214,6 +216,7 @@ module sq_csr
       retry_load_r <= RETRY_LOAD_RESET;
       mmse_floor_r <= MMSE_FLOOR_RESET;
       ref_floor_r <= REF_FLOOR_RESET;
+      retry_max_r <= RETRY_MAX_RESET;
     end else begin
       enable_r <= enable_nxt;
       abort_r <= abort_nxt;
@@ -233,6 +236,7 @@ module sq_csr
           REG_RETRY_LOAD[APB_ADDR_W-1:2]: retry_load_r <= write_value;
           REG_MMSE_FLOOR[APB_ADDR_W-1:2]: mmse_floor_r <= write_value;
           REG_REF_FLOOR[APB_ADDR_W-1:2]: ref_floor_r <= write_value;
+          REG_RETRY_MAX[APB_ADDR_W-1:2]: retry_max_r <= write_value[RETRY_MAX_W-1:0];
           default: begin
           end
         endcase
@@ -308,6 +312,7 @@ module sq_csr
     o_cfg.retry_load = retry_load_r;
     o_cfg.mmse_floor = mmse_floor_r;
     o_cfg.ref_floor = ref_floor_r;
+    o_cfg.retry_max = retry_max_r;
   end
 
   assign o_abort = abort_r;

@@ -25,6 +25,7 @@ package sq_pkg;
   localparam int unsigned SLOT_ID_W = 8;
   localparam int unsigned EPOCH_W = 4;
   localparam int unsigned TAG_W = 32;
+  localparam int unsigned RETRY_MAX_W = 9;
 
   // bus widths
   localparam int unsigned ADDR_W = 64;
@@ -130,6 +131,7 @@ package sq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RETRY_LOAD = 12'h030;
   localparam logic [APB_ADDR_W-1:0] REG_MMSE_FLOOR = 12'h034;
   localparam logic [APB_ADDR_W-1:0] REG_REF_FLOOR = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_RETRY_MAX = 12'h03c;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_TAG = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_STATUS = 12'h044;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_CODE = 12'h048;
@@ -144,6 +146,7 @@ package sq_pkg;
   localparam logic [31:0] RETRY_LOAD_RESET = 32'h3c00_0000;
   localparam logic [31:0] MMSE_FLOOR_RESET = 32'h3580_0000;
   localparam logic [31:0] REF_FLOOR_RESET = 32'h2f80_0000;
+  localparam logic [RETRY_MAX_W-1:0] RETRY_MAX_RESET = 9'd8;
 
   localparam int unsigned CTRL_ENABLE_BIT = 0;
   localparam int unsigned CTRL_ABORT_BIT = 1;
@@ -207,6 +210,7 @@ package sq_pkg;
   localparam int unsigned RF_REF_FLOOR = 2;
   localparam int unsigned RF_LAYER_FLOOR = 3;
   localparam int unsigned RF_SINR_SAT = 4;
+  localparam int unsigned RF_RETRY_DENIED = 5;
   localparam int unsigned RF_W = 8;
 
   typedef struct packed {
@@ -236,6 +240,7 @@ package sq_pkg;
     logic [GROUP_W-1:0] groups;
     logic [SYM_W-1:0] symbols;
     logic [SLOT_ID_W-1:0] slot;
+    logic [RETRY_MAX_W-1:0] retry_max;
     logic [FP_W-1:0] noise;
     logic [TAG_W-1:0] tag;
     logic [ADDR_W-1:0] desc_addr;
@@ -259,6 +264,7 @@ package sq_pkg;
     logic [FP_W-1:0] retry_load;
     logic [FP_W-1:0] mmse_floor;
     logic [FP_W-1:0] ref_floor;
+    logic [RETRY_MAX_W-1:0] retry_max;
   } cfg_t;
 
   typedef struct packed {

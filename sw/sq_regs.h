@@ -17,6 +17,7 @@
 #define SQ_REG_RETRY_LOAD 0x030u
 #define SQ_REG_MMSE_FLOOR 0x034u
 #define SQ_REG_REF_FLOOR 0x038u
+#define SQ_REG_RETRY_MAX 0x03cu
 #define SQ_REG_LAST_TAG 0x040u
 #define SQ_REG_LAST_STATUS 0x044u
 #define SQ_REG_ERR_CODE 0x048u
@@ -49,6 +50,7 @@
 #define SQ_RETRY_LOAD_RESET 0x3c000000u
 #define SQ_MMSE_FLOOR_RESET 0x35800000u
 #define SQ_REF_FLOOR_RESET 0x2f800000u
+#define SQ_RETRY_MAX_RESET 8u
 
 /* CTRL */
 #define SQ_CTRL_ENABLE_SHIFT 0u
@@ -79,6 +81,9 @@
 #define SQ_RING_SIZE_MAX 15u
 #define SQ_RING_HEAD_MASK 0x0000ffffu
 #define SQ_RING_TAIL_MASK 0x0000ffffu
+
+/* RETRY_MAX */
+#define SQ_RETRY_MAX_MASK 0x000001ffu
 
 /* ERR_CODE */
 #define SQ_ERR_CHAN_SHIFT 0u
@@ -178,6 +183,7 @@
 #define SQ_FLAG_REF_FLOOR 0x04u
 #define SQ_FLAG_LAYER_FLOOR 0x08u
 #define SQ_FLAG_SINR_SAT 0x10u
+#define SQ_FLAG_RETRY_DENIED 0x20u
 
 /* group record layout, byte offsets */
 #define SQ_REC_BYTES 128u
