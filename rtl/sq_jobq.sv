@@ -211,6 +211,7 @@ module sq_jobq
       .i_valid(check_start),
       .i_desc(rd_data),
       .i_desc_addr(fetch_addr_r),
+      .i_retry_max(i_cfg.retry_max),
       .o_valid(check_valid),
       .o_job(check_job),
       .o_cause(check_cause)

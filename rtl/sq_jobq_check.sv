@@ -7,6 +7,7 @@ module sq_jobq_check
     input logic i_valid,
     input logic [8*DESC_BYTES-1:0] i_desc,
     input logic [ADDR_W-1:0] i_desc_addr,
+    input logic [RETRY_MAX_W-1:0] i_retry_max,
 
     output logic o_valid,
     output job_t o_job,
@@ -162,6 +163,7 @@ module sq_jobq_check
       job_r.groups <= groups;
       job_r.symbols <= ctrl.symbols;
       job_r.slot <= ctrl.slot;
+      job_r.retry_max <= i_retry_max;
       job_r.noise <= noise;
       job_r.tag <= i_desc[8*OFS_TAG+:TAG_W];
       job_r.desc_addr <= i_desc_addr;

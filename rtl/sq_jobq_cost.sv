@@ -35,10 +35,13 @@ module sq_jobq_cost
   localparam int unsigned UL_CHUNK_SHIFT = $clog2(D / 2);
   localparam int unsigned DL_CHUNK_SHIFT = 1;
   localparam int unsigned DL_SCALE = (16 / D) * (16 / D);
+  // a retry Gram pass can wait for the 16-beat drain of the pass before it
+  localparam int unsigned RETRY_DRAIN = 16;
 
   typedef logic [NUM_L-1:0][INV_CYC_W-1:0] inv_table_t;
   typedef logic [SHAPES-1:0][GF_W-1:0] fixed_table_t;
   typedef logic [SHAPES-1:0][CHUNK_CYC_W-1:0] chunk_table_t;
+  typedef logic [SHAPES-1:0][GF_W-1:0] retry_table_t;
 
   function automatic int max2(input int a, input int b);
     return (a > b) ? a : b;
@@ -135,7 +138,52 @@ module sq_jobq_cost
     return table_value;
   endfunction
 
+  // Gram term of one group, as in the fixed table
+  function automatic int gram_cycles(input int dir, input int n, input int l);
+    int ants;
+    int planes;
+    int row_tiles;
+    int gram_folds;
+    int reduce;
+    int words;
+    int window;
+    int layer_tiles;
+    int drain_left;
+    int cycles;
+    ants = min2(n, int'(PLANE_ANT));
+    planes = n / ants;
+    if (dir == 0) begin
+      row_tiles = max2((l + int'(Q) - 1) / int'(Q), 1);
+      gram_folds = (l > int'(Q)) ? row_tiles : 1;
+      reduce = (l > int'(Q)) ? ants : ants / 4;
+      words = (n == 8) ? (l + 1) / 2 : l;
+      window = max2(max2(l, 4), reduce + max2(words - 4, 0));
+      layer_tiles = (l <= int'(Q)) ? 1 : (l <= 2 * int'(Q)) ? 2 : 4;
+      drain_left = max2(min2(l, int'(Q)) - 1, int'(D) / layer_tiles - 1 - (16 - ants));
+      cycles = gram_folds * planes * window + max2(0, drain_left + 1 - planes * window);
+    end else begin
+      cycles = ((l > 8) ? n : max2(planes * l, 16)) * int'(DL_SCALE);
+    end
+    return cycles;
+  endfunction
+
+  // array cycles of one retry
+  function automatic retry_table_t retry_table();
+    retry_table_t table_value;
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int ant_class = 0; ant_class < 4; ant_class++) begin
+        for (int l = 0; l < int'(NUM_L); l++) begin
+          int cycles;
+          cycles = gram_cycles(dir, 8 << ant_class, l) + int'(RETRY_DRAIN);
+          table_value[dir*4*NUM_L+ant_class*NUM_L+l] = GF_W'(min2(cycles, (1 << GF_W) - 1));
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
   localparam inv_table_t INV_CYCLES = inv_table();
+  localparam retry_table_t RETRY_CYCLES = retry_table();
   localparam fixed_table_t FIXED_CYCLES = fixed_table();
   localparam chunk_table_t CHUNK_CYCLES = chunk_table();
 
@@ -156,6 +204,8 @@ module sq_jobq_cost
   logic [CHUNK_CYC_W-1:0] s1_chunk_cycles_r;
   logic [INV_CYC_W-1:0] s1_inv_group_r;
   logic [SLOT_ID_W-1:0] s1_slot_r;
+  logic [RETRY_MAX_W-1:0] s1_retries_r;
+  logic [GF_W-1:0] s1_retry_cycles_r;
 
   // stage 2: element chunks, inversion total
   logic [TRI_W-1:0] tri_full;
@@ -167,6 +217,8 @@ module sq_jobq_cost
   logic [CHUNK_CYC_W-1:0] s2_chunk_cycles_r;
   logic [GF_W-1:0] s2_fixed_r;
   logic [COST_W-1:0] s2_inv_total_r;
+  logic [COST_W-1:0] s2_retry_array_r;
+  logic [COST_W-1:0] s2_retry_inv_r;
 
   // stage 3: apply cycles
   logic [APPLY_W-1:0] s3_apply_full_r;
@@ -174,17 +226,20 @@ module sq_jobq_cost
   logic [GF_W-1:0] s3_gram_filter_r;
   logic [GROUP_W-1:0] s3_groups_r;
   logic [COST_W-1:0] s3_inv_total_r;
+  logic [COST_W-1:0] s3_retry_array_r;
 
   // stage 4: cycles per group
   logic [APPLY_W-1:0] s4_group_full_r;
   logic [APPLY_W-1:0] s4_group_last_r;
   logic [GROUP_W-1:0] s4_full_groups_r;
   logic [COST_W-1:0] s4_inv_total_r;
+  logic [COST_W-1:0] s4_retry_array_r;
 
   // stages 5 and 6: job totals
   logic [COST_W-1:0] s5_full_total_r;
   logic [APPLY_W-1:0] s5_group_last_r;
   logic [COST_W-1:0] s5_inv_total_r;
+  logic [COST_W-1:0] s5_retry_array_r;
   logic [COST_W-1:0] s6_array_total_r;
   logic [COST_W-1:0] s6_inv_total_r;
 
@@ -276,6 +331,13 @@ module sq_jobq_cost
     s1_slot_r <= i_job.slot;
   end
 
+  // a job takes at most min(RETRY_MAX, n) retries
+  always_ff @(posedge i_clk) begin
+    s1_retries_r <= (GROUP_W'(i_job.retry_max) < i_job.groups) ? i_job.retry_max :
+        RETRY_MAX_W'(i_job.groups);
+    s1_retry_cycles_r <= RETRY_CYCLES[shape];
+  end
+
   // stage 2: E = 12 G S, so a chunk of 4 << shift elements is ceil(3 G S >> shift)
   assign tri_full = TRI_W'(s1_gs_full_r) + (TRI_W'(s1_gs_full_r) << 1);
   assign tri_last = TRI_W'(s1_gs_last_r) + (TRI_W'(s1_gs_last_r) << 1);
@@ -288,6 +350,8 @@ module sq_jobq_cost
     s2_chunk_cycles_r <= s1_chunk_cycles_r;
     s2_fixed_r <= s1_fixed_r;
     s2_inv_total_r <= COST_W'(s1_groups_r) * COST_W'(s1_inv_group_r);
+    s2_retry_array_r <= COST_W'(s1_retries_r) * COST_W'(s1_retry_cycles_r);
+    s2_retry_inv_r <= COST_W'(s1_retries_r) * COST_W'(s1_inv_group_r);
   end
 
   // stage 3
@@ -296,7 +360,8 @@ module sq_jobq_cost
     s3_apply_last_r <= APPLY_W'(s2_chunks_last_r) * APPLY_W'(s2_chunk_cycles_r);
     s3_gram_filter_r <= s2_fixed_r;
     s3_groups_r <= s2_groups_r;
-    s3_inv_total_r <= s2_inv_total_r;
+    s3_inv_total_r <= s2_inv_total_r + s2_retry_inv_r;
+    s3_retry_array_r <= s2_retry_array_r;
   end
 
   // stage 4
@@ -305,6 +370,7 @@ module sq_jobq_cost
     s4_group_last_r  <= s3_apply_last_r + APPLY_W'(s3_gram_filter_r);
     s4_full_groups_r <= s3_groups_r - GROUP_W'(1);
     s4_inv_total_r   <= s3_inv_total_r;
+    s4_retry_array_r <= s3_retry_array_r;
   end
 
   // stages 5 and 6: every group but the last is full
@@ -312,7 +378,8 @@ module sq_jobq_cost
     s5_full_total_r  <= COST_W'(s4_full_groups_r) * COST_W'(s4_group_full_r);
     s5_group_last_r  <= s4_group_last_r;
     s5_inv_total_r   <= s4_inv_total_r;
-    s6_array_total_r <= s5_full_total_r + COST_W'(s5_group_last_r);
+    s5_retry_array_r <= s4_retry_array_r;
+    s6_array_total_r <= s5_full_total_r + COST_W'(s5_group_last_r) + s5_retry_array_r;
     s6_inv_total_r   <= s5_inv_total_r;
   end
 
@@ -397,6 +464,12 @@ module sq_jobq_cost
   sums_never_over_budget :
   assert property (@(posedge i_clk) !i_rst_n || sums_within_limit)
   else $error("sq_jobq_cost: admitted sums exceed nine tenths of the slot");
+
+  retries_within_allowance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[0] |-> s1_retries_r <= i_job.retry_max && GROUP_W'(s1_retries_r) <= i_job.groups
+      && (s1_retries_r == i_job.retry_max || GROUP_W'(s1_retries_r) == i_job.groups))
+  else $error("sq_jobq_cost: retry count is not min(RETRY_MAX, groups)");
 `endif
 
 `ifdef FORMAL
