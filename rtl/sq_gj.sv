@@ -8,9 +8,10 @@ module sq_gj
     input logic i_rst_n,
     input logic i_term,
     // verilator lint_off UNUSEDSIGNAL
-    // only the direction is read, to route the read-out
+    // only the direction and the retry allowance are read
     input job_t i_job,
     // verilator lint_on UNUSEDSIGNAL
+    input logic i_job_start,
 
     // loading
     input logic i_mat_valid,
@@ -95,6 +96,7 @@ module sq_gj
   logic [GJ_SLOTS-1:0] pivot_fail;
   logic [GJ_SLOTS-1:0] inv_valid;
   logic [GJ_SLOTS-1:0] retry_grant;
+  logic [GJ_SLOTS-1:0] decide;
   logic [GJ_SLOTS-1:0] read_start;
   logic [GJ_SLOTS-1:0] read_end;
 
@@ -161,6 +163,16 @@ module sq_gj
   logic [MAT_SLOT_W-1:0] retry_pick_index;
   logic retry_take;
 
+  // first outcomes in tag order
+  logic [GTAG_W-1:0] first_tag_r;
+  logic [GJ_SLOTS-1:0] counted_r;
+  logic [GJ_SLOTS-1:0] first_ready;
+  logic [MAT_SLOT_W-1:0] first_pick;
+  logic first_take;
+  logic first_failed;
+  logic allow;
+  logic [RETRY_MAX_W-1:0] grants_r;
+
   // retirement
   logic [GTAG_W-1:0] next_tag_r;
   logic tag_sync_r;
@@ -204,6 +216,8 @@ module sq_gj
         .i_pivot_fail(pivot_fail[slot]),
         .i_inv_valid(inv_valid[slot]),
         .i_inv(inv),
+        .i_decide(decide[slot]),
+        .i_allow(allow),
         .i_retry_grant(retry_grant[slot]),
         .i_read_start(read_start[slot]),
         .i_read_end(read_end[slot]),
@@ -235,6 +249,7 @@ module sq_gj
     assign pivot_fail[slot] = fail_valid && (fail_slot == MAT_SLOT_W'(slot));
     assign inv_valid[slot] = inv_any && (inv_slot == MAT_SLOT_W'(slot));
     assign retry_grant[slot] = retry_take && (retry_slot_r == MAT_SLOT_W'(slot));
+    assign decide[slot] = first_take && first_failed && (first_pick == MAT_SLOT_W'(slot));
     assign read_start[slot] = retire_start && (retire_pick == MAT_SLOT_W'(slot));
     assign read_end[slot] = rd_done && (rd_slot == MAT_SLOT_W'(slot));
 
@@ -488,6 +503,54 @@ module sq_gj
       .o_inv(inv)
   );
 
+  // retry allowance, decided in tag order
+
+  // Failed first inversions finish out of tag order, so a failure is decided only when the
+  // pointer reaches its tag, which it does once every earlier tag has its first outcome.
+  always_comb begin
+    first_pick = '0;
+    for (int unsigned slot = 0; slot < GJ_SLOTS; slot++) begin
+      first_ready[slot] = tag_sync_r && !counted_r[slot] && !slot_hdr[slot].retry &&
+          ((slot_state[slot] == SLOT_DONE) || (slot_state[slot] == SLOT_FAIL)) &&
+          (slot_hdr[slot].tag == first_tag_r);
+      if (first_ready[slot]) begin
+        first_pick = MAT_SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign first_take = (first_ready != '0) && !i_term;
+  assign first_failed = slot_state[first_pick] == SLOT_FAIL;
+  assign allow = grants_r < i_job.retry_max;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      first_tag_r <= '0;
+      counted_r   <= '0;
+    end else begin
+      if (mat_accept && engine_empty) begin
+        first_tag_r <= i_mat.tag;
+      end else if (first_take) begin
+        first_tag_r <= first_tag_r + 1'b1;
+      end
+      for (int unsigned slot = 0; slot < GJ_SLOTS; slot++) begin
+        if (hdr_valid[slot] && !i_mat.retry) begin
+          counted_r[slot] <= 1'b0;
+        end else if (first_take && (first_pick == MAT_SLOT_W'(slot))) begin
+          counted_r[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term || i_job_start) begin
+      grants_r <= '0;
+    end else if (first_take && first_failed && allow) begin
+      grants_r <= grants_r + 1'b1;
+    end
+  end
+
   // retry request, held until accepted
 
   sq_gj_rr #(
@@ -527,7 +590,7 @@ module sq_gj
   always_comb begin
     retire_pick = '0;
     for (int unsigned slot = 0; slot < GJ_SLOTS; slot++) begin
-      retire_ready[slot] = tag_sync_r && (slot_state[slot] == SLOT_DONE) &&
+      retire_ready[slot] = tag_sync_r && counted_r[slot] && (slot_state[slot] == SLOT_DONE) &&
           (slot_hdr[slot].tag == next_tag_r);
       if (retire_ready[slot]) begin
         retire_pick = MAT_SLOT_W'(slot);
@@ -594,6 +657,10 @@ module sq_gj
   assign o_idle = engine_empty;
 
   // tag order helpers, kept for the formal proof
+  logic outcome_valid_r;
+  logic [GTAG_W-1:0] outcome_tag_r;
+  logic [RETRY_MAX_W-1:0] retries_taken_r;
+  logic outcome_skipped;
   logic order_valid_r;
   logic [GTAG_W-1:0] order_tag_r;
   logic hdr_order_valid_r;
@@ -622,10 +689,43 @@ module sq_gj
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      outcome_valid_r <= 1'b0;
+      outcome_tag_r   <= '0;
+    end else if (mat_accept && engine_empty) begin
+      outcome_valid_r <= 1'b0;
+    end else if (first_take) begin
+      outcome_valid_r <= 1'b1;
+      outcome_tag_r   <= slot_hdr[first_pick].tag;
+    end
+  end
+
+  // every first attempt not yet counted is at the pointer or after it
+  always_comb begin
+    outcome_skipped = 1'b0;
+    for (int unsigned slot = 0; slot < GJ_SLOTS; slot++) begin
+      if (!slot_free[slot] && !slot_hdr[slot].retry && !counted_r[slot] && tag_sync_r &&
+          (GTAG_W'(slot_hdr[slot].tag - first_tag_r) >= GTAG_W'(GJ_SLOTS))) begin
+        outcome_skipped = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term || i_job_start) begin
+      retries_taken_r <= '0;
+    end else if (retry_take) begin
+      retries_taken_r <= retries_taken_r + 1'b1;
+    end
+  end
+
 `ifdef FORMAL
   formal_retire_in_tag_order :
   assert property (@(posedge i_clk) !(i_rst_n && retire_start && order_valid_r) ||
                    (retire_tag == order_tag_r + 1'b1));
+  formal_grants_within_allowance :
+  assert property (@(posedge i_clk) !i_rst_n || i_job_start || (grants_r <= i_job.retry_max));
 `endif
 
 `ifndef SYNTHESIS
@@ -637,6 +737,28 @@ module sq_gj
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
     retire_start && order_valid_r |-> retire_tag == order_tag_r + 1'b1)
   else $error("sq_gj retirement out of tag order");
+  outcome_in_tag_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+    first_take && outcome_valid_r |-> slot_hdr[first_pick].tag == outcome_tag_r + 1'b1)
+  else $error("sq_gj first outcome taken out of tag order");
+  outcome_one_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(first_ready))
+  else $error("sq_gj two slots hold the tag of the next first outcome");
+  retire_after_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+    retire_start |-> counted_r[retire_pick])
+  else $error("sq_gj retirement ahead of the first-outcome pointer");
+  grants_within_allowance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term || i_job_start)
+    grants_r <= i_job.retry_max)
+  else $error("sq_gj more retries granted than the job allows");
+  outcome_none_skipped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term) !outcome_skipped)
+  else $error("sq_gj first-outcome pointer passed a tag that was not decided");
+  retries_within_grants :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term || i_job_start)
+    retries_taken_r <= grants_r)
+  else $error("sq_gj retry request without a grant");
   retire_one_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_ready))
   else $error("sq_gj two finished slots hold the retiring tag");

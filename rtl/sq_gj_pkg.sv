@@ -21,7 +21,8 @@ package sq_gj_pkg;
     SLOT_FAIL   = 4'd6,
     SLOT_RELOAD = 4'd7,
     SLOT_DONE   = 4'd8,
-    SLOT_READ   = 4'd9
+    SLOT_READ   = 4'd9,
+    SLOT_RETRY  = 4'd10
   } gj_slot_state_e;
 
   // the sign bit takes no part in the test

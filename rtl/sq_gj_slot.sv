@@ -36,6 +36,8 @@ module sq_gj_slot
     input logic [CPLX_FP_W-1:0] i_inv,
 
     // retry and read-out
+    input logic i_decide,
+    input logic i_allow,
     input logic i_retry_grant,
     input logic i_read_start,
     input logic i_read_end,
@@ -221,6 +223,14 @@ module sq_gj_slot
         end
       end
       SLOT_FAIL: begin
+        if (i_decide && i_allow) begin
+          state_nxt = SLOT_RETRY;
+        end else if (i_decide) begin
+          state_nxt = SLOT_DONE;
+          zero_nxt  = 1'b1;
+        end
+      end
+      SLOT_RETRY: begin
         if (i_retry_grant) begin
           state_nxt = SLOT_RELOAD;
         end
@@ -311,7 +321,7 @@ module sq_gj_slot
   assign o_pivot_req = (state_r == SLOT_PIVOT);
   assign o_pivot_mag = best_mag_r;
   assign o_pivot_value = best_value_r;
-  assign o_retry_req = (state_r == SLOT_FAIL);
+  assign o_retry_req = (state_r == SLOT_RETRY);
   assign o_perm = perm_r;
   assign o_invperm = invperm_r;
   assign o_pivrow = pivrow_r;
@@ -340,6 +350,14 @@ module sq_gj_slot
   grant_only_on_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term) i_issue_grant |-> o_issue_req)
   else $error("sq_gj_slot issue grant without request");
+  decide_only_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+    i_decide |-> (state_r == SLOT_FAIL) && !hdr_r.retry)
+  else $error("sq_gj_slot retry decided for a slot without a failed first inversion");
+  retry_grant_only_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+    i_retry_grant |-> state_r == SLOT_RETRY)
+  else $error("sq_gj_slot retry accepted without an allowance");
   inflight_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
     !(i_retire && (inflight_r == '0)) && !(inflight_r == '1))

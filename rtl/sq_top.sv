@@ -560,6 +560,7 @@ module sq_top
       .i_rst_n(i_rst_n),
       .i_term(term),
       .i_job(job),
+      .i_job_start(job_start),
       .i_mat_valid(mat_valid),
       .i_mat(mat),
       .o_mat_ready(mat_ready),
