@@ -102,6 +102,7 @@ module sq_post_record
   logic [SMP_DATA_W-1:0] rec_beat0_r;
   logic [SMP_DATA_W-1:0] rec_beat1_r;
   logic [RF_W-1:0] rec_flags_r;
+  logic [RF_W-1:0] entry_flags;
   logic rec_term_r;
   logic rec_latch;
   logic rec_beats_done;
@@ -162,6 +163,14 @@ module sq_post_record
     end
   end
 
+  // Only a group denied its retry is singular with RETRIED and REF_FLOOR both clear, so its flag
+  // is derived here instead of being carried through the factor unit and the downlink table.
+  always_comb begin
+    entry_flags = i_entry_flags;
+    entry_flags[RF_RETRY_DENIED] = i_entry_flags[RF_SINGULAR] && !i_entry_flags[RF_RETRIED]
+        && !i_entry_flags[RF_REF_FLOOR];
+  end
+
   // record images
   always_ff @(posedge i_clk) begin
     if (start_term_record) begin
@@ -173,7 +182,7 @@ module sq_post_record
       rec_term_r <= 1'b1;
     end else if (rec_state_r == REC_HOLD) begin
       rec_beat0_r <= '0;
-      rec_beat0_r[31:0] <= {i_entry_flags, 8'(ST_DONE), 16'(next_group_r)};
+      rec_beat0_r[31:0] <= {entry_flags, 8'(ST_DONE), 16'(next_group_r)};
       rec_beat0_r[63:32] <= i_entry_lambda;
       rec_beat0_r[95:64] <= i_job.tag;
       rec_beat0_r[111:96] <= i_entry_floor_mask;
@@ -188,7 +197,7 @@ module sq_post_record
           rec_beat1_r[layer*FP_W+:FP_W] <= sinr_r[layer];
         end
       end
-      rec_flags_r <= i_entry_flags;
+      rec_flags_r <= entry_flags;
       rec_term_r  <= 1'b0;
     end
   end
@@ -426,6 +435,10 @@ module sq_post_record
       o_wr_beat
   ))
   else $error("sq_post_record: write beat changed while waiting");
+  denied_only_singular :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rec_flags_r[RF_RETRY_DENIED] |-> rec_flags_r[RF_SINGULAR] && !rec_flags_r[RF_RETRIED])
+  else $error("sq_post_record: retry denied on a group that is not singular");
   record_beats_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rec_state_r == REC_SEND |-> req_is_record_r || acc_count_r != '0 || req_valid_r)
