@@ -36,9 +36,9 @@ def to_gram(matrix):
     return re, im
 
 
-def rank_deficient(rng, n, antennas=16):
+def rank_deficient(rng, n, antennas=16, pair=(0, 1)):
     h = rng.standard_normal((antennas, n)) + 1j * rng.standard_normal((antennas, n))
-    h[:, 1] = h[:, 0]
+    h[:, pair[1]] = h[:, pair[0]]
     return to_gram(h.conj().T @ h / antennas)
 
 
@@ -177,6 +177,25 @@ def mixed_set(rng, count, singular_at):
     return cases
 
 
+def allowance_set(rng):
+    # Identical last columns fail at the last step, identical first columns at step 1, so the
+    # small matrices after a large one fail before it.
+    cases = CaseFile()
+    plan = [(16, "late"), (3, "early"), (4, "ok"), (6, "floor"), (3, "early"), (16, "late"),
+            (2, "early"), (5, "early"), (8, "ok"), (12, "late"), (4, "early"), (3, "ok")]
+    for n, kind in plan:
+        if kind == "ok":
+            cases.add(*hermitian_pd(rng, n, 100.0, 1.0))
+        elif kind == "floor":
+            zero = np.zeros((n, n), dtype=np.float32)
+            cases.add(zero, zero.copy(), singular=True)
+        else:
+            pair = (n - 2, n - 1) if kind == "late" else (0, 1)
+            re, im = rank_deficient(rng, n, pair=pair)
+            cases.add(re, im, retry=loaded(re, im))
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", type=Path, required=True)
@@ -192,6 +211,7 @@ def main():
         "directed": directed_set(np.random.default_rng(1207)),
         "singular_batch": batch_set(np.random.default_rng(1205), 8, 24, singular_at=(10,)),
         "mixed": mixed_set(np.random.default_rng(1206), 40, singular_at=(13, 27)),
+        "allowance": allowance_set(np.random.default_rng(1208)),
     }
     for name, cases in sets.items():
         cases.write(args.out / f"{name}.txt")

@@ -94,6 +94,9 @@ if [ "$sweep" -eq 0 ]; then
   run directed_reversed "$cases/directed.txt" +reverse_rows=1
   run singular_batch "$cases/singular_batch.txt" +retry_delay=20
   run stall "$cases/mixed.txt" +post_stall=40 +cvt_stall=40 +elem_gap=20 +retry_delay=10 +seed=3
+  run allowance "$cases/allowance.txt" +retry_delay=5
+  run allowance_stall "$cases/allowance.txt" +retry_max=3 +post_stall=40 +cvt_stall=40 \
+    +elem_gap=20 +retry_delay=10 +seed=8
   run term "$cases/mixed.txt" +post_stall=10 +seed=4
   run term_at_free "$cases/mixed.txt" +seed=6
   run reset "$cases/mixed.txt" +cvt_stall=10 +seed=5

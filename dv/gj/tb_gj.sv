@@ -3,6 +3,7 @@ module tb_gj #(
 );
 
   import sq_pkg::*;
+  import sq_gj_pkg::*;
 
   localparam int unsigned MAX_MATS = 1040;
   localparam int unsigned MAX_WORDS = 2 * 16 * 16;
@@ -21,6 +22,8 @@ module tb_gj #(
   logic clk = 1'b0;
   logic rst_n;
   logic term;
+  job_t job;
+  logic job_start;
   logic mat_valid;
   gj_mat_t mat;
   logic mat_ready;
@@ -49,6 +52,8 @@ module tb_gj #(
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_term(term),
+      .i_job(job),
+      .i_job_start(job_start),
       .i_mat_valid(mat_valid),
       .i_mat(mat),
       .o_mat_ready(mat_ready),
@@ -86,7 +91,14 @@ module tb_gj #(
   int unsigned expect_value[MAX_MATS][MAX_WORDS];
   int expect_retry[MAX_MATS];
   int expect_singular[MAX_MATS];
+  int first_fail[MAX_MATS];
   int model_missing;
+
+  // retry allowance of the running job, by position in the job
+  int retry_max;
+  int denied[MAX_MATS];
+  int fail_tags[$];
+  logic [7:0] fail_seen;
 
   // run state
   string test_name;
@@ -186,6 +198,7 @@ module tb_gj #(
     for (int m = 0; m < count; m++) begin
       expect_retry[m] = 0;
       expect_singular[m] = 0;
+      first_fail[m] = 0;
       for (int w = 0; w < int'(MAX_WORDS); w++) begin
         expect_value[m][w] = 0;
       end
@@ -200,6 +213,7 @@ module tb_gj #(
         continue;
       end
       expect_retry[m] = 1;
+      first_fail[m] = 1;
       if (has_retry[m] == 0) begin
         $display("FAIL case %0d fails its pivot test and has no retry matrix", m);
         failed++;
@@ -231,6 +245,31 @@ module tb_gj #(
   function automatic int chance(input int pct);
     return int'($urandom_range(99, 0)) < pct;
   endfunction
+
+  // Start of a job, with the grants the allowance gives: the first retry_max matrices of the job
+  // whose first inversion fails are retried, in job order, the later ones are denied.
+  task automatic start_job(input int first, input int last);
+    int fails;
+    fails = 0;
+    for (int m = first; m <= last; m++) begin
+      denied[m] = 0;
+      if (first_fail[case_of(m)] != 0) begin
+        denied[m] = fails >= retry_max;
+        fails++;
+      end
+    end
+    job = '0;
+    job.dir = DIR_UL;
+    job.retry_max = RETRY_MAX_W'(retry_max);
+    fail_tags.delete();
+    job_start <= 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        job_start <= 1'b0;
+      end
+    join_none
+  endtask
 
   // loading, in the role of the conversion unit
   task automatic send_matrix(input int m, input int slot, input bit is_retry);
@@ -308,6 +347,9 @@ module tb_gj #(
     int row;
     int col;
     logic [CPLX_FP_W-1:0] want;
+    bit want_retried;
+    bit want_singular;
+    int unsigned want_lambda;
     if (pos >= order.size()) begin
       check(1'b0, $sformatf("pass %0d element with no matrix due", pass));
       return;
@@ -318,12 +360,21 @@ module tb_gj #(
     row = elem_index / n;
     col = elem_index % n;
     want = {expect_value[c][2*elem_index+1], expect_value[c][2*elem_index]};
+    want_retried = expect_retry[c] != 0;
+    want_singular = expect_singular[c] != 0;
+    want_lambda = want_retried ? retry_lambda[c] : lambda[c];
+    if (denied[m] != 0) begin
+      want = '0;
+      want_retried = 1'b0;
+      want_singular = 1'b1;
+      want_lambda = lambda[c];
+    end
     if (got.tag != GTAG_W'(m - job_first) || got.group != GROUP_W'(m - job_first) ||
         got.dim != MAT_DIM_W'(n) || got.epoch != EPOCH_W'(m) || int'(got.row) != row ||
         int'(got.col) != col || got.row_last != (col == n - 1) ||
-        got.last != (elem_index == n * n - 1) || got.retried != (expect_retry[c] != 0) ||
-        got.singular != (expect_singular[c] != 0) || got.ref_floor != (hdr_singular[c] != 0) ||
-        got.lambda != ((expect_retry[c] != 0) ? retry_lambda[c] : lambda[c])) begin
+        got.last != (elem_index == n * n - 1) || got.retried != want_retried ||
+        got.singular != want_singular || got.ref_floor != (hdr_singular[c] != 0) ||
+        got.lambda != want_lambda) begin
       mat_errors[m]++;
       if (printed < 10) begin
         printed++;
@@ -376,6 +427,9 @@ module tb_gj #(
         if (retry.group != GROUP_W'(slot_mat[retry.mat_slot] - job_first)) begin
           check(1'b0, $sformatf("retry for slot %0d names group %0d", retry.mat_slot, retry.group));
         end
+        if (denied[slot_mat[retry.mat_slot]] != 0) begin
+          check(1'b0, $sformatf("retry requested for group %0d beyond the allowance", retry.group));
+        end
         retry_queue.push_back(int'(retry.mat_slot));
       end
       if (mat_free_valid) begin
@@ -404,6 +458,16 @@ module tb_gj #(
     retry_ready <= (retry_delay_max == 0) ? 1'b1 : chance(100 / (retry_delay_max + 1));
   end
 
+  // tags in the order their first inversions fail, read from the slots
+  always @(posedge clk) begin
+    for (int slot = 0; slot < 8; slot++) begin
+      if (rst_n && !term && dut.slot_state[slot] == SLOT_FAIL && !fail_seen[slot]) begin
+        fail_tags.push_back(int'(dut.slot_hdr[slot].tag));
+      end
+      fail_seen[slot] <= rst_n && dut.slot_state[slot] == SLOT_FAIL;
+    end
+  end
+
   task automatic reset_run_state();
     free_slots.delete();
     for (int slot = 0; slot < 8; slot++) begin
@@ -428,6 +492,7 @@ module tb_gj #(
     job_first = first;
     job_last  = last;
     reset_run_state();
+    start_job(first, last);
     last_progress = cycle;
     fork
       drive_job();
@@ -460,7 +525,7 @@ module tb_gj #(
                    mat_errors[m], mat_done[m]);
         end
       end
-      expected_retries += expect_retry[case_of(m)];
+      if (denied[m] == 0) expected_retries += expect_retry[case_of(m)];
       check(mat_done[m] != 0 && mat_errors[m] == 0, $sformatf("matrix %0d bit-exact", m));
     end
     check(retries_seen == expected_retries, $sformatf(
@@ -512,6 +577,7 @@ module tb_gj #(
     job_first  = 0;
     job_last   = count - 1;
     reset_run_state();
+    start_job(job_first, job_last);
     fork
       drive_job();
     join_none
@@ -553,6 +619,7 @@ module tb_gj #(
     job_last = count - 1;
     reset_run_state();
     rst_n <= 1'b1;
+    start_job(job_first, job_last);
     fork
       drive_job();
     join_none
@@ -574,12 +641,49 @@ module tb_gj #(
     check(retired_before >= stop_after, "flush came after the first retirements");
   endtask
 
+  // one job per allowance, with failures that finish out of tag order
+  task automatic run_allowance();
+    int allowances[5] = '{0, 1, 3, 8, 511};
+    int failures;
+    bit unordered;
+    failures = 0;
+    for (int m = 0; m < count; m++) failures += first_fail[m];
+    foreach (allowances[i]) begin
+      int granted;
+      retry_max = allowances[i];
+      run_job(0, count - 1);
+      score_job(0, count - 1);
+      granted = 0;
+      for (int m = 0; m < count; m++) begin
+        if (first_fail[m] != 0 && denied[m] == 0) granted++;
+      end
+      check(retries_seen == granted && granted == ((failures < retry_max) ? failures : retry_max),
+            $sformatf("allowance %0d: %0d retries, %0d failures", retry_max, retries_seen, failures));
+      unordered = 1'b0;
+      for (int a = 0; a < fail_tags.size(); a++) begin
+        for (int b = a + 1; b < fail_tags.size(); b++) begin
+          if (fail_tags[a] > fail_tags[b]) unordered = 1'b1;
+        end
+      end
+      check(fail_tags.size() == failures, $sformatf(
+            "allowance %0d: %0d first failures seen, %0d expected", retry_max, fail_tags.size(),
+            failures));
+      check(unordered, $sformatf("allowance %0d: first failures came in tag order %p", retry_max,
+                                 fail_tags));
+      $display("%s: allowance %0d, %0d of %0d failing groups retried, failures in the order %p",
+               test_name, retry_max, granted, failures, fail_tags);
+    end
+  endtask
+
   initial begin
     string cases;
     string out_path;
     int seed;
     rst_n = 1'b0;
     term = 1'b0;
+    job = '0;
+    job_start = 1'b0;
+    fail_seen = '0;
     mat_valid = 1'b0;
     elem_valid = 1'b0;
     mat = '0;
@@ -608,6 +712,8 @@ module tb_gj #(
     void'($value$plusargs("cvt_stall=%d", cvt_stall_pct));
     void'($value$plusargs("elem_gap=%d", elem_gap_pct));
     void'($value$plusargs("retry_delay=%d", retry_delay_max));
+    retry_max = 8;
+    void'($value$plusargs("retry_max=%d", retry_max));
     repeat_count = 1;
     reverse_rows = 0;
     void'($value$plusargs("reverse_rows=%d", reverse_rows));
@@ -627,6 +733,7 @@ module tb_gj #(
       "term": run_interrupted(1'b0, 1'b0);
       "term_at_free": run_interrupted(1'b0, 1'b1);
       "reset": run_interrupted(1'b1, 1'b0);
+      "allowance": run_allowance();
       // one batch per size, each against the admission's inversion cycles for that size
       "batch_every_n": begin
         for (int n = 1; n <= 16; n++) begin
