@@ -66,6 +66,7 @@ uint32_t jobq_model_consume(uint64_t desc_addr, uint32_t slot_len)
   sq_model_result_t res;
   uint32_t code;
 
+  memset(&regs, 0, sizeof regs);
   regs.slot_len = slot_len;
   regs.pivot_thresh = SQ_PIVOT_THRESH_RESET;
   regs.retry_load = SQ_RETRY_LOAD_RESET;

@@ -452,6 +452,11 @@ module sq_jobq_tb;
   int unsigned consumed_invalid = 0;
   int unsigned consumed_refused = 0;
   int unsigned model_slot_len = SLOT_LEN_RESET;
+
+  // The reference model has no retry allowance yet, so its admission verdicts are compared at
+  // RETRY_MAX = 0 only. Tests at other values set own_admission and check the codes themselves.
+  bit own_admission = 0;
+  int unsigned job_retry_max_expect = RETRY_MAX_RESET;
   logic [31:0] last_word;
   longint unsigned last_desc_addr;
   bit expect_halt_write = 0;
@@ -475,8 +480,11 @@ module sq_jobq_tb;
     end else begin
       logic [31:0] expected;
       expected = jobq_model_consume(desc_addr, model_slot_len);
-      check(expected != 0, $sformatf("status %h written for a descriptor the model accepts", word));
-      check(word == expected, $sformatf("status word %h, model %h", word, expected));
+      if (!own_admission) begin
+        check(expected != 0, $sformatf("status %h written for a descriptor the model accepts",
+                                       word));
+        check(word == expected, $sformatf("status word %h, model %h", word, expected));
+      end
       if (word[7:0] == ST_INVALID) consumed_invalid++;
       if (word[7:0] == ST_REFUSED) consumed_refused++;
     end
@@ -512,7 +520,9 @@ module sq_jobq_tb;
         check(job.desc_addr == entry_addr(expected_tail), $sformatf(
               "job from %h, expected entry %0d", job.desc_addr, expected_tail));
         model_word = jobq_model_consume(job.desc_addr, model_slot_len);
-        check(model_word == 0, $sformatf("job started, model status %h", model_word));
+        if (!own_admission) begin
+          check(model_word == 0, $sformatf("job started, model status %h", model_word));
+        end
         check_job_fields(job);
       end else if (sb.active && !sb.ended) begin
         check(job == sb.job, "job changed while active");
@@ -606,7 +616,84 @@ module sq_jobq_tb;
     check(started.tag == jobq_mem_read32(started.desc_addr + 12), "tag");
     check(started.noise == jobq_mem_read32(started.desc_addr + 8), "noise");
     check(started.lay_sym_stride == jobq_mem_read32(started.desc_addr + 56), "layer stride");
+    check(started.retry_max == RETRY_MAX_W'(job_retry_max_expect), $sformatf(
+          "job RETRY_MAX %0d, expected %0d", started.retry_max, job_retry_max_expect));
   endtask
+
+  // retry charge of the Admission section, at D = 16
+  function automatic longint unsigned retry_gram_cycles(input job_t j);
+    int n;
+    int l;
+    int ants;
+    int planes;
+    int gram_folds;
+    int det_folds;
+    int reduce;
+    int words;
+    int window;
+    int drain_left;
+    n = int'(j.antennas);
+    l = int'(j.layers);
+    ants = (n < 16) ? n : 16;
+    planes = n / ants;
+    if (j.dir == DIR_DL) begin
+      if (n == 8) return 16;
+      return (l > 8) ? n : ((planes * l > 16) ? planes * l : 16);
+    end
+    gram_folds = (l > 8) ? (l + 7) / 8 : 1;
+    det_folds = (l <= 8) ? 1 : (l <= 16) ? 2 : 4;
+    reduce = (l > 8) ? ants : ants / 4;
+    words = (n == 8) ? (l + 1) / 2 : l;
+    window = (l > 4) ? l : 4;
+    if (reduce + ((words > 4) ? words - 4 : 0) > window) begin
+      window = reduce + ((words > 4) ? words - 4 : 0);
+    end
+    drain_left = ((l < 8) ? l : 8) - 1;
+    if (16 / det_folds - 17 + ants > drain_left) drain_left = 16 / det_folds - 17 + ants;
+    return gram_folds * planes * window +
+        ((drain_left + 1 > planes * window) ? drain_left + 1 - planes * window : 0);
+  endfunction
+
+  function automatic longint unsigned inv_cycles_of(input int l);
+    return (l <= 8) ? 20 * l : (75 * l * l * ((l + 3) / 4) + 63) / 64;
+  endfunction
+
+  function automatic int unsigned retries_of(input job_t j);
+    return (int'(j.retry_max) < int'(j.groups)) ? int'(j.retry_max) : int'(j.groups);
+  endfunction
+
+  // every costed descriptor with valid fields, against the model plus the retry charge
+  logic cost_valid_q;
+  int unsigned costs_checked = 0;
+  longint unsigned last_cost_array;
+  longint unsigned last_cost_inv;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cost_valid_q <= 1'b0;
+    end else begin
+      cost_valid_q <= u_jobq.cost_valid;
+      if (u_jobq.cost_valid && !cost_valid_q && u_jobq.check_cause == '0) begin
+        job_t j;
+        longint unsigned model_array;
+        longint unsigned model_inv;
+        longint unsigned want_array;
+        longint unsigned want_inv;
+        j = u_jobq.check_job;
+        jobq_model_cost(j.dir, j.antennas, j.layers, j.prb_first, j.prb_last, j.group_prb,
+                        j.symbols, model_array, model_inv);
+        want_array = model_array + retries_of(j) * (retry_gram_cycles(j) + 16);
+        want_inv = model_inv + retries_of(j) * inv_cycles_of(int'(j.layers));
+        last_cost_array = longint'(u_jobq.cost_array_cycles);
+        last_cost_inv = longint'(u_jobq.cost_inv_cycles);
+        costs_checked++;
+        check(last_cost_array == want_array && last_cost_inv == want_inv, $sformatf(
+              "cost of %0dx%0d G%0d S%0d prb %0d-%0d at RETRY_MAX %0d: %0d/%0d, expected %0d/%0d",
+              j.antennas, j.layers, j.group_prb, j.symbols, j.prb_first, j.prb_last,
+              j.retry_max, last_cost_array, last_cost_inv, want_array, want_inv));
+      end
+    end
+  end
 
   // register models of IRQ_STATUS and CTRL.ENABLE, from the port events
   logic [2:0] irq_model;
@@ -786,6 +873,7 @@ module sq_jobq_tb;
     wait_cycles(4);
     jobq_model_reset();
     model_slot_len = SLOT_LEN_RESET;
+    job_retry_max_expect = RETRY_MAX_RESET;
     head = 0;
     rst_n <= 1'b1;
   endtask
@@ -800,6 +888,11 @@ module sq_jobq_tb;
   task automatic clear_irq(output logic [31:0] status);
     read_reg(REG_IRQ_STATUS, status);
     write_reg(REG_IRQ_STATUS, status);
+  endtask
+
+  task automatic set_retry_max(input int unsigned value);
+    write_reg(REG_RETRY_MAX, value);
+    job_retry_max_expect = value;
   endtask
 
   task automatic set_slot_len(input int unsigned value);
@@ -829,6 +922,8 @@ module sq_jobq_tb;
     out_backpressure = 1'b0;
     jobq_ring_init(RING_BASE);
     run_tests();
+    $display("cost check: %0d descriptors costed against the model and the retry charge",
+             costs_checked);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "sq_jobq_tb: failures");
     $finish(0);

@@ -62,7 +62,7 @@ endtask
 task automatic test_registers();
   logic [31:0] data;
   bit error;
-  logic [11:0] unmapped[7] = '{12'h03c, 12'h054, 12'h05c, 12'h064, 12'h07c, 12'h100, 12'hffc};
+  logic [11:0] unmapped[7] = '{12'h058, 12'h054, 12'h05c, 12'h064, 12'h07c, 12'h100, 12'hffc};
 
   begin_test("registers");
   expect_reg(REG_ID, ID_VALUE, "ID");
@@ -80,6 +80,7 @@ task automatic test_registers();
   expect_reg(REG_RETRY_LOAD, RETRY_LOAD_RESET, "RETRY_LOAD");
   expect_reg(REG_MMSE_FLOOR, MMSE_FLOOR_RESET, "MMSE_FLOOR");
   expect_reg(REG_REF_FLOOR, REF_FLOOR_RESET, "REF_FLOOR");
+  expect_reg(REG_RETRY_MAX, 32'(RETRY_MAX_RESET), "RETRY_MAX");
   expect_reg(REG_LAST_TAG, 0, "LAST_TAG");
   expect_reg(REG_LAST_STATUS, 0, "LAST_STATUS");
   expect_reg(REG_ERR_CODE, 0, "ERR_CODE");
@@ -120,6 +121,15 @@ task automatic test_registers();
   write_reg(REG_IRQ_ENABLE, 0);
   apb(1'b1, REG_CTRL, 32'h1, 4'b1110, data, error);
   expect_reg(REG_CTRL, 0, "CTRL without its byte strobe");
+  write_reg(REG_RETRY_MAX, 32'hffff_ffff);
+  expect_reg(REG_RETRY_MAX, 32'h1ff, "RETRY_MAX field");
+  apb(1'b1, REG_RETRY_MAX, 32'h0000_0005, 4'b0001, data, error);
+  expect_reg(REG_RETRY_MAX, 32'h105, "RETRY_MAX after a low-byte write");
+  apb(1'b1, REG_RETRY_MAX, 32'h0000_0000, 4'b0010, data, error);
+  expect_reg(REG_RETRY_MAX, 32'h005, "RETRY_MAX after a second-byte write");
+
+  // the tests that compare admission with the reference model run without retries
+  set_retry_max(0);
   end_test();
 endtask
 
@@ -360,6 +370,128 @@ task automatic test_admission();
 
   disable_ring();
   set_slot_len(SLOT_LEN_RESET);
+  end_test();
+endtask
+
+// one job through the ring and its status code
+task automatic run_one(input desc_t d, input status_e code, input string what);
+  desc_t jobs[$];
+  int unsigned index;
+  disable_ring();
+  jobs.push_back(d);
+  index = head;
+  run_batch(jobs);
+  expect_code(index, code, what);
+endtask
+
+task automatic test_retry_allowance();
+  desc_t d;
+  desc_t jobs[$];
+  int unsigned allowances[6] = '{0, 1, 8, 137, 273, 511};
+  int unsigned slot;
+  int unsigned cost_8;
+  int unsigned limit;
+  int unsigned checked_before;
+  int unsigned first_index;
+
+  begin_test("retry_allowance");
+  own_admission = 1;
+  slot = 100;
+  checked_before = costs_checked;
+
+  // the retry charge for allowances below, at and above the group count
+  set_slot_len(32'hffff_ffff);
+  foreach (allowances[i]) begin
+    set_retry_max(allowances[i]);
+    d = full_dl(2, 10, 272, slot++);
+    run_one(d, ST_DONE, $sformatf("DL job at RETRY_MAX %0d", allowances[i]));
+    d = valid_job();
+    d.dir = DIR_UL;
+    d.mode = MODE_MMSE;
+    d.antennas = 64;
+    d.layers = 8;
+    d.group_size = 1;
+    d.symbols = 12;
+    d.first = 0;
+    d.last = 272;
+    d.slot = slot++;
+    run_one(d, ST_DONE, $sformatf("UL job at RETRY_MAX %0d", allowances[i]));
+    d.antennas = 8;
+    d.layers = 3;
+    d.first = 10;
+    d.last = 12;
+    d.slot = slot++;
+    run_one(d, ST_DONE, $sformatf("three-group job at RETRY_MAX %0d", allowances[i]));
+  end
+  check(costs_checked >= checked_before + 18, $sformatf(
+        "%0d costs checked", costs_checked - checked_before));
+
+  // at the default allowance a 273-block G = 2 downlink job no longer fits, G = 4 S = 11 still does
+  set_slot_len(SLOT_LEN_RESET);
+  set_retry_max(RETRY_MAX_RESET);
+  run_one(full_dl(2, 10, 272, slot++), ST_REFUSED, "G 2 S 10 with eight retries");
+  run_one(full_dl(4, 11, 272, slot++), ST_DONE, "G 4 S 11 with eight retries");
+  run_one(full_dl(1, 9, 129, slot++), ST_DONE, "130 groups of 16 x 16 with eight retries");
+  run_one(full_dl(1, 9, 130, slot++), ST_REFUSED, "131 groups of 16 x 16 with eight retries");
+
+  // one cycle either side of the limit, where the retry charge decides
+  set_slot_len(32'hffff_ffff);
+  d = full_dl(4, 6, 272, slot++);
+  run_one(d, ST_DONE, "costing run");
+  cost_8 = 32'((last_cost_array > last_cost_inv) ? last_cost_array : last_cost_inv);
+  limit = (10 * cost_8 + 8) / 9;
+  set_slot_len(limit);
+  d.slot = slot++;
+  run_one(d, ST_DONE, "job at the limit with eight retries");
+  d.slot = slot++;
+  set_retry_max(RETRY_MAX_RESET + 1);
+  run_one(d, ST_REFUSED, "the same job with nine retries");
+  set_retry_max(RETRY_MAX_RESET);
+  set_slot_len(limit - 1);
+  d.slot = slot++;
+  run_one(d, ST_REFUSED, "job one cycle over the limit");
+  set_slot_len(SLOT_LEN_RESET);
+
+  // a descriptor costed while a job runs keeps the allowance it was costed with
+  disable_ring();
+  set_retry_max(2);
+  run_min = 3000;
+  run_max = 3000;
+  jobs.delete();
+  d = valid_job();
+  d.slot = slot++;
+  jobs.push_back(d);
+  d = valid_job();
+  d.slot = slot++;
+  jobs.push_back(d);
+  first_index = head;
+  foreach (jobs[i]) begin
+    put_desc(head, jobs[i]);
+    head = (head + 1) % RING_ENTRIES;
+  end
+  write_reg(REG_RING_HEAD, head);
+  enable_ring();
+  wait_start();
+  while (!(u_jobq.fetch_state_r == 2'd3 && u_jobq.cost_valid)) @(posedge clk);
+  check(job_active, "second descriptor costed while the first job runs");
+  write_reg(REG_RETRY_MAX, 6);
+  run_min = 5;
+  run_max = 60;
+  wait_start();
+  @(posedge clk);
+  check(job.retry_max == 2, $sformatf("job costed at RETRY_MAX 2 runs with %0d", job.retry_max));
+  wait_drained();
+  job_retry_max_expect = 6;
+  run_one(valid_job(), ST_DONE, "job after the write");
+  expect_code(first_index, ST_DONE, "first job");
+  expect_code((first_index + 1) % RING_ENTRIES, ST_DONE, "second job");
+
+  // a small job on a fresh slot brings the model's slot sums back in line
+  set_retry_max(0);
+  own_admission = 0;
+  d = valid_job();
+  d.slot = slot++;
+  run_one(d, ST_DONE, "job after the test");
   end_test();
 endtask
 
@@ -717,6 +849,7 @@ task automatic test_reset_mid_job();
   enable_ring();
   expect_reg(REG_RING_TAIL, 0, "RING_TAIL after reset");
   expect_reg(REG_CTRL, 1, "CTRL enabled after reset");
+  expect_reg(REG_RETRY_MAX, 32'(RETRY_MAX_RESET), "RETRY_MAX after reset");
   setup_ring();
   run_min = 5;
   run_max = 60;
@@ -879,6 +1012,7 @@ task automatic run_tests();
   test_ring_basic();
   test_invalid();
   test_admission();
+  test_retry_allowance();
   test_abort_running();
   test_abort_sweep();
   test_abort_meets_error();
