@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
 Each finding was worked through a concrete case. The fixes are part of the specification
 (interface and numerics chapters) and of the microarchitecture. A second reading of the plan
 added the cases S1 to S5, the downlink design added D1 to D9, and the review of the downlink
-specification added S6 to S9. S10 was found by the array's downlink bench.
+specification added S6 to S9. S10 was found by the array's downlink bench. A1 records the retry
+allowance, which closed a gap between the retry and the admission invariant.
 
 The last column names the test or run that covers each finding. "Not covered yet" means that no
 test exercises the case today; the case is then in the test plan of the verification chapter.
@@ -109,7 +110,7 @@ test exercises the case today; the case is then in the test plan of the verifica
        halved the lane rate.
      - One-read one-write register-file banks, the pivot row and multiplier column in
        registers, loading and read-out in free port cycles.
-     - Gauss-Jordan unit batch test (``make -C dv/gj test``): 142.5 cycles per 8 x 8 and 1,019 per
+     - Gauss-Jordan unit batch test (``make -C dv/gj test``): 143.1 cycles per 8 x 8 and 1,020 per
        16 x 16 inverse, lane-busy fraction reported.
    * - R11
      - low
@@ -288,3 +289,22 @@ test exercises the case today; the case is then in the test plan of the verifica
        N = 8, as the Downlink cost subsection of the interface chapter states.
      - Array bench ``tb_array_dl`` (pass lengths against the admitted cycles), array bench
        ``tb_cost`` and model self-check ``test_dl_jobs`` (cost of the job queue against the model).
+   * - A1
+     - high
+     - Every group of a job fails its first inversion, for example two identical users under ZF
+       in every group. Each retry runs one more Gram pass, can wait for one drain and runs one
+       more inversion, and admission charged none of it, so a job admitted at 90% of the slot
+       could take the slot over budget.
+     - A job takes at most ``M = min(RETRY_MAX, n)`` retries (RETRY_MAX reset value 8), and
+       admission charges ``M`` times one Gram term plus 16 array cycles and one group's inversion
+       cycles. Retries are granted in group order, whatever order the inversions finish in, and a
+       failed group beyond the allowance gets ``B = 0`` with SINGULAR and RETRY_DENIED. Charging
+       a retry to every group instead would double the inversion cycles and halve the downlink
+       capacity. At the reset value a 273-block 64 x 16 job at G = 2 is refused for every S.
+     - Gauss-Jordan unit tests ``allowance`` (failures finishing out of tag order, allowances 0,
+       1, 3, 8 and 511) and ``allowance_stall``, assertions ``outcome_in_tag_order``,
+       ``outcome_none_skipped``, ``grants_within_allowance`` and ``retries_within_grants`` in
+       ``sq_gj`` and ``retries_within_allowance`` in the cost pipeline, job-queue unit test
+       ``retry_allowance`` (cost of every costed descriptor against the model plus the retry
+       charge, limits at RETRY_MAX 8 and 9, sampling of RETRY_MAX). The boundaries of R9, D2 and
+       S7 are tested at RETRY_MAX = 0. No top-level test covers the allowance yet.

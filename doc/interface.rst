@@ -537,6 +537,10 @@ job is refused (status REFUSED, no records) when either sum including the job wo
 ``9 * SLOT_LEN / 10``, that is when ``10 * sum > 9 * SLOT_LEN``. A refused job does not add to the
 sums. An INVALID job leaves the sums unchanged.
 
+With RETRY_MAX at its reset value, jobs of 273 resource blocks cost the following. Each includes
+eight retries, which cost 48 array cycles and 160 inversion cycles each in the uplink at D = 16,
+336 and 160 at D = 4, and 80 and 1,200 in the downlink.
+
 .. list-table::
    :header-rows: 1
    :widths: 46 10 22 22
@@ -547,20 +551,20 @@ sums. An INVALID job leaves the sums unchanged.
      - Inversion cycles
    * - UL 64 x 8, G = 1, S = 12
      - 16
-     - 108,654
-     - 43,680
+     - 109,038
+     - 44,960
    * - UL 64 x 8, G = 1, S = 12
      - 4
-     - 1,415,232
-     - 43,680
+     - 1,417,920
+     - 44,960
    * - DL 64 x 16, G = 2, S = 11
      - 16
-     - 170,496
-     - 164,400
+     - 171,136
+     - 174,000
    * - DL 64 x 16, G = 4, S = 12
      - 16
-     - 170,528
-     - 82,800
+     - 171,168
+     - 92,400
 
 Downlink cost
 ~~~~~~~~~~~~~
@@ -597,8 +601,8 @@ those of the uplink formula for the same L.
 
 At N = 64, L = 16 and 273 resource blocks, a group of G = 1 and S = 12 costs 64 + 128 + 576 = 768
 array cycles and 1,200 inversion cycles, and the job adds 32 cycles for its last window. With
-SLOT_LEN at its reset value the limit is 165,888 cycles, and the largest accepted jobs are the
-following.
+RETRY_MAX at its reset value the job also pays for eight retries. With SLOT_LEN at its reset value
+the limit is 165,888 cycles, and the largest accepted jobs are the following.
 
 .. list-table::
    :header-rows: 1
@@ -609,20 +613,20 @@ following.
      - Inversion cycles
      - Smallest refused job
    * - 1
-     - 138 groups, any S
-     - 119,264 at S = 14
+     - 130 groups, any S
+     - 112,992 at S = 14
      - 165,600
-     - 139 groups (166,800 inversion cycles)
+     - 131 groups (166,800 inversion cycles)
    * - 2
-     - 273 blocks, S = 10
-     - 157,376
-     - 164,400
-     - S = 11 (170,496 array cycles)
+     - 260 blocks, S = 11
+     - 162,912
+     - 165,600
+     - 261 blocks (166,800 inversion cycles), or S = 12 (175,392 array cycles)
    * - 4
      - 273 blocks, S = 11
-     - 157,440
-     - 82,800
-     - S = 12 (170,528 array cycles)
+     - 158,080
+     - 92,400
+     - S = 12 (171,168 array cycles)
 
 Status codes
 ~~~~~~~~~~~~
