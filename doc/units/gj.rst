@@ -22,7 +22,8 @@ Structure
    * - Module
      - Content
    * - ``sq_gj``
-     - Loading, issue arbiter, lane pipeline and write-back, retry request, retirement order.
+     - Loading, issue arbiter, lane pipeline and write-back, retry allowance and request,
+       retirement order.
    * - ``sq_gj_slot``
      - One per slot: slot state, header, step counter, pivot candidate, permutation tables, the
        normalized pivot row and the issue position.
@@ -66,7 +67,12 @@ Ports
    * - ``i_job``
      - in
      - ``job_t``
-     - Job fields. Only the direction is read, to route the read-out.
+     - Job fields. The direction routes the read-out, and ``retry_max`` is the job's retry
+       allowance.
+   * - ``i_job_start``
+     - in
+     - 1
+     - One-cycle pulse at the start of a job. It clears the count of granted retries.
    * - ``i_mat_valid``, ``i_mat``, ``o_mat_ready``
      - in, in, out
      - ``gj_mat_t``
@@ -201,18 +207,37 @@ long as other slots have groups ready.
 Retry and retirement
 --------------------
 
-A failed threshold test stops the slot. If its header had ``retry`` clear, the slot requests a
-retry. One request at a time is presented on ``o_retry`` (round robin over failed slots) and held
-until ``i_retry_ready``. The slot then waits for a header with ``retry`` set and reloads. If the
-header already had ``retry`` set, the slot delivers a zero inverse with ``singular`` and
-``retried`` set.
+A failed threshold test stops the slot. If its header had ``retry`` set, the slot delivers a zero
+inverse with ``singular`` and ``retried`` set. A failed first inversion waits in FAIL until its
+retry is decided.
+
+Retries are granted in tag order against the allowance ``i_job.retry_max``. Slots finish their
+first inversions out of tag order, so the engine keeps a first-outcome pointer beside the
+retirement pointer. The pointer holds the next tag whose first outcome has not been taken, and it
+takes that tag in the cycle its slot has finished the first inversion (DONE, also for a singular
+header, or FAIL). A failed slot taken by the pointer is granted its retry when fewer than
+``retry_max`` retries have been granted since ``i_job_start``, and the count goes up by one.
+Otherwise the slot is denied and goes to DONE with a zero inverse, ``singular`` set, ``retried``
+clear and the ``lambda`` of its header. A group at the reference floor passes the pointer without
+counting. Comparing the count with ``retry_max`` gives the same grants as with
+``min(retry_max, n)``, because a job never has more failed groups than groups.
+
+The read-out has no flag of its own for a denied group. The record sequencer in ``sq_post`` sets
+RETRY_DENIED for a singular group with neither RETRIED nor REF_FLOOR, which only a denied group
+can be.
+
+A granted slot moves to RETRY and requests its retry. One request at a time is presented on
+``o_retry`` (round robin over granted slots) and held until ``i_retry_ready``. The slot then waits
+in RELOAD for a header with ``retry`` set and reloads.
 
 Inverses retire strictly in tag order. The engine keeps the next tag to retire. A done slot whose
-tag equals it starts the read-out, and the tag advances when the last pass-1 element is accepted.
-The tag sequence needs no fixed start value, because a header accepted while every slot is free
-sets the next tag to its own tag. The conversion unit uses the low eight bits of the group index,
-which starts again at 0 in every job. Tags are 8-bit and wrap, and a retry keeps its tag, so a failed slot
-holds back every later tag until its retry is inverted.
+tag equals it, and whose tag the first-outcome pointer has taken, starts the read-out, and the tag
+advances when the last pass-1 element is accepted. The second condition costs one cycle when a
+slot reaches DONE at both pointers at once. Both tag sequences need no fixed start value, because
+a header accepted while every slot is free sets both pointers to its own tag. The conversion unit
+uses the low eight bits of the group index, which starts again at 0 in every job. Tags are 8-bit
+and wrap, and a retry keeps its tag, so a failed slot holds back every later tag until its retry
+is decided and, when granted, inverted.
 
 Read-out
 --------
@@ -279,12 +304,12 @@ over whole rounds of eight retirements after the first 24, with both consumers a
      - Lane busy
    * - 8 x 8
      - 128
-     - 142.5
+     - 143.1
      - 160
-     - 89.9 %
+     - 89.5 %
    * - 16 x 16
      - 160
-     - 1,019.2
+     - 1,019.6
      - 1,200
      - 100.0 %
 
@@ -379,8 +404,8 @@ In the uplink the routing is unchanged: pass 0 leaves on ``i_rd_post_ready`` alo
 check that an element goes to both consumers, or is taken by one of them only, in a downlink pass
 0 alone.
 
-The unit testbench leaves ``i_job`` unconnected, which reads as an uplink job, and its functional
-tests pass with the new read-out. The routing of both directions is tested on ``sq_gj_rdout``
+The unit testbench drives ``i_job`` as an uplink job, and its functional tests pass with the new
+read-out. The routing of both directions is tested on ``sq_gj_rdout``
 alone by ``dv/array/tb_gj_rdout_dl.sv`` (run by ``dv/array/run_sched_dl.sh``). It reads out
 matrices of 1 to 16 rows through random permutations, with both consumers always ready, with
 random readiness, with either consumer ready one cycle in ten, with a zero inverse, and an uplink
@@ -392,10 +417,13 @@ in the downlink.
 Verification
 ------------
 
-The unit testbench (``dv/gj``) plays the conversion unit, the scheduler and both consumers. Every
-inverse is compared bit for bit with ``sq_model_gj`` of the reference model over DPI, including a
-zero inverse after a second failure, and every read-out element is checked for its order, tag,
-group, epoch, flags and ``lambda``.
+The unit testbench (``dv/gj``) plays the conversion unit, the scheduler, the job queue and both
+consumers. Every inverse is compared bit for bit with ``sq_model_gj`` of the reference model over
+DPI, including a zero inverse after a second failure, and every read-out element is checked for
+its order, tag, group, epoch, flags and ``lambda``. The testbench grants retries itself from the
+allowance rule of the interface chapter (``+retry_max``, 8 unless given), expects a denied group
+as a zero inverse with ``singular`` set and ``retried`` clear, and fails on a retry request for a
+denied group.
 
 .. list-table::
    :header-rows: 1
@@ -417,6 +445,16 @@ group, epoch, flags and ``lambda``.
    * - singular_batch
      - 24 matrices of 8 x 8 with a singular one at position 10. The retry is accepted while all
        eight slots are taken, which the test checks.
+   * - allowance
+     - Twelve matrices of 2 x 2 to 16 x 16 with eight failing first inversions, one reference
+       floor header and three regular matrices, run as one job at allowances 0, 1, 3, 8 and 511.
+       Large matrices that fail at their last step come before small ones that fail at step 1, so
+       the failures finish out of tag order, which the test checks. Granted groups must be
+       retried and denied groups delivered as zero inverses with their first ``lambda``, and the
+       number of retry requests must equal ``min(allowance, 8)``.
+   * - allowance_stall
+     - The allowance set at allowance 3 with both consumers stalling, gaps between elements and a
+       delayed retry answer.
    * - stall
      - Mixed sizes with both consumers stalling at random, gaps between elements and a delayed
        retry answer.
@@ -428,7 +466,11 @@ group, epoch, flags and ``lambda``.
        pulse.
 
 Assertions cover retirement in tag order (also as a one-expression assertion over helper
-registers, ``formal_retire_in_tag_order``, compiled when ``FORMAL`` is defined), headers in tag order, a header only for a free or retrying slot,
+registers, ``formal_retire_in_tag_order``, compiled when ``FORMAL`` is defined), first outcomes
+taken in tag order and none skipped, retirement only behind the first-outcome pointer, the count
+of granted retries within ``retry_max`` (also as ``formal_grants_within_allowance``), retry
+requests never more than the grants, a retry decided only for a failed first inversion and
+accepted only for a granted slot, headers in tag order, a header only for a free or retrying slot,
 no bank conflict in the slot storage, loading and read-out never on a slot that has lane work,
 ``o_rd`` and ``o_retry`` held while stalled, the operator latencies, the pivot candidate and the
 per-slot count of groups in flight.

@@ -23,8 +23,8 @@ Structure
      - The descriptor manager: one two-beat read burst and one single-beat write burst, each with
        at most one transaction outstanding.
    * - ``sq_jobq_check``
-     - Field checks and decoding of a descriptor into ``job_t``. Its output register holds the
-       pending descriptor until the next one arrives.
+     - Field checks and decoding of a descriptor into ``job_t``, with RETRY_MAX sampled into the
+       job. Its output register holds the pending descriptor until the next one arrives.
    * - ``sq_jobq_cost``
      - Admission cost pipeline, slot sums and the refusal decision.
 
@@ -35,8 +35,8 @@ Two state machines share the ring. The fetch side moves through IDLE, ISSUE, REA
 IDLE it computes the next entry as RING_TAIL, plus one if the run side holds an entry, and leaves
 IDLE when ENABLE is set, the ring is not halted and the entry differs from RING_HEAD (both masked
 to the ring size). ISSUE forms the address ``RING_BASE + 64 * index`` and starts the read. When
-the read returns without error the descriptor enters the check register, and the cost pipeline
-starts one cycle later. READY holds the descriptor until its cost decision is known and the run
+the read returns without error the descriptor enters the check register together with the current
+RETRY_MAX, and the cost pipeline starts one cycle later. READY holds the descriptor until its cost decision is known and the run
 side takes it.
 
 The run side moves through IDLE, RUN, SETTLE and STATUS.
@@ -65,6 +65,9 @@ fetched and run again after ENABLE is set.
 
 ``o_job_active`` is high from ``o_job_start`` until the report, including the status write.
 ``o_job`` keeps its value until the next descriptor is taken, so it is stable for the whole job.
+Its ``retry_max`` field is the allowance the job was costed with, and the Gauss-Jordan engine
+grants retries against it. A write of RETRY_MAX after the descriptor has been read changes neither
+the cost nor the allowance of that job.
 STATUS.BUSY is high whenever the run side is not idle, including the status write of an INVALID or
 REFUSED descriptor. ``o_stat.idle`` needs both state machines idle and no transaction outstanding
 on the descriptor manager.
@@ -98,20 +101,23 @@ of a loop over groups. With ``G`` and ``P`` powers of two, the divisions reduce 
    * - Stage
      - Content
    * - 1
-     - Shift for ``G``, ``G * S`` for a full and for the last group, and three values from
-       constant tables built for the array size ``D`` and indexed by direction, N and L: the
-       Gram, filter and gate cycles of a group, the cycles of one chunk of elements, and the
-       inversion cycles of one group.
+     - Shift for ``G``, ``G * S`` for a full and for the last group, the retry count
+       ``M = min(RETRY_MAX, groups)``, and four values from constant tables built for the array
+       size ``D`` and indexed by direction, N and L: the Gram, filter and gate cycles of a group,
+       the cycles of one chunk of elements, the inversion cycles of one group, and the array
+       cycles of one retry (the Gram term plus 16).
    * - 2
      - Element chunks ``ceil(3 G S / 2^k)``, with ``k = log2(D / 2)`` for the uplink (one
-       detection pass of 2D elements) and ``k = 1`` for the downlink (eight elements), and the
-       inversion cycles times the group count.
+       detection pass of 2D elements) and ``k = 1`` for the downlink (eight elements), the
+       inversion cycles times the group count, and ``M`` times the array and the inversion cycles
+       of one retry.
    * - 3
-     - Apply cycles of a full and of the last group, chunks times chunk cycles.
+     - Apply cycles of a full and of the last group, chunks times chunk cycles. Inversion cycles
+       of the job including the retries.
    * - 4
      - Cycles per full group and for the last group.
    * - 5, 6
-     - Array cycles of the job, ``(groups - 1) * full + last``.
+     - Array cycles of the job, ``(groups - 1) * full + last`` plus the retries.
    * - 7
      - Candidate sums (the slot sums when the slot number equals that of the last accepted job,
        else 0, plus the job), and ``9 * SLOT_LEN`` from the current register value.
@@ -189,8 +195,8 @@ RING_TAIL moves only with a completion, that nothing is fetched or started while
 pending descriptor is the next entry in ring order, and that every report has one outcome.
 ``sq_jobq_axi`` checks valid and payload stability on AR, AW and W, read data and write responses
 only for an outstanding transaction with ID 0, RLAST on the second beat, and stable R data under
-backpressure. ``sq_jobq_cost`` checks that one descriptor is costed at a time with a stable input
-and that only an admitted decision is committed.
+backpressure. ``sq_jobq_cost`` checks that one descriptor is costed at a time with a stable input,
+that only an admitted decision is committed and that the retry count is ``min(RETRY_MAX, groups)``.
 
 Unit testbench
 --------------
@@ -199,8 +205,18 @@ Unit testbench
 descriptor memory (random latency and ready, error injection by address), an APB driver and a
 stand-in for the rest of the block that ends each job after a random time and can report bus
 errors. Expected status words of INVALID and REFUSED descriptors and every admission decision come
-from the C reference model, called in the order in which the block takes descriptors. It runs
-directed tests of the registers, the ring, every field check, the admission boundaries of the
-design review, abort (running, near the end, idle), bus errors, both halts, disable, the counters
-and reset in mid-job, followed by a random stream of batches with aborts, disables, halts and
-errors.
+from the C reference model, called in the order in which the block takes descriptors. The model
+has no retry allowance yet, so these comparisons run with RETRY_MAX written to 0 after the
+register test. Separately, the cost of every descriptor that passes its checks is compared with
+the model's cost plus the retry charge of the interface chapter, computed in the testbench from
+the descriptor and its sampled RETRY_MAX. The testbench runs directed tests of the registers, the
+ring, every field check, the admission boundaries of the design review, the retry allowance, abort
+(running, near the end, idle), bus errors, both halts, disable, the counters and reset in
+mid-job, followed by a random stream of batches with aborts, disables, halts and errors.
+
+The test ``retry_allowance`` checks its own admission codes. It costs a downlink, an uplink and a
+three-group job at RETRY_MAX 0, 1, 8, 137, 273 and 511, runs the downlink limits at the reset value
+(273 blocks at G = 2 refused, G = 4 with S = 11 accepted, 130 groups at G = 1 accepted and 131
+refused), accepts a job at its limit with eight retries and refuses it with nine retries or with
+SLOT_LEN one lower, and writes RETRY_MAX while a costed descriptor waits behind a running job, which must start with
+the value it was costed with.
