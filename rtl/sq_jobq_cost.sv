@@ -150,7 +150,7 @@ module sq_jobq_cost
     int layer_tiles;
     int drain_left;
     int cycles;
-    ants = min2(n, int'(PLANE_ANT));
+    ants   = min2(n, int'(PLANE_ANT));
     planes = n / ants;
     if (dir == 0) begin
       row_tiles = max2((l + int'(Q) - 1) / int'(Q), 1);
