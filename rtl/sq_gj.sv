@@ -725,7 +725,7 @@ module sq_gj
   assert property (@(posedge i_clk) !(i_rst_n && retire_start && order_valid_r) ||
                    (retire_tag == order_tag_r + 1'b1));
   formal_grants_within_allowance :
-  assert property (@(posedge i_clk) !i_rst_n || i_job_start || (grants_r <= i_job.retry_max));
+  assert property (@(posedge i_clk) !i_rst_n || engine_empty || (grants_r <= i_job.retry_max));
 `endif
 
 `ifndef SYNTHESIS
@@ -748,9 +748,10 @@ module sq_gj
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
     retire_start |-> counted_r[retire_pick])
   else $error("sq_gj retirement ahead of the first-outcome pointer");
+  // the job queue also loads refused descriptors into i_job, but only while the engine is empty
   grants_within_allowance :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term || i_job_start)
-    grants_r <= i_job.retry_max)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+    !engine_empty |-> grants_r <= i_job.retry_max)
   else $error("sq_gj more retries granted than the job allows");
   outcome_none_skipped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term) !outcome_skipped)

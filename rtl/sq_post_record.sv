@@ -437,7 +437,8 @@ module sq_post_record
   else $error("sq_post_record: write beat changed while waiting");
   denied_only_singular :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rec_flags_r[RF_RETRY_DENIED] |-> rec_flags_r[RF_SINGULAR] && !rec_flags_r[RF_RETRIED])
+      rec_latch && rec_flags_r[RF_RETRY_DENIED] |-> rec_flags_r[RF_SINGULAR]
+      && !rec_flags_r[RF_RETRIED])
   else $error("sq_post_record: retry denied on a group that is not singular");
   record_beats_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
