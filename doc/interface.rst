@@ -538,11 +538,15 @@ which the engine finishes its inversions. CNT_RETRY counts granted retries only.
 value of RETRY_MAX every failing group is retried. A smaller value lets larger jobs fit at the
 cost of RETRY_DENIED groups beyond the allowance.
 
-Consecutive accepted jobs with the same slot number share a slot: their costs add up. A job with a different slot
-number than the previous accepted job starts a new sum, and so does the first job after reset. A
-job is refused (status REFUSED, no records) when either sum including the job would exceed
+Consecutive accepted jobs with the same slot number share a slot: their costs add up. A job with
+a different slot number than the previous accepted job starts a new sum, and so does the first job
+after reset. A job is refused (status REFUSED, no records) when either sum including the job would exceed
 ``9 * SLOT_LEN / 10``, that is when ``10 * sum > 9 * SLOT_LEN``. A refused job does not add to the
 sums. An INVALID job leaves the sums unchanged.
+
+With RETRY_MAX at its reset value, jobs of 273 resource blocks cost the following. Each includes
+a retry for every group, which costs 48 array cycles and 160 inversion cycles in the uplink at
+D = 16, 336 and 160 at D = 4, and 80 and 1,200 in the downlink at D = 16.
 
 .. list-table::
    :header-rows: 1
@@ -684,7 +688,7 @@ group may retry) and at RETRY_MAX = 0.
      - 138 groups, any S
      - 126,408 at S = 14
      - 165,600
-     - 139 groups (166,800 inversion cycles)
+     - 131 groups (166,800 inversion cycles)
    * - 2
      - 0
      - 273 blocks, S = 10
