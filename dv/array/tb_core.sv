@@ -194,7 +194,8 @@ module tb_core;
       .i_slot_valid(u_array.u_seq.slot_v),
       .i_slot_cmd(u_array.u_seq.slot_cmd),
       .i_cost_valid(cost_valid),
-      .i_cost_cycles(cost_array)
+      .i_cost_cycles(cost_array),
+      .i_retry_max(32'(job.retry_max))
   );
 
   // buffers with the fixed read latency
@@ -695,6 +696,7 @@ module tb_core;
     job.group_prb = GSIZE_W'(g);
     job.groups = GROUP_W'(groups);
     job.symbols = SYM_W'(s);
+    job.retry_max = RETRY_MAX_RESET;
     job_start = 1'b1;
     job_active = 1'b1;
     @(negedge clk);
@@ -749,11 +751,13 @@ module tb_core;
               l, g, s, first, first + prbs_run - 1, ($urandom % 3 == 0) ? 0 : -1, 2000000);
       check(u_cost_mon.over == over_before, $sformatf(
             "random job %0d: every group within its admitted array cycles", j));
-      check(u_cost_mon.rtl_seen && u_cost_mon.rtl_total == u_cost_mon.job_total, $sformatf(
-            "random job %0d: admitted cost %0d equals the sum of group bounds %0d",
+      check(u_cost_mon.rtl_seen &&
+            u_cost_mon.rtl_total == u_cost_mon.job_total + u_cost_mon.retry_allowance, $sformatf(
+            "random job %0d: admitted cost %0d equals the group bounds %0d and retries %0d",
             j,
             u_cost_mon.rtl_total,
-            u_cost_mon.job_total
+            u_cost_mon.job_total,
+            u_cost_mon.retry_allowance
             ));
     end
   endtask

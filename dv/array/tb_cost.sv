@@ -5,6 +5,7 @@ module tb_cost;
   parameter int unsigned D = 16;
 
   import "DPI-C" function void sq_model_set_array_dim(input int dim);
+  import "DPI-C" function void sq_model_set_retry_max(input int unsigned value);
   import "DPI-C" function void sq_model_cost(
     input int dir,
     input int antennas,
@@ -48,10 +49,13 @@ module tb_cost;
 
   // one descriptor through the cost pipeline against the reference model
   task automatic cost_one(int dir, int n, int l, int first, int last, int g, int s);
+    static int unsigned retry_choice[4] = '{0, 1, 8, 511};
     longint unsigned model_array;
     longint unsigned model_inv;
+    int unsigned retry_max;
     int prbs;
     prbs = last - first + 1;
+    retry_max = retry_choice[$urandom%4];
     @(negedge clk);
     job = '0;
     job.dir = dir[0];
@@ -63,18 +67,21 @@ module tb_cost;
     job.group_prb = GSIZE_W'(g);
     job.groups = GROUP_W'((prbs + g - 1) / g);
     job.symbols = SYM_W'(s);
+    job.retry_max = RETRY_MAX_W'(retry_max);
     start = 1'b1;
     @(negedge clk);
     start = 1'b0;
     while (!valid) @(negedge clk);
+    sq_model_set_retry_max(retry_max);
     sq_model_cost(dir, n, l, first, last, g, s, model_array, model_inv);
     if (longint'(array_cycles) == model_array && longint'(inv_cycles) == model_inv) begin
       passed++;
     end else begin
       failed++;
       if (failed < 10) begin
-        $display("FAIL dir %0d %0dx%0d prb %0d-%0d g%0d s%0d: rtl %0d/%0d, model %0d/%0d", dir, n,
-                 l, first, last, g, s, array_cycles, inv_cycles, model_array, model_inv);
+        $display("FAIL dir %0d %0dx%0d prb %0d-%0d g%0d s%0d retry_max %0d: rtl %0d/%0d, model %0d/%0d",
+                 dir, n, l, first, last, g, s, retry_max, array_cycles, inv_cycles, model_array,
+                 model_inv);
       end
     end
     @(negedge clk);

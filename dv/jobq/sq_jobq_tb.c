@@ -59,7 +59,7 @@ void jobq_model_reset(void)
 
 /* Hands one descriptor to the model as the block consumes it. Returns the status word the model
    writes for an INVALID or REFUSED job, or 0 for an accepted job. */
-uint32_t jobq_model_consume(uint64_t desc_addr, uint32_t slot_len)
+uint32_t jobq_model_consume(uint64_t desc_addr, uint32_t slot_len, uint32_t retry_max)
 {
   sq_model_regs_t regs;
   sq_model_mem_t mem;
@@ -78,6 +78,7 @@ uint32_t jobq_model_consume(uint64_t desc_addr, uint32_t slot_len)
 
   /* an accepted downlink job returns -1 after admission, which is all that is needed here */
   memset(&res, 0, sizeof res);
+  sq_model_set_retry_max(retry_max);
   (void)sq_model_run_job(&regs, &mem, desc_addr, &res);
   code = res.status_word & SQ_DSTAT_CODE_MASK;
   if (code == SQ_STATUS_INVALID || code == SQ_STATUS_REFUSED)
@@ -89,6 +90,8 @@ void jobq_model_cost(uint32_t dir, uint32_t antennas, uint32_t layers, uint32_t 
                    uint32_t group_size, uint32_t symbols, uint64_t *array_cycles,
                    uint64_t *inv_cycles)
 {
+  /* the cost of the groups alone; the testbench adds its own rendering of the retry charge */
+  sq_model_set_retry_max(0);
   sq_model_cost((int)dir, (int)antennas, (int)layers, (int)first, (int)last, (int)group_size,
                 (int)symbols, array_cycles, inv_cycles);
 }

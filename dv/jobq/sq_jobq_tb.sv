@@ -11,7 +11,8 @@ module sq_jobq_tb;
   import "DPI-C" function void jobq_model_reset();
   import "DPI-C" function int unsigned jobq_model_consume(
     input longint unsigned desc_addr,
-    input int unsigned slot_len
+    input int unsigned slot_len,
+    input int unsigned retry_max
   );
   import "DPI-C" function void jobq_model_cost(
     input int unsigned dir,
@@ -479,7 +480,7 @@ module sq_jobq_tb;
       sb.written = 1;
     end else begin
       logic [31:0] expected;
-      expected = jobq_model_consume(desc_addr, model_slot_len);
+      expected = jobq_model_consume(desc_addr, model_slot_len, job_retry_max_expect);
       if (!own_admission) begin
         check(expected != 0, $sformatf("status %h written for a descriptor the model accepts",
                                        word));
@@ -519,7 +520,7 @@ module sq_jobq_tb;
               "epoch %0d, expected %0d", job.epoch, expected_epoch));
         check(job.desc_addr == entry_addr(expected_tail), $sformatf(
               "job from %h, expected entry %0d", job.desc_addr, expected_tail));
-        model_word = jobq_model_consume(job.desc_addr, model_slot_len);
+        model_word = jobq_model_consume(job.desc_addr, model_slot_len, job_retry_max_expect);
         if (!own_admission) begin
           check(model_word == 0, $sformatf("job started, model status %h", model_word));
         end
