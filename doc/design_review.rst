@@ -6,7 +6,8 @@ Each finding was worked through a concrete case. The fixes are part of the speci
 (interface and numerics chapters) and of the microarchitecture. A second reading of the plan
 added the cases S1 to S5, the downlink design added D1 to D9, and the review of the downlink
 specification added S6 to S9. S10 was found by the array's downlink bench. A1 records the retry
-allowance, which closed a gap between the retry and the admission invariant.
+allowance, which closed a gap between the retry and the admission invariant, and A2 to A5 come
+from a separate review of that change and from the downlink tests at the layout size.
 
 The last column names the test or run that covers each finding. "Not covered yet" means that no
 test exercises the case today; the case is then in the test plan of the verification chapter.
@@ -285,8 +286,8 @@ test exercises the case today; the case is then in the test plan of the verifica
      - A 64 x 16 job of five groups of 24 elements has an odd number of eight-element chunks, so
        its last precoding window holds one chunk but still takes 16 cycles per plane. The array
        ran 512 precoding cycles against 480 admitted.
-     - The last group of a downlink job is charged one more chunk at N >= 16 and three more at
-       N = 8, as the Downlink cost subsection of the interface chapter states.
+     - The last group of a downlink job was charged one more chunk at N >= 16 and three more at
+       N = 8. A3 replaced this charge by whole windows for every group.
      - Array bench ``tb_array_dl`` (pass lengths against the admitted cycles), array bench
        ``tb_cost`` and model self-check ``test_dl_jobs`` (cost of the job queue against the model).
    * - A1
@@ -295,16 +296,56 @@ test exercises the case today; the case is then in the test plan of the verifica
        in every group. Each retry runs one more Gram pass, can wait for one drain and runs one
        more inversion, and admission charged none of it, so a job admitted at 90% of the slot
        could take the slot over budget.
-     - A job takes at most ``M = min(RETRY_MAX, n)`` retries (RETRY_MAX reset value 8), and
+     - A job takes at most ``M = min(RETRY_MAX, n)`` retries (RETRY_MAX reset value 511, A2), and
        admission charges ``M`` times one Gram term plus 16 array cycles and one group's inversion
        cycles. Retries are granted in group order, whatever order the inversions finish in, and a
        failed group beyond the allowance gets ``B = 0`` with SINGULAR and RETRY_DENIED. Charging
        a retry to every group instead would double the inversion cycles and halve the downlink
-       capacity. At the reset value a 273-block 64 x 16 job at G = 2 is refused for every S.
+       capacity, so software can trade retries for capacity.
      - Gauss-Jordan unit tests ``allowance`` (failures finishing out of tag order, allowances 0,
        1, 3, 8 and 511) and ``allowance_stall``, assertions ``outcome_in_tag_order``,
        ``outcome_none_skipped``, ``grants_within_allowance`` and ``retries_within_grants`` in
        ``sq_gj`` and ``retries_within_allowance`` in the cost pipeline, job-queue unit test
        ``retry_allowance`` (cost of every costed descriptor against the model plus the retry
-       charge, limits at RETRY_MAX 8 and 9, sampling of RETRY_MAX). The boundaries of R9, D2 and
-       S7 are tested at RETRY_MAX = 0. No top-level test covers the allowance yet.
+       charge, limits at RETRY_MAX 8 and 9, sampling of RETRY_MAX), top-level tests
+       ``ul_retry_allowance``, ``dl_retry_allowance`` and ``retry_max_zero``, bit-exact against
+       the model, and the cost monitor, which charges retry Gram passes to the allowance.
+   * - A2
+     - high
+     - With RETRY_MAX at a reset value of 8, the ninth group of a job whose first inversion fails
+       gets no retry, although the requirements have every failing pivot trigger one retry.
+     - RETRY_MAX resets to 511, more than the groups of any job, so by default every failing group
+       is retried and admission charges a retry for every group. A 273-block 64 x 16 downlink job
+       then fits only at G = 4, and software may lower RETRY_MAX for larger jobs at the cost of
+       RETRY_DENIED groups.
+     - Top-level tests ``regs`` (reset value), ``abort_retry`` (every failing group retried at
+       the reset value), ``dl_budget`` (largest accepted job at the reset value), model
+       self-checks ``test_dl_jobs`` (limits at RETRY_MAX 511 and 0).
+   * - A3
+     - medium
+     - The downlink cost at D = 16 assumed that every precoding window straddles into the next
+       group, so that only the job's last window could be partly empty. A window straddles only
+       when the next group's filter is written, which a retry or a stall can delay. A 64 x 16
+       job at G = 1 and S = 3 with default backpressure owned the array for 1,536 cycles against
+       1,440 admitted, and a 32 x 10 job 640 against 608 (the filter-store gate was not charged).
+     - Every group is charged whole windows (``ceil(E_g / 16)`` at N >= 16, ``ceil(E_g / 32)`` at
+       N = 8) and a gate allowance of 20 cycles, as at D = 4, and the job's extra window is
+       dropped.
+     - Cost monitor of the top-level testbench, which now holds every downlink group at D = 16
+       to its cost as well, array bench ``tb_array_dl`` (every group against its bound at both
+       sizes), ``tb_cost`` and model self-checks ``test_jobs`` and ``test_dl_jobs``.
+   * - A4
+     - medium
+     - The cycle in which RETRY_MAX is sampled was not defined, so a write near the fetch of a
+       descriptor could change its charge and the model could not tell which value was used.
+     - The Concurrent events table defines the window: RETRY_MAX is sampled once per descriptor
+       between its fetch and its admission decision, and the job uses that value for its charge
+       and its grants. The job queue samples it when the descriptor enters the check register.
+     - Job-queue unit test ``retry_allowance`` (write while a descriptor waits), top-level test
+       ``retry_max_zero`` (write while a job runs).
+   * - A5
+     - low
+     - The array, scheduler, numerics and job-queue chapters still described retries as outside
+       the admission cost, and the downlink record flags lacked RETRY_DENIED.
+     - The chapters were brought in line with the Admission section.
+     - None needed (text).

@@ -280,8 +280,8 @@ antennas. Headroom against saturation of ``z`` is set by the amplitude of ``s``.
 Record
 ~~~~~~
 
-The record of a downlink group carries ``lambda``, the flags RETRIED, SINGULAR, REF_FLOOR and
-LAYER_FLOOR with the floor mask, the filter shifts ``sh_j`` and the column scales ``c_j`` for
+The record of a downlink group carries ``lambda``, the flags RETRIED, SINGULAR, REF_FLOOR,
+LAYER_FLOOR and RETRY_DENIED with the floor mask, the filter shifts ``sh_j`` and the column scales ``c_j`` for
 ``j < L`` (zero for ``j >= L``). SINR_SAT is never set in the downlink.
 
 Accuracy

@@ -461,8 +461,6 @@ Limitations
   transpose 16 Kbit, Gram transpose 8 Kbit, channel delay 2 Kbit, coefficients 8 Kbit) and about
   45 Kbit at D = 4, where the sample transpose holds 8 Kbit, the filter hold 0.5 Kbit and the
   downlink column-half hold 1.5 Kbit.
-* A retry Gram is not part of the admission cost, so a job with retries can use more array
-  cycles than admitted.
 * The array has been mapped at D = 4 with Yosys and ABC, but not placed. Without buffering its
   select nets have fanouts above 800, so the timing report of that netlist says nothing. The
   longest logic path found runs from the drain beat counter through the shadow row select into

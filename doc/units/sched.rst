@@ -251,9 +251,10 @@ about 166,000 beats (608 per group), so read bandwidth alone bounds it near 119,
 The same testbench checks the admission bound group by group. It also runs eight uplink jobs of
 random shape (N, L from 1 to 8, G, S, first resource block and a retry in one job of three) at
 each size, and ``dv/tb/sq_tb_cost_mon.sv`` counts every cycle in which the array issue slot is
-owned for the group of the owning command. A retry Gram is counted apart. The monitor fails when a
-group owns more cycles than its admitted bound (interface chapter, Admission) or when the bounds of
-a job do not add up to the cost computed by ``sq_jobq_cost``. The top-level testbench instantiates
+owned for the group of the owning command. A retry Gram is charged to the job's retry allowance.
+The monitor fails when a group owns more cycles than its admitted bound (interface chapter,
+Admission), when the retries exceed the allowance, or when the bounds of a job and the allowance do
+not add up to the cost computed by ``sq_jobq_cost``. The top-level testbench instantiates
 the same monitor.
 
 Before the downlink was added, ``sq_sched`` alone was mapped with Yosys and ABC to the ASAP7
