@@ -592,10 +592,9 @@ monitor fails when a group or the retry allowance is exceeded, when a job takes 
 RETRY_MAX allows, and when the group bounds and the allowance do not add up to the cost computed
 by the job queue. It takes RETRY_MAX from the value with which the testbench costed the job.
 
-Uplink groups are held to the bound of the Admission section at both sizes. Downlink groups are
-held to ``sq_model_dl_group_cost`` at D = 4, where a precoding window that straddles two groups
-counts for the first (interface chapter, Downlink cost). At D = 16 the downlink cost bounds a
-whole job on a stall-free stream and not each group, so downlink jobs are not monitored there.
+Uplink groups are held to the bound of the Admission section and downlink groups to
+``sq_model_dl_group_cost``, at both sizes. A precoding window that straddles two groups counts for
+the first (interface chapter, Downlink cost).
 
 Cover points
 ~~~~~~~~~~~~
