@@ -186,21 +186,26 @@ def write_table(rows):
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w") as handle:
         handle.write("# deliberate test bugs: each row is applied to a copy of rtl/, never to the product\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(rows)
+        handle.write("\t".join(FIELDS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row.get(field) or "" for field in FIELDS).rstrip("\t") + "\n")
+
+
+def locate(row, lines):
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
 
 
 def apply(row, rtl_copy):
     path = os.path.join(rtl_copy, os.path.basename(row["file"]))
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return False
-        index = matches[0]
+    index = locate(row, lines)
+    if index is None:
+        return False
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
@@ -378,6 +383,34 @@ def run(args):
     sys.exit(1 if failed else 0)
 
 
+def check(args):
+    # a row whose statement only moved gets its new line with --fix; old and new text never change
+    rows = read_table()
+    stale = 0
+    for row in rows:
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            lines = handle.read().split("\n")
+        index = locate(row, lines)
+        if index is None:
+            count = sum(text.strip() == row["old"] for text in lines)
+            state = "line gone" if count == 0 else "old text on %d lines, none at line %s" % (
+                count, row["line"])
+            stale += 1
+        elif str(index + 1) == row["line"]:
+            continue
+        elif args.fix:
+            state = "moved from line %s, fixed" % row["line"]
+            row["line"] = str(index + 1)
+        else:
+            state = "moved to line %d" % (index + 1)
+            stale += 1
+        print("%s %s:%s %s" % (row["id"], row["file"], row["line"], state))
+    if args.fix:
+        write_table(rows)
+    print("mutants: %d of %d rows not at their line" % (stale, len(rows)))
+    sys.exit(1 if stale else 0)
+
+
 def main():
     signal.signal(signal.SIGINT, stop_running)
     signal.signal(signal.SIGTERM, stop_running)
@@ -395,6 +428,9 @@ def main():
     p_run.add_argument("--parallel", type=int, default=4)
     p_run.add_argument("--proof-jobs", type=int, default=2)
     p_run.set_defaults(func=run)
+    p_check = sub.add_parser("check")
+    p_check.add_argument("--fix", action="store_true")
+    p_check.set_defaults(func=check)
     args = parser.parse_args()
     args.func(args)
 
