@@ -24,6 +24,7 @@ rtl=(
 # neighbours, then the admission cost against the reference model, then the scheduler's command
 # rate, each at the product size and the layout size, and the downlink passes at the product size
 make -s -C "$root/dv/model" lib BUILD="$build/model"
+source "$root/dv/build_options.sh"
 cd "$root"
 passed=0
 failed=0
@@ -34,12 +35,13 @@ for d in ${ARRAY_SIZES:-16 4}; do
     fi
     obj="$build/${top}_d$d"
     log="$build/${top}_d$d.log"
-    if ! verilator --binary --timing --assert -j "${JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style \
+    if ! verilator --binary --timing --assert -j "${JOBS:-2}" "${build_options[@]}" \
+        -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique -Irtl --top-module "$top" -GD=$d -Mdir "$obj" \
         -o "$top" "${rtl[@]}" dv/tb/sq_tb_cost_mon.sv "dv/array/$top.sv" \
         "$build/model/libsq_model.a" > "$build/verilate_${top}_d$d.log" 2>&1; then
       tail -20 "$build/verilate_${top}_d$d.log"
-      echo "$top D=$d: build failed"
+      echo "build failed: $top D=$d"
       failed=$((failed + 1))
       continue
     fi

@@ -14,6 +14,7 @@ build=$(cd "$build" && pwd)
 
 # scheduler alone against behavioural neighbours at both sizes, then the inversion read-out
 # routing of both directions
+source "$root/dv/build_options.sh"
 cd "$root"
 passed=0
 failed=0
@@ -29,12 +30,13 @@ for run in tb_sched_dl:16 tb_sched_dl:4 tb_gj_rdout_dl:4; do
     sources=(rtl/sq_pkg.sv rtl/sq_gj_pkg.sv rtl/sq_gj_rdout.sv)
     params=(-GLANES="$d")
   fi
-  if ! verilator --binary --timing --assert -j "${JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary --timing --assert -j "${JOBS:-2}" "${build_options[@]}" \
+      -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -Irtl --top-module "$top" "${params[@]}" -Mdir "$obj" \
       -o "$top" "${sources[@]}" "dv/array/$top.sv" \
       > "$build/verilate_${top}_d$d.log" 2>&1; then
     tail -20 "$build/verilate_${top}_d$d.log"
-    echo "$top D=$d: build failed"
+    echo "build failed: $top D=$d"
     failed=$((failed + 1))
     continue
   fi

@@ -6,14 +6,23 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${BUILD:-$root/build/mem}/dma
 seeds=${SEEDS:-"1 2 3 4 5"}
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
+source "$root/dv/build_options.sh"
 
-verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wall -Wno-fatal \
+# sources relative to the tree, so that a mutant copy generates the same C++
+cd "$root"
+verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" "${build_options[@]}" -Wall -Wno-fatal \
   --x-assign unique --x-initial unique \
-  -I"$root/rtl" --top-module sq_dma_tb -Mdir "$out/obj" -o sq_dma_tb \
-  "$root/rtl/sq_lint.vlt" "$root/dv/dma/sq_dma_tb.vlt" "$root/rtl/sq_pkg.sv" "$root/rtl/sq_ram_sp.sv" "$root/rtl/sq_ram_1r1w.sv" \
-  "$root"/rtl/sq_dma_*.sv "$root/rtl/sq_dma.sv" "$root"/rtl/sq_hbuf_*.sv "$root/rtl/sq_hbuf.sv" \
-  "$root/dv/dma/sq_dma_tb_pkg.sv" "$root/dv/dma/sq_dma_tb_axi.sv" "$root/dv/dma/sq_dma_tb.sv" \
-  >"$out/build.log" 2>&1 || { tail -40 "$out/build.log"; echo "0 passed, 1 failed"; exit 1; }
+  -Irtl --top-module sq_dma_tb -Mdir "$out/obj" -o sq_dma_tb \
+  rtl/sq_lint.vlt dv/dma/sq_dma_tb.vlt rtl/sq_pkg.sv rtl/sq_ram_sp.sv rtl/sq_ram_1r1w.sv \
+  rtl/sq_dma_*.sv rtl/sq_dma.sv rtl/sq_hbuf_*.sv rtl/sq_hbuf.sv \
+  dv/dma/sq_dma_tb_pkg.sv dv/dma/sq_dma_tb_axi.sv dv/dma/sq_dma_tb.sv \
+  >"$out/build.log" 2>&1 || {
+  tail -40 "$out/build.log"
+  echo "build failed: see $out/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+}
 
 pass=0
 fail=0

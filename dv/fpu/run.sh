@@ -48,12 +48,16 @@ done
 
 python3 "$root/dv/fpu/gen_vectors.py" "$vectors" || stop "vector generator"
 
+source "$root/dv/build_options.sh"
 cd "$root"
-verilator --binary --timing --assert --x-assign unique --x-initial unique -j "$(nproc)" \
+verilator --binary --timing --assert --x-assign unique --x-initial unique \
+  -j "${JOBS:-$(nproc)}" "${build_options[@]}" \
   -Wno-fatal -Irtl -DVECTOR_DIR="\"$vectors\"" --top-module sq_fpu_tb \
   -Mdir "$out/obj" -o sq_fpu_tb "${rtl[@]}" "${tb[@]}" >"$out/build.log" 2>&1 || {
   tail -30 "$out/build.log"
-  stop "build: see $out/build.log"
+  echo "build failed: see $out/build.log"
+  echo "$passed passed, $((failed + 1)) failed"
+  exit 1
 }
 
 # FPU_SWEEP=1 adds the exhaustive error sweep of recip and rsqrt (about 7 minutes)

@@ -23,15 +23,18 @@ rtl=(
 
 # reference model and simulator
 make -s -C "$root/dv/model" lib BUILD="$build/model"
+source "$root/dv/build_options.sh"
 cd "$root"
 
 verilate() {
   local dir="$1"
   shift
-  verilator --binary --timing --assert -j "$(nproc)" -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" "${build_options[@]}" \
+    -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -Irtl --top-module tb_gj -Mdir "$dir" "$@" \
     -o tb_gj "${rtl[@]}" dv/gj/tb_gj.sv "$build/model/libsq_model.a" > "$dir.log" 2>&1 || {
     tail -40 "$dir.log"
+    echo "build failed: see $dir.log"
     echo "0 passed, 1 failed"
     exit 1
   }

@@ -31,16 +31,27 @@ CFLAGS := -O2 -std=gnu11 -Wall -Wno-unused-function $(C_INCLUDES)
 C_LIB := $(BUILD)/libsq_tb.a
 C_OBJS := $(patsubst $(MODEL_DIR)/%.c,$(BUILD)/c/model_%.o,$(MODEL_C))
 
+# Sources are named relative to the tree and the file grouping does not follow JOBS, so a mutant
+# copy generates the same C++ as the tree except where its line changes code, and the compiler
+# cache serves the rest.
+OUTPUT_GROUPS ?= 4
+VERILATE_SOURCES = $(patsubst $(ROOT)/%,%,$(RTL_ARGS) $(TB_SV) $(TB_CPP))
+
+# The tests are short and the build is long, so the generated code is compiled for build time
+# (the one-time setup code without optimization).
+OPT_FLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
 # user coverage holds the cover points of the test plan
 VFLAGS := --main --exe --timing --assert --coverage-user -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-	--top-module sq_tb_top -j $(JOBS) --Mdir $(OBJ) -o sq_tb_top -I$(TB_DIR) \
-	-CFLAGS -O2 -CFLAGS -I$(MODEL_DIR) \
+	--top-module sq_tb_top --output-groups $(OUTPUT_GROUPS) --Mdir $(OBJ) -o sq_tb_top \
+	-Idv/tb -CFLAGS -I$(MODEL_DIR) \
 	$(DUT_PARAMS) $(EXTRA_VFLAGS)
 
-# a build folder verilated with other parameters is verilated again
+# a build folder verilated with other parameters or flags is verilated again
 PARAMS_STAMP := $(BUILD)/dut_params
-$(shell mkdir -p $(BUILD) && { echo '$(DUT_PARAMS)' | cmp -s - $(PARAMS_STAMP) || echo '$(DUT_PARAMS)' > $(PARAMS_STAMP); })
+STAMP_TEXT := $(DUT_PARAMS) $(VFLAGS) $(OPT_FLAGS)
+$(shell mkdir -p $(BUILD) && { echo '$(STAMP_TEXT)' | cmp -s - $(PARAMS_STAMP) || echo '$(STAMP_TEXT)' > $(PARAMS_STAMP); })
 
 .PHONY: all run ci long d4 list clean
 
@@ -49,11 +60,13 @@ all: $(SIM)
 # the C parts relink without verilating again
 $(OBJ)/Vsq_tb_top.mk: $(RTL_DEPS) $(TB_SV) $(TB_INCLUDES) $(TB_CPP) $(MODEL_DIR)/sq_model.h $(PARAMS_STAMP)
 	mkdir -p $(OBJ)
-	cd $(ROOT) && verilator $(VFLAGS) $(RTL_ARGS) $(TB_SV) $(TB_CPP) $(C_LIB) > $(BUILD)/build.log 2>&1 || { tail -40 $(BUILD)/build.log; exit 1; }
+	cd $(ROOT) && verilator -j $(JOBS) $(VFLAGS) $(VERILATE_SOURCES) $(C_LIB) > $(BUILD)/build.log 2>&1 || { \
+	  tail -40 $(BUILD)/build.log; echo "build failed: see $(BUILD)/build.log"; exit 1; }
 
 $(SIM): $(OBJ)/Vsq_tb_top.mk $(C_LIB)
 	rm -f $@
-	$(MAKE) -C $(OBJ) -f Vsq_tb_top.mk -j $(JOBS) >> $(BUILD)/build.log 2>&1 || { tail -40 $(BUILD)/build.log; exit 1; }
+	$(MAKE) -C $(OBJ) -f Vsq_tb_top.mk -j $(JOBS) $(OPT_FLAGS) >> $(BUILD)/build.log 2>&1 || { \
+	  tail -40 $(BUILD)/build.log; echo "build failed: see $(BUILD)/build.log"; exit 1; }
 
 $(C_LIB): $(C_OBJS)
 	rm -f $@

@@ -45,13 +45,13 @@ case "$list" in
 esac
 
 if [ "$list" = d4 ] && ! make -s -C "$root/dv/tb" BUILD="$build" DUT_PARAMS=-GD=4; then
-  echo "simulator at D = 4 did not build"
+  echo "build failed: simulator at D = 4"
   echo "0 passed, 1 failed"
   exit 1
 fi
 
 if [ ! -x "$sim" ]; then
-  echo "simulator $sim not built"
+  echo "build failed: no simulator $sim"
   echo "0 passed, 1 failed"
   exit 1
 fi
@@ -66,7 +66,7 @@ run_one() {
   local test=$1 seed=$2 name=$1
   [ "$multi" -eq 1 ] && name=$test@$seed
   local log=$logs/$name.log
-  local rc
+  local rc start=$SECONDS
   if [ "$test" = sinr_rtl ]; then
     python3 "$root/dv/scripts/sinr_rtl.py" --draws "${SINR_DRAWS:-20}" --sim "$sim" --work "$build/$name" > "$log" 2>&1
     rc=$?
@@ -76,9 +76,9 @@ run_one() {
     rc=$?
   fi
   if [ $rc -eq 0 ] && grep -q "^PASS $test\b" "$log"; then
-    echo "PASS $name $(grep -m1 -o '([0-9]* errors, [0-9]* cycles)\|[0-9]* passed, [0-9]* failed' "$log")"
+    echo "PASS $name $(grep -m1 -o '([0-9]* errors, [0-9]* cycles)\|[0-9]* passed, [0-9]* failed' "$log") $((SECONDS - start)) s"
   else
-    echo "FAIL $name (exit $rc, log $log)"
+    echo "FAIL $name (exit $rc, log $log) $((SECONDS - start)) s"
   fi
 }
 export -f run_one
