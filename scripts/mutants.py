@@ -15,6 +15,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
@@ -65,6 +66,9 @@ UNIT_TEST = {
     "sq_post": "post",
 }
 
+TB_BUILD = ("{ make -s -C dv/tb BUILD=$PWD/build/tb || "
+            "{ echo 'build failed: top-level testbench'; false; }; }")
+
 TEST_CMD = {
     "fpu": "FPU_BUILD_DIR=$PWD/build/fpu bash dv/fpu/run.sh",
     "gj": "bash dv/gj/run.sh --build $PWD/build/gj",
@@ -72,14 +76,23 @@ TEST_CMD = {
     "jobq": "BUILD=$PWD/build bash dv/jobq/run.sh",
     "cvt": "BUILD=$PWD/build bash dv/cvt/run.sh",
     "post": "BUILD=$PWD/build bash dv/post/run.sh",
-    "tb": "make -s -C dv/tb BUILD=$PWD/build/tb && BUILD=$PWD/build/tb bash dv/tb/run.sh ci",
+    "tb": "%s && BUILD=$PWD/build/tb bash dv/tb/run.sh ci" % TB_BUILD,
     "sched_rate": "JOBS=2 bash dv/array/run.sh --build $PWD/build/array --only tb_sched_rate",
 }
 
 # the same suites restricted to named tests, for the focus column
 FOCUS_CMD = {
-    "tb": "make -s -C dv/tb BUILD=$PWD/build/tb && BUILD=$PWD/build/tb bash dv/tb/run.sh {tests}",
+    "tb": "%s && BUILD=$PWD/build/tb bash dv/tb/run.sh {tests}" % TB_BUILD,
 }
+
+# rough run times of a row against a mutant, to start the longest rows first
+TEST_SECONDS = {"tb": 300, "post": 130, "cvt": 80, "jobq": 90, "dma": 80, "gj": 70, "fpu": 50,
+                "sched_rate": 40}
+PROOF_SECONDS = 80
+FOCUS_SECONDS = 120
+
+# every run script prints this at the start of a line when a testbench does not build
+BUILD_FAILED = re.compile(r"^build failed", re.M)
 
 
 def unit_of(path):
@@ -321,10 +334,18 @@ def run_test(command, work, name, timeout):
     if code == 0:
         return "SURVIVED"
     # only a failing check of a simulation that ran is a kill, never a failed testbench build
+    if BUILD_FAILED.search(text):
+        return "no verdict (testbench did not build)"
     closing = re.findall(r"^(\d+) passed, (\d+) failed", text, re.M)
     ran = any(int(failed) > 0 for _, failed in closing)
     stopped = re.search(r"Assertion failed|Verilog \$stop|\$fatal|watchdog|^FAIL|MISMATCH|mismatch", text, re.M)
     return "killed" if ran or stopped else "no verdict (testbench did not run)"
+
+
+def run_timed(row, timeout, proof_jobs):
+    start = time.time()
+    verdict = run_one(row, timeout, proof_jobs)
+    return verdict, time.time() - start
 
 
 def run_one(row, timeout, proof_jobs):
@@ -346,6 +367,14 @@ def run_one(row, timeout, proof_jobs):
     return run_test(TEST_CMD[row["test"]], work, "test.log", timeout)
 
 
+def expected_seconds(row):
+    if row.get("proof"):
+        return PROOF_SECONDS
+    if row.get("focus") and row["test"] in FOCUS_CMD:
+        return FOCUS_SECONDS
+    return TEST_SECONDS[row["test"]]
+
+
 def known_survivors():
     known = {}
     with open(os.path.join(ROOT, "dv", "tests", "known_issues.txt")) as handle:
@@ -364,11 +393,14 @@ def run(args):
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         sys.exit("mutants: no rows selected")
+    # the longest rows start first, so that the pool does not end on one of them
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, args.timeout, args.proof_jobs), rows))
+        futures = {row["id"]: pool.submit(run_timed, row, args.timeout, args.proof_jobs)
+                   for row in sorted(rows, key=expected_seconds, reverse=True)}
     known = known_survivors()
     failed = listed = 0
-    for row, verdict in zip(rows, verdicts):
+    for row in rows:
+        verdict, seconds = futures[row["id"]].result()
         note = ""
         settled = verdict in ("killed", "proved equivalent")
         if not settled and row["id"] in known:
@@ -376,8 +408,9 @@ def run(args):
             listed += 1
         elif not settled:
             failed += 1
-        print("%s %-8s %-28s %s%s" % (row["id"], row["unit"], "%s:%s" % (row["file"], row["line"]),
-                                      verdict, note))
+        print("%s %-8s %-28s %4.0f s  %s%s" % (row["id"], row["unit"],
+                                              "%s:%s" % (row["file"], row["line"]), seconds,
+                                              verdict, note))
     print("%d surviving mutants listed as known issues" % listed)
     print("%d passed, %d failed" % (len(rows) - failed - listed, failed))
     sys.exit(1 if failed else 0)
