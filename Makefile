@@ -7,7 +7,19 @@ RTL_F := rtl/sq_top.f
 RTL_D4_F := rtl/sq_top_d4.f
 VLT_WAIVERS := rtl/sq_lint.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants sinr sinr-rtl gj-sweep fpu-sweep synth synth-unit synth-units pnr clean
+.PHONY: all lint lint-verilator lint-slang elab elab-d16 elab-d4 test mutants sinr sinr-rtl gj-sweep fpu-sweep synth synth-unit synth-units pnr clean
+
+# suites or mutants run at once, and the compile jobs and simulations of each
+TEST_PARALLEL ?= 4
+MUTANT_PARALLEL ?= 4
+export JOBS ?= 3
+
+# the mutant copies reuse what the testbench builds compiled
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
 
 all: lint test elab
 
@@ -21,18 +33,24 @@ lint-slang:
 	slang --top sq_top -f $(RTL_F)
 	slang --top sq_top -f $(RTL_D4_F)
 
-elab:
+# The D = 16 check takes about ten minutes on one core, so CI runs it beside the tests (make -j).
+elab: elab-d16 elab-d4
+
+elab-d16:
 	scripts/elab.sh $(RTL_F) $(BUILD)/elab/d16.log
+
+elab-d4:
 	scripts/elab.sh $(RTL_D4_F) $(BUILD)/elab/d4.log
 
 test:
-	python3 scripts/run_tests.py --build $(BUILD)
+	python3 scripts/run_tests.py --build $(BUILD) --parallel $(TEST_PARALLEL)
 
 # mutants of every unit whose own tests pass; the table in dv/mutants lists them
 MUTANT_TESTS ?= fpu gj dma jobq cvt post tb
 
-mutants:
-	python3 scripts/mutants.py run --tests $(MUTANT_TESTS) --parallel 6
+# given together with test, the mutants wait for it and find its builds in the compiler cache
+mutants: | $(filter test,$(MAKECMDGOALS))
+	python3 scripts/mutants.py run --tests $(MUTANT_TESTS) --parallel $(MUTANT_PARALLEL)
 
 # measurements outside the per-landing checks
 sinr:
