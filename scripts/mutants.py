@@ -411,6 +411,14 @@ def run(args):
         print("%s %-8s %-28s %4.0f s  %s%s" % (row["id"], row["unit"],
                                               "%s:%s" % (row["file"], row["line"]), seconds,
                                               verdict, note))
+    moved = []
+    for row in rows:
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            index = locate(row, handle.read().split("\n"))
+        if index is not None and str(index + 1) != row["line"]:
+            moved.append("%s to %d" % (row["id"], index + 1))
+    if moved:
+        print("statements moved (scripts/mutants.py check --fix): %s" % ", ".join(moved))
     print("%d surviving mutants listed as known issues" % listed)
     print("%d passed, %d failed" % (len(rows) - failed - listed, failed))
     sys.exit(1 if failed else 0)
