@@ -361,7 +361,7 @@ def run_one(row, timeout, proof_jobs):
     # back to the whole suite, so the focus can save time but never change a verdict
     focus = (row.get("focus") or "").split()
     if focus and row["test"] in FOCUS_CMD:
-        command = FOCUS_CMD[row["test"]].format(tests=" ".join(focus))
+        command = FOCUS_CMD[row["test"]].replace("{tests}", " ".join(focus))
         if run_test(command, work, "focus.log", timeout) == "killed":
             return "killed"
     return run_test(TEST_CMD[row["test"]], work, "test.log", timeout)
