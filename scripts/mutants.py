@@ -85,11 +85,12 @@ FOCUS_CMD = {
     "tb": "%s && BUILD=$PWD/build/tb bash dv/tb/run.sh {tests}" % TB_BUILD,
 }
 
-# rough run times of a row against a mutant, to start the longest rows first
-TEST_SECONDS = {"tb": 300, "post": 130, "cvt": 80, "jobq": 90, "dma": 80, "gj": 70, "fpu": 50,
-                "sched_rate": 40}
+# rough run times of a row on two cores, with the tree's builds in the compiler cache, to start the
+# longest rows first
+TEST_SECONDS = {"tb": 300, "post": 100, "cvt": 80, "dma": 60, "gj": 45, "fpu": 40, "jobq": 30,
+                "sched_rate": 20}
 PROOF_SECONDS = 80
-FOCUS_SECONDS = 120
+FOCUS_SECONDS = 75
 
 # every run script prints this at the start of a line when a testbench does not build
 BUILD_FAILED = re.compile(r"^build failed", re.M)
