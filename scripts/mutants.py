@@ -5,6 +5,7 @@ draw: picks lines once with shuf (fixed random source) and writes dv/mutants/tab
 run:  applies each selected mutant to a copy of the tree and runs the unit's test against it, or,
       for a row with a proof, checks the copy against the tree with eqy. A mutant that does not
       build or whose line is gone is reported, never counted as killed or proved.
+check: lists the rows whose old text is not at their line (--fix writes the line of a moved one).
 """
 import argparse
 import concurrent.futures
@@ -203,6 +204,14 @@ def write_table(rows):
         handle.write("\t".join(FIELDS) + "\n")
         for row in rows:
             handle.write("\t".join(row.get(field) or "" for field in FIELDS).rstrip("\t") + "\n")
+
+
+def source_lines(row):
+    path = os.path.join(ROOT, row["file"])
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return handle.read().split("\n")
 
 
 def locate(row, lines):
@@ -414,8 +423,7 @@ def run(args):
                                               verdict, note))
     moved = []
     for row in rows:
-        with open(os.path.join(ROOT, row["file"])) as handle:
-            index = locate(row, handle.read().split("\n"))
+        index = locate(row, source_lines(row))
         if index is not None and str(index + 1) != row["line"]:
             moved.append("%s to %d" % (row["id"], index + 1))
     if moved:
@@ -430,8 +438,7 @@ def check(args):
     rows = read_table()
     stale = 0
     for row in rows:
-        with open(os.path.join(ROOT, row["file"])) as handle:
-            lines = handle.read().split("\n")
+        lines = source_lines(row)
         index = locate(row, lines)
         if index is None:
             count = sum(text.strip() == row["old"] for text in lines)
