@@ -891,7 +891,8 @@ Results
 ~~~~~~~
 
 The full list (58 tests) runs in about 40 seconds with
-four simulations in parallel. The build takes 4 to 11 minutes, most of it compiling the block.
+four simulations in parallel. The build takes about 150 CPU seconds, most of it compiling the
+block (CI section).
 At seed 1 every test passes. ``dl_budget`` first failed, because the largest accepted 64 x 16
 job took 205,062 cycles against SLOT_LEN 184,320 while its precoding commands waited for output
 credits. With eight output credits for downlink jobs it takes 164,969 cycles at 4.001 precoding
@@ -976,8 +977,11 @@ with Verilator. It then runs the row's test against the copy or, when the row ha
 unit's own testbench (the top-level suite for the array and the scheduler). A row whose test was
 replaced by a narrower one still runs whenever its unit's suite is selected with ``--tests``.
 A mutant counts as killed only when a simulation ran and a check, assertion or the cycle watchdog
-failed. A testbench that did not build or a wall-clock time-out is no kill. A line is found by
-its old text when it has moved.
+failed. A testbench that did not build or a wall-clock time-out is no kill. Every run script
+prints a line starting with ``build failed`` when its testbench does not build, and such a run
+counts as no verdict. A line is found by its old text when it has moved, and the run names the
+rows whose statements moved. ``python3 scripts/mutants.py check`` lists every row whose old text
+is not at its line, and ``--fix`` writes the new line of a row whose statement only moved.
 
 .. code-block:: sh
 
@@ -1152,6 +1156,293 @@ in parallel it took 444 seconds against M10 (27 of 34 tests failed) and 376 seco
 (33 failed). The ``focus`` column therefore lists two quick tests of the top-level suite that
 failed in such a full run. They run first, against the same simulator build, and a kill there
 ends the row. Any other outcome runs the whole suite, so the focus can only shorten a run and
-never changes a verdict, because every test runs on a fixed seed. The focus tests killed M10 in
-3 seconds and M18 in 5 seconds. M20, M21 and M22 have no focus yet and still run the whole
-suite. Only the top-level suite can run named tests.
+never changes a verdict, because every test runs on a fixed seed. Every top-level row has a
+focus pair. The pairs of M20, M21 and M22 come from full runs against those mutants: M20 stops
+every test on the scheduler's channel credit assertion (``smoke`` at cycle 263), M21 corrupts
+layer 1 of the uplink outputs (``ul_phase_counters`` at cycle 5,279) and M22 the first output of
+nearly every uplink job (``smoke`` at cycle 1,073). Only the top-level suite can run named
+tests.
+
+CI
+--
+
+``.ci/run`` installs ``make``, ``g++`` and ``ccache`` with apt and ``numpy`` and ``softfloatpy``
+with pip, fails if a tool of the image is missing, and runs the targets of the test command in
+one make:
+
+.. code-block:: sh
+
+   make -j 4 --output-sync=target lint test elab mutants
+
+Nearly all of the run time is spent compiling testbenches and in one Yosys pass, not in
+simulation. The D = 16 elaboration takes about 700 CPU seconds of one core, 621 of them in the
+``check`` pass, so ``elab`` is split into ``elab-d16`` and ``elab-d4``, and ``make -j`` starts them beside
+``lint`` and ``test``. When ``test`` and ``mutants`` are given together, ``mutants`` waits for
+``test``, so that every mutant copy finds the compiled testbenches of the tree in the compiler
+cache. Both scripts start their longest suites or rows first. The parallelism is set by three
+make variables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Variable
+     - Default
+     - Use
+   * - ``TEST_PARALLEL``
+     - 4
+     - suites that ``scripts/run_tests.py`` runs at once
+   * - ``MUTANT_PARALLEL``
+     - 4
+     - rows that ``scripts/mutants.py`` runs at once
+   * - ``JOBS``
+     - 3
+     - compile jobs of each testbench build, and simulations at once in each top-level run
+
+Builds
+~~~~~~
+
+The generated C++ is compiled with ``-O1``, and the setup code that runs once with ``-O0``
+(``OPT_FAST``, ``OPT_SLOW`` and ``OPT_GLOBAL`` of Verilator's makefile, set in ``dv/tb/Makefile``
+and ``dv/build_options.sh``). These options were measured on the top-level testbench at D = 16,
+on two cores, in CPU seconds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Options
+     - Compile
+     - ``ul_full``
+     - ``dl_budget``
+   * - ``-O2``
+     - 298
+     - 5.8
+     - 12.0
+   * - ``-O2``, setup ``-O0``
+     - 271
+     - 6.0
+     - 12.8
+   * - ``-O1``, setup ``-O0``
+     - 142
+     - 6.9
+     - 12.6
+   * - ``-O0``
+     - 75
+     - 76.3
+     - not run
+
+``-O0`` makes ``ul_full`` eleven times slower, so it is not used. For the unit benches ``-O1``
+is about as fast to compile as Verilator's default ``-Os`` (``tb_array`` at D = 16 in 73 CPU
+seconds against 78).
+
+Verilator joins the generated files into as many compile units as it has jobs, unless
+``--output-groups`` fixes the number. It is fixed (four for the top-level testbench, two for the
+unit benches), so the generated C++ does not depend on ``JOBS``. Compiling each of the 89 files of
+the top-level testbench on its own was much slower and was stopped.
+
+When ccache is installed, the Makefile runs every compile through it (``OBJCACHE``) with the
+cache in ``build/ccache``. The scripts name the sources relative to the tree, so a mutant copy
+generates the same C++ as the tree except where its line changes code. For M18, 2 of the 113
+generated files of the top-level testbench differed from the tree's, and the Verilator runtime is
+compiled once for each set of flags. A top-level mutant row therefore compiles one or two units
+instead of the whole testbench.
+
+``--x-assign fast`` is not used, because it changes the values that X assignments take and so
+the draws of every run. Every build keeps ``--x-assign unique --x-initial unique``. Each suite
+builds the reference model library in its own folder, which takes about a second, so that
+suites running at once never write the same files.
+
+Measured run time
+~~~~~~~~~~~~~~~~~
+
+Each step was timed on two cores with ``JOBS=2``, one suite
+(``scripts/run_tests.py --parallel 1``) or one mutant (``scripts/mutants.py run --ids``) at a
+time, while other builds and layout runs shared the 8-core machine (load average 12 to 24). The
+wall-clock figures therefore vary with the load, and the CPU seconds of all processes of a step
+are the better comparison. The "before" columns use the earlier build (top-level testbench at
+``-O2``, file groups following the job count, no compiler cache, no focus pairs for M20 to M22),
+the "after" columns the present one, with ``make test`` starting from an empty cache.
+
+.. list-table:: Steps (seconds)
+   :header-rows: 1
+   :widths: 16 24 15 15 15 15
+
+   * - Step
+     - Measured with
+     - Before, wall
+     - Before, CPU
+     - After, wall
+     - After, CPU
+   * - lint
+     - ``make lint``
+     - 28
+     - not recorded
+     - 103
+     - 24
+   * - test
+     - ``make test``
+     - 2,631
+     - 2,171
+     - 1,693
+     - 1,319
+   * - elab
+     - ``make elab``
+     - 1,444
+     - 758
+     - unchanged
+     - unchanged
+   * - mutants
+     - ``make mutants``
+     - 4,437
+     - 4,234
+     - 2,102
+     - 1,711
+
+.. list-table:: ``make test``, one suite at a time (seconds)
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Suite
+     - Before, wall
+     - Before, CPU
+     - After, wall
+     - After, CPU
+   * - ``tb``
+     - 553
+     - 403
+     - 285
+     - 247
+   * - ``tb4``
+     - 273
+     - 336
+     - 196
+     - 163
+   * - ``array``
+     - 309
+     - 340
+     - 346
+     - 251
+   * - ``array4``
+     - 134
+     - 159
+     - 124
+     - 112
+   * - ``post``
+     - 701
+     - 220
+     - 224
+     - 140
+   * - ``cvt``
+     - 125
+     - 157
+     - 115
+     - 96
+   * - ``jobq``
+     - 118
+     - 141
+     - 41
+     - 58
+   * - ``dma``
+     - 85
+     - 114
+     - 110
+     - 74
+   * - ``sched_dl``
+     - 112
+     - 130
+     - 93
+     - 55
+   * - ``gj``
+     - 97
+     - 88
+     - 61
+     - 58
+   * - ``fpu``
+     - 70
+     - 59
+     - 43
+     - 44
+   * - ``model``
+     - 46
+     - 21
+     - 46
+     - 18
+   * - ``sinr``
+     - 8
+     - 4
+     - 8
+     - 3
+   * - all
+     - 2,631
+     - 2,171
+     - 1,693
+     - 1,319
+
+.. list-table:: ``make mutants``, one row at a time (seconds)
+   :header-rows: 1
+   :widths: 36 16 16 16 16
+
+   * - Rows
+     - Before, wall
+     - Before, CPU
+     - After, wall
+     - After, CPU
+   * - top-level rows (5)
+     - 1,544
+     - 1,142
+     - 557
+     - 293
+   * - unit testbench rows (21)
+     - 2,463
+     - 2,684
+     - 1,189
+     - 1,039
+   * - proofs (4)
+     - 430
+     - 409
+     - 356
+     - 380
+   * - all 30 rows
+     - 4,437
+     - 4,234
+     - 2,102
+     - 1,711
+
+The ``lint`` and ``elab`` commands did not change. The second ``lint`` figure was taken while
+a full CI run shared the machine. M20 and M21 were timed before CPU time was recorded, so the
+CPU sums of the top-level rows and of all rows leave them out (they took 294 and 316 seconds
+wall-clock). The top-level rows now compile one or two units of the testbench and stop on their
+focus pair, and the unit rows take their unchanged units from the cache. The proofs do not
+compile C++ and take as long as before.
+
+One run of ``.ci/run`` on a clean clone with an empty HOME passed in 1,235 seconds, on all
+8 cores with the default parallelism while other builds and layout runs shared the machine (load
+average 12 to 19). ``lint`` ran first beside the others, which ran at the same time:
+
+.. list-table:: ``.ci/run`` on a clean clone (seconds, wall-clock)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Part
+     - Start
+     - Time
+   * - ``test`` (91 verdicts, all passed)
+     - 4
+     - 645
+   * - ``mutants`` (29 killed or proved, M09 waived)
+     - 649
+     - 474
+   * - ``elab-d16``
+     - 5
+     - 1,228
+   * - ``elab-d4``
+     - 5
+     - 131
+   * - whole run
+     - 0
+     - 1,235
+
+The D = 16 elaboration (749 CPU seconds in this run) bounds the run, and ``test`` and
+``mutants`` together finished about two minutes before it. In ``test`` the array suite at D = 16
+took longest (505 seconds), because its five benches are built one after another.
