@@ -5,6 +5,7 @@ draw: picks lines once with shuf (fixed random source) and writes dv/mutants/tab
 run:  applies each selected mutant to a copy of the tree and runs the unit's test against it, or,
       for a row with a proof, checks the copy against the tree with eqy. A mutant that does not
       build or whose line is gone is reported, never counted as killed or proved.
+check: lists the rows whose old text is not at their line (--fix writes the line of a moved one).
 """
 import argparse
 import concurrent.futures
@@ -15,6 +16,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
@@ -65,6 +67,9 @@ UNIT_TEST = {
     "sq_post": "post",
 }
 
+TB_BUILD = ("{ make -s -C dv/tb BUILD=$PWD/build/tb || "
+            "{ echo 'build failed: top-level testbench'; false; }; }")
+
 TEST_CMD = {
     "fpu": "FPU_BUILD_DIR=$PWD/build/fpu bash dv/fpu/run.sh",
     "gj": "bash dv/gj/run.sh --build $PWD/build/gj",
@@ -72,14 +77,24 @@ TEST_CMD = {
     "jobq": "BUILD=$PWD/build bash dv/jobq/run.sh",
     "cvt": "BUILD=$PWD/build bash dv/cvt/run.sh",
     "post": "BUILD=$PWD/build bash dv/post/run.sh",
-    "tb": "make -s -C dv/tb BUILD=$PWD/build/tb && BUILD=$PWD/build/tb bash dv/tb/run.sh ci",
+    "tb": "%s && BUILD=$PWD/build/tb bash dv/tb/run.sh ci" % TB_BUILD,
     "sched_rate": "JOBS=2 bash dv/array/run.sh --build $PWD/build/array --only tb_sched_rate",
 }
 
 # the same suites restricted to named tests, for the focus column
 FOCUS_CMD = {
-    "tb": "make -s -C dv/tb BUILD=$PWD/build/tb && BUILD=$PWD/build/tb bash dv/tb/run.sh {tests}",
+    "tb": "%s && BUILD=$PWD/build/tb bash dv/tb/run.sh {tests}" % TB_BUILD,
 }
+
+# rough run times of a row on two cores, with the tree's builds in the compiler cache, to start the
+# longest rows first
+TEST_SECONDS = {"tb": 300, "post": 100, "cvt": 80, "dma": 60, "gj": 45, "fpu": 40, "jobq": 30,
+                "sched_rate": 20}
+PROOF_SECONDS = 80
+FOCUS_SECONDS = 75
+
+# every run script prints this at the start of a line when a testbench does not build
+BUILD_FAILED = re.compile(r"^build failed", re.M)
 
 
 def unit_of(path):
@@ -186,21 +201,34 @@ def write_table(rows):
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w") as handle:
         handle.write("# deliberate test bugs: each row is applied to a copy of rtl/, never to the product\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(rows)
+        handle.write("\t".join(FIELDS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row.get(field) or "" for field in FIELDS).rstrip("\t") + "\n")
+
+
+def source_lines(row):
+    path = os.path.join(ROOT, row["file"])
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return handle.read().split("\n")
+
+
+def locate(row, lines):
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
 
 
 def apply(row, rtl_copy):
     path = os.path.join(rtl_copy, os.path.basename(row["file"]))
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return False
-        index = matches[0]
+    index = locate(row, lines)
+    if index is None:
+        return False
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
@@ -316,10 +344,18 @@ def run_test(command, work, name, timeout):
     if code == 0:
         return "SURVIVED"
     # only a failing check of a simulation that ran is a kill, never a failed testbench build
+    if BUILD_FAILED.search(text):
+        return "no verdict (testbench did not build)"
     closing = re.findall(r"^(\d+) passed, (\d+) failed", text, re.M)
     ran = any(int(failed) > 0 for _, failed in closing)
     stopped = re.search(r"Assertion failed|Verilog \$stop|\$fatal|watchdog|^FAIL|MISMATCH|mismatch", text, re.M)
     return "killed" if ran or stopped else "no verdict (testbench did not run)"
+
+
+def run_timed(row, timeout, proof_jobs):
+    start = time.time()
+    verdict = run_one(row, timeout, proof_jobs)
+    return verdict, time.time() - start
 
 
 def run_one(row, timeout, proof_jobs):
@@ -335,10 +371,18 @@ def run_one(row, timeout, proof_jobs):
     # back to the whole suite, so the focus can save time but never change a verdict
     focus = (row.get("focus") or "").split()
     if focus and row["test"] in FOCUS_CMD:
-        command = FOCUS_CMD[row["test"]].format(tests=" ".join(focus))
+        command = FOCUS_CMD[row["test"]].replace("{tests}", " ".join(focus))
         if run_test(command, work, "focus.log", timeout) == "killed":
             return "killed"
     return run_test(TEST_CMD[row["test"]], work, "test.log", timeout)
+
+
+def expected_seconds(row):
+    if row.get("proof"):
+        return PROOF_SECONDS
+    if row.get("focus") and row["test"] in FOCUS_CMD:
+        return FOCUS_SECONDS
+    return TEST_SECONDS[row["test"]]
 
 
 def known_survivors():
@@ -359,11 +403,14 @@ def run(args):
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         sys.exit("mutants: no rows selected")
+    # the longest rows start first, so that the pool does not end on one of them
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, args.timeout, args.proof_jobs), rows))
+        futures = {row["id"]: pool.submit(run_timed, row, args.timeout, args.proof_jobs)
+                   for row in sorted(rows, key=expected_seconds, reverse=True)}
     known = known_survivors()
     failed = listed = 0
-    for row, verdict in zip(rows, verdicts):
+    for row in rows:
+        verdict, seconds = futures[row["id"]].result()
         note = ""
         settled = verdict in ("killed", "proved equivalent")
         if not settled and row["id"] in known:
@@ -371,11 +418,46 @@ def run(args):
             listed += 1
         elif not settled:
             failed += 1
-        print("%s %-8s %-28s %s%s" % (row["id"], row["unit"], "%s:%s" % (row["file"], row["line"]),
-                                      verdict, note))
+        print("%s %-8s %-28s %4.0f s  %s%s" % (row["id"], row["unit"],
+                                              "%s:%s" % (row["file"], row["line"]), seconds,
+                                              verdict, note))
+    moved = []
+    for row in rows:
+        index = locate(row, source_lines(row))
+        if index is not None and str(index + 1) != row["line"]:
+            moved.append("%s to %d" % (row["id"], index + 1))
+    if moved:
+        print("statements moved (scripts/mutants.py check --fix): %s" % ", ".join(moved))
     print("%d surviving mutants listed as known issues" % listed)
     print("%d passed, %d failed" % (len(rows) - failed - listed, failed))
     sys.exit(1 if failed else 0)
+
+
+def check(args):
+    # a row whose statement only moved gets its new line with --fix; old and new text never change
+    rows = read_table()
+    stale = 0
+    for row in rows:
+        lines = source_lines(row)
+        index = locate(row, lines)
+        if index is None:
+            count = sum(text.strip() == row["old"] for text in lines)
+            state = "line gone" if count == 0 else "old text on %d lines, none at line %s" % (
+                count, row["line"])
+            stale += 1
+        elif str(index + 1) == row["line"]:
+            continue
+        elif args.fix:
+            state = "moved from line %s, fixed" % row["line"]
+            row["line"] = str(index + 1)
+        else:
+            state = "moved to line %d" % (index + 1)
+            stale += 1
+        print("%s %s:%s %s" % (row["id"], row["file"], row["line"], state))
+    if args.fix:
+        write_table(rows)
+    print("mutants: %d of %d rows not at their line" % (stale, len(rows)))
+    sys.exit(1 if stale else 0)
 
 
 def main():
@@ -395,6 +477,9 @@ def main():
     p_run.add_argument("--parallel", type=int, default=4)
     p_run.add_argument("--proof-jobs", type=int, default=2)
     p_run.set_defaults(func=run)
+    p_check = sub.add_parser("check")
+    p_check.add_argument("--fix", action="store_true")
+    p_check.set_defaults(func=check)
     args = parser.parse_args()
     args.func(args)
 

@@ -20,7 +20,7 @@ typedef struct {
 static int slot_valid;
 static uint32_t slot_number;
 static uint64_t slot_array_sum, slot_inv_sum;
-static uint32_t retry_max = SQ_RETRY_MAX_RESET;
+static uint32_t retry_max = SQ_MODEL_RETRY_MAX_RESET;
 
 void sq_model_reset(void)
 {
@@ -28,12 +28,12 @@ void sq_model_reset(void)
   slot_number = 0;
   slot_array_sum = 0;
   slot_inv_sum = 0;
-  retry_max = SQ_RETRY_MAX_RESET;
+  retry_max = SQ_MODEL_RETRY_MAX_RESET;
 }
 
 void sq_model_set_retry_max(uint32_t value)
 {
-  retry_max = value & SQ_RETRY_MAX_MASK;
+  retry_max = value & SQ_MODEL_RETRY_MAX_MASK;
 }
 
 static uint32_t read32(const sq_model_mem_t *mem, uint64_t addr)
