@@ -46,10 +46,11 @@ to memory. The block runs on one clock at 368.64 MHz (ASAP7 reference flow).
 The test command is
 
 ```
-make lint test elab mutants
+make -j 4 --output-sync=target lint test elab mutants
 ```
 
-`.ci/run` installs the packages it uses (apt and pip) and runs this command. It expects
+`.ci/run` installs the packages it uses (apt and pip) and runs this command, so that elab runs
+beside the tests and the mutants reuse the testbenches that the tests compiled. It expects
 Verilator 5.052, slang, Yosys with `read_slang`, Verible, eqy, sby and Yices on the PATH, as on the reference
 machine image, and fails if one is missing.
 
