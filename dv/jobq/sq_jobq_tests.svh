@@ -429,8 +429,11 @@ task automatic test_retry_allowance();
   // at the default allowance a 273-block G = 2 downlink job no longer fits, G = 4 S = 11 still does
   set_slot_len(SLOT_LEN_RESET);
   set_retry_max(RETRY_MAX_RESET);
-  run_one(full_dl(2, 10, 272, slot++), ST_REFUSED, "G 2 S 10 with eight retries");
-  run_one(full_dl(4, 11, 272, slot++), ST_DONE, "G 4 S 11 with eight retries");
+  run_one(full_dl(2, 10, 272, slot++), ST_REFUSED, "G 2 S 10 with a retry per group");
+  run_one(full_dl(4, 11, 272, slot++), ST_DONE, "G 4 S 11 with a retry per group");
+  run_one(full_dl(1, 9, 68, slot++), ST_DONE, "69 groups of 16 x 16 with a retry per group");
+  run_one(full_dl(1, 9, 69, slot++), ST_REFUSED, "70 groups of 16 x 16 with a retry per group");
+  set_retry_max(8);
   run_one(full_dl(1, 9, 129, slot++), ST_DONE, "130 groups of 16 x 16 with eight retries");
   run_one(full_dl(1, 9, 130, slot++), ST_REFUSED, "131 groups of 16 x 16 with eight retries");
 
@@ -444,9 +447,9 @@ task automatic test_retry_allowance();
   d.slot = slot++;
   run_one(d, ST_DONE, "job at the limit with eight retries");
   d.slot = slot++;
-  set_retry_max(RETRY_MAX_RESET + 1);
+  set_retry_max(9);
   run_one(d, ST_REFUSED, "the same job with nine retries");
-  set_retry_max(RETRY_MAX_RESET);
+  set_retry_max(8);
   set_slot_len(limit - 1);
   d.slot = slot++;
   run_one(d, ST_REFUSED, "job one cycle over the limit");
