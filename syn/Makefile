@@ -11,6 +11,9 @@ NUM_CORES ?= $(shell nproc)
 # yosys-abc hangs on a dumb terminal or a long TMPDIR
 FLOW_TERM := $(if $(filter-out dumb,$(TERM)),$(TERM),xterm)
 
+# peak memory and wall time of every flow step
+MEASURE = /usr/bin/time -v
+
 # The flow runs serially even under make -j, because its rule for 1_2_yosys.v and 1_2_yosys.sdc
 # would otherwise start Yosys once for each of the two files.
 FLOW = env TMPDIR=/tmp TERM=$(FLOW_TERM) $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -27,27 +30,28 @@ check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts" >&2; exit 1; }
 
-# full size, synthesis and timing of the netlist
-synth: check-flow
-	$(call drop_stale,$(BUILD)/d16/results)
-	$(FLOW) D=16 WORK_HOME=$(BUILD)/d16 synth
-	$(FLOW) D=16 WORK_HOME=$(BUILD)/d16 run RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=sta_synth \
-	  SQ_STAGE=synth SQ_TIMING_DIR=$(BUILD)/d16/timing
-	$(SYN_DIR)/report.sh synth $(BUILD)/d16
-
-# one unit at full size, for a top too large to synthesize whole; every unit's parameter
-# defaults are those of the D = 16 build, so no top parameter is passed
+# one unit at full size; every unit's parameter defaults are those of the D = 16 build, so no top
+# parameter is passed
 UNIT ?= sq_array_stage
+UNIT_TIMING = $(BUILD)/units/timing/$(UNIT)
 synth-unit: check-flow
 	$(call drop_stale,$(BUILD)/units/results/asap7/$(UNIT)_d16)
-	$(FLOW) SQ_TOP=$(UNIT) SQ_PARAMS= WORK_HOME=$(BUILD)/units synth
-	$(FLOW) SQ_TOP=$(UNIT) SQ_PARAMS= WORK_HOME=$(BUILD)/units run RUN_SCRIPT=$(SYN_DIR)/sta.tcl \
-	  RUN_LOG_NAME_STEM=sta_synth SQ_STAGE=synth SQ_TIMING_DIR=$(BUILD)/units/timing/$(UNIT)
+	mkdir -p $(UNIT_TIMING)
+	$(MEASURE) -o $(UNIT_TIMING)/time_synth.txt $(FLOW) SQ_TOP=$(UNIT) SQ_PARAMS= \
+	  WORK_HOME=$(BUILD)/units synth
+	$(MEASURE) -o $(UNIT_TIMING)/time_sta.txt $(FLOW) SQ_TOP=$(UNIT) SQ_PARAMS= \
+	  WORK_HOME=$(BUILD)/units run RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=sta_synth \
+	  SQ_STAGE=synth SQ_TIMING_DIR=$(UNIT_TIMING)
 	$(SYN_DIR)/report.sh unit $(BUILD)/units $(UNIT)
 
-# the units of the split, one flow run each, in parallel under make -j
-UNITS ?= sq_array_stage sq_fpu sq_array_cell sq_array_drain sq_gj sq_hbuf sq_cvt sq_post sq_dma \
+# The whole top at D = 16 (about three million cells) does not fit one synthesis run, so make synth
+# takes it as a split from the same config and SDC: every unit but the array, and the array as its
+# sub-units and one quad, which stands for all four in the totals.
+UNITS ?= sq_array_stage sq_gj sq_array_quad sq_array_drain sq_hbuf sq_post sq_cvt sq_dma sq_fpu \
          sq_array_coef sq_jobq sq_sched sq_array_seq sq_csr
+synth: synth-units
+	$(SYN_DIR)/report.sh synth $(BUILD)/units $(subst sq_array_quad,sq_array_quad:4,$(UNITS))
+
 synth-units: $(addprefix synth-unit-,$(UNITS))
 
 synth-unit-%:
@@ -62,4 +66,4 @@ pnr: check-flow
 	$(SYN_DIR)/report.sh pnr $(BUILD)/d4
 
 clean:
-	rm -rf $(BUILD)/d16 $(BUILD)/d4 $(BUILD)/units
+	rm -rf $(BUILD)/d4 $(BUILD)/units

@@ -28,6 +28,12 @@ export SYNTH_SLANG_ARGS = --no-implicit-memories
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# The quads and the array keep their multiply-accumulate cells as modules, so ABC maps each cell
+# (about 8,400 cells) apart instead of one flat netlist of over half a million.
+ifneq ($(filter sq_array_quad sq_array,$(SQ_TOP)),)
+export SYNTH_HIERARCHICAL = 1
+endif
+
 # corners, slow for optimisation
 export CORNER = WC
 export CORNERS = WC BC

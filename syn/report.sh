@@ -1,25 +1,10 @@
 #!/usr/bin/env bash
-# usage: syn/report.sh synth|pnr|unit WORK_HOME [UNIT]
+# usage: syn/report.sh unit WORK_HOME UNIT | synth WORK_HOME UNIT[:COPIES]... | pnr WORK_HOME
 set -euo pipefail
 
 mode=$1
 work=$2
-case $mode in
-  synth) nick=sq_top_d16 ;;
-  pnr) nick=sq_top_d4 ;;
-  unit) nick=${3:?unit name}_d16 ;;
-  *) echo "report: unknown mode $mode" >&2; exit 1 ;;
-esac
-reports=$work/reports/asap7/$nick/base
-logs=$work/logs/asap7/$nick/base
-timing=$work/timing
-summary=$work/summary.txt
-top_name=sq_top
-if [[ $mode == unit ]]; then
-  timing=$work/timing/$3
-  summary=$timing/summary.txt
-  top_name=$3
-fi
+shift 2
 failed=0
 
 fail() {
@@ -39,6 +24,24 @@ field() {
   echo "$value"
 }
 
+# area in um2 from report_design_area
+area() {
+  local value
+  value=$(awk '$1 == "Design" && $2 == "area" { print $3 }' "$1")
+  [[ -n $value ]] || { echo "report: no design area in $1" >&2; exit 1; }
+  echo "$value"
+}
+
+# peak memory in GB and wall time from /usr/bin/time -v
+usage() {
+  local rss wall
+  need "$1"
+  rss=$(awk -F': ' '/Maximum resident set size/ { print $2 }' "$1")
+  wall=$(awk -F': ' '/Elapsed \(wall clock\)/ { print $2 }' "$1")
+  [[ -n $rss && -n $wall ]] || { echo "report: no memory or time in $1" >&2; exit 1; }
+  awk -v k="$rss" -v w="$wall" 'BEGIN { printf "%.1f GB %s", k / 1048576, w }'
+}
+
 # first two levels of an instance path name the unit
 unit_of() {
   local name=${1#\\}
@@ -49,7 +52,7 @@ unit_of() {
   esac
 }
 
-# top paths of a report_checks listing as slack, unit, startpoint and endpoint
+# top paths of a report_checks listing as slack, startpoint and endpoint
 paths() {
   awk '
     /^Startpoint:/ { start = $2 }
@@ -58,73 +61,156 @@ paths() {
   ' "$1"
 }
 
-need "$timing/design.rpt"
-need "$timing/slack_WC.rpt"
-need "$timing/slack_BC.rpt"
-need "$timing/setup_paths_WC.rpt"
-need "$timing/setup_paths_BC.rpt"
-need "$timing/hold_paths_WC.rpt"
-need "$timing/hold_paths_BC.rpt"
+list_paths() {
+  local rows
+  rows=$(paths "$1")
+  [[ -n $rows ]] || { echo "report: no paths in $1" >&2; exit 1; }
+  while read -r slack start end; do
+    printf '%10s  %-28s %s -> %s\n' "$slack" "$(unit_of "$end")" "$start" "$end"
+  done <<< "$rows"
+}
 
-{
-  echo "design $nick"
-  echo "instances $(field "$timing/design.rpt" instances)"
-  grep -m 1 '^Design area' "$timing/design.rpt" || { echo "report: no design area" >&2; exit 1; }
-
-  if [[ $mode != pnr ]]; then
-    need "$reports/synth_stat.txt"
-    grep -E '^ +[0-9]+ +[0-9.eE+-]+ +cells$|Chip area' "$reports/synth_stat.txt" | head -n 2
-    macros=$(awk '$3 ~ /^fake/ { printf "%8d  %s\n", $1, $3 }' "$reports/synth_stat.txt")
-    if [[ -n $macros ]]; then
-      printf 'macros\n%s\n' "$macros"
-    else
-      echo "macros none"
-    fi
-  fi
-
-  printf '\n%-6s %12s %14s %12s %14s\n' corner setup_wns setup_tns hold_wns hold_tns
-  for corner in WC BC; do
-    file=$timing/slack_$corner.rpt
-    printf '%-6s %12s %14s %12s %14s\n' "$corner" "$(field "$file" setup_wns)" \
-      "$(field "$file" setup_tns)" "$(field "$file" hold_wns)" "$(field "$file" hold_tns)"
-  done
-
-  for corner in WC BC; do
-    echo
-    echo "worst setup paths at $corner (slack ps, unit, startpoint, endpoint)"
-    rows=$(paths "$timing/setup_paths_$corner.rpt")
-    [[ -n $rows ]] || { echo "report: no paths in setup_paths_$corner.rpt" >&2; exit 1; }
-    while read -r slack start end; do
-      printf '%10s  %-28s %s -> %s\n' "$slack" "$(unit_of "$end")" "$start" "$end"
-    done <<< "$rows"
-  done
-
-  if [[ $mode != pnr ]]; then
-    need "$timing/setup_paths_internal_WC.rpt"
-    echo
-    echo "worst register-to-register setup paths at WC"
-    while read -r slack start end; do
-      printf '%10s  %-28s %s -> %s\n' "$slack" "$(unit_of "$end")" "$start" "$end"
-    done <<< "$(paths "$timing/setup_paths_internal_WC.rpt")"
-  fi
-} | tee "$summary"
-
-# layout checks
-if [[ $mode == pnr ]]; then
-  need "$timing/route.rpt"
-  need "$logs/5_2_route.log"
-  unrouted=$(field "$timing/route.rpt" unrouted_nets)
-  drc=$(grep -Eo 'Number of violations = [0-9]+' "$logs/5_2_route.log" | tail -n 1 | grep -Eo '[0-9]+$' || true)
-  [[ -n $drc ]] || { echo "report: no violation count in 5_2_route.log" >&2; exit 1; }
-  { echo; echo "unrouted nets $unrouted"; echo "router drc violations $drc"; } | tee -a "$summary"
-  [[ $unrouted -eq 0 ]] || fail "$unrouted nets are not routed"
-  [[ $drc -eq 0 ]] || fail "$drc router DRC violations"
-  for corner in WC BC; do
-    for check in setup_wns hold_wns; do
-      slack=$(field "$timing/slack_$corner.rpt" $check)
-      awk -v s="$slack" 'BEGIN { exit !(s < 0) }' && fail "$check $slack at $corner"
+# A figure is taken into a variable before it is printed, so that a missing one stops the script.
+slack_row() {
+  local file corner check value row
+  row=$(printf '%-16s' "$1")
+  for check in setup hold; do
+    for corner in WC BC; do
+      file=$2/slack_$corner.rpt
+      need "$file"
+      value=$(field "$file" ${check}_wns)
+      row+=$(printf ' %10s' "$value")
+      value=$(field "$file" ${check}_tns)
+      row+=$(printf ' %11s' "$value")
     done
   done
-fi
+  echo "$row"
+}
+
+slack_head() {
+  printf '%-16s %10s %11s %10s %11s %10s %11s %10s %11s\n' run setup_wns setup_tns \
+    setup_wns setup_tns hold_wns hold_tns hold_wns hold_tns
+  printf '%-16s %22s %22s %22s %22s\n' '' 'WC (ps)' 'BC (ps)' 'WC (ps)' 'BC (ps)'
+}
+
+# one run, full summary with its worst paths
+report_run() {
+  local timing=$1 cells um2
+  need "$timing/design.rpt"
+  cells=$(field "$timing/design.rpt" instances)
+  um2=$(area "$timing/design.rpt")
+  echo "design $nick"
+  echo "instances $cells"
+  echo "area $um2 um2"
+  awk '$1 == "macro" { printf "macro %s %d\n", $2, $3 }' "$timing/design.rpt"
+  echo
+  slack_head
+  slack_row "$top_name" "$timing"
+  for corner in WC BC; do
+    for check in setup hold; do
+      need "$timing/${check}_paths_$corner.rpt"
+      echo
+      echo "worst $check paths at $corner (slack ps, unit, startpoint, endpoint)"
+      list_paths "$timing/${check}_paths_$corner.rpt"
+    done
+  done
+}
+
+case $mode in
+  unit)
+    top_name=${1:?unit name}
+    nick=${top_name}_d16
+    timing=$work/timing/$top_name
+    {
+      report_run "$timing"
+      need "$timing/setup_paths_internal_WC.rpt"
+      echo
+      echo "worst register-to-register setup paths at WC"
+      list_paths "$timing/setup_paths_internal_WC.rpt"
+      synth_use=$(usage "$timing/time_synth.txt")
+      sta_use=$(usage "$timing/time_sta.txt")
+      echo
+      echo "synthesis $synth_use, timing $sta_use"
+    } | tee "$timing/summary.txt"
+    ;;
+
+  synth)
+    (($# > 0)) || { echo "report: no units" >&2; exit 1; }
+    summary=$work/summary.txt
+    {
+      echo "slack per run"
+      slack_head
+      for entry in "$@"; do
+        slack_row "${entry%%:*}" "$work/timing/${entry%%:*}"
+      done
+
+      echo
+      echo "cells and area per unit, with peak memory and wall time of synthesis and timing"
+      printf '%-16s %6s %9s %10s %9s %10s\n' unit copies cells area_um2 all_cells all_um2
+      total_cells=0
+      total_area=0
+      for entry in "$@"; do
+        unit=${entry%%:*}
+        copies=1
+        [[ $entry == *:* ]] && copies=${entry#*:}
+        timing=$work/timing/$unit
+        need "$timing/design.rpt"
+        cells=$(field "$timing/design.rpt" instances)
+        um2=$(area "$timing/design.rpt")
+        all_um2=$(awk -v a="$um2" -v c="$copies" 'BEGIN { printf "%.0f", a * c }')
+        total_cells=$((total_cells + cells * copies))
+        total_area=$(awk -v a="$total_area" -v b="$all_um2" 'BEGIN { printf "%.0f", a + b }')
+        synth_use=$(usage "$timing/time_synth.txt")
+        sta_use=$(usage "$timing/time_sta.txt")
+        printf '%-16s %6d %9d %10.0f %9d %10d  %s, %s\n' "$unit" "$copies" "$cells" "$um2" \
+          $((cells * copies)) "$all_um2" "$synth_use" "$sta_use"
+      done
+      printf '%-16s %6s %9s %10s %9d %10d\n' total '' '' '' "$total_cells" "$total_area"
+
+      echo
+      echo "macros per unit"
+      for entry in "$@"; do
+        awk -v unit="${entry%%:*}" '$1 == "macro" { printf "%-16s %-22s %4d\n", unit, $2, $3; n++ }
+          END { if (!n) printf "%-16s none\n", unit }' "$work/timing/${entry%%:*}/design.rpt"
+      done
+    } | tee "$summary"
+
+    for entry in "$@"; do
+      for corner in WC BC; do
+        slack=$(field "$work/timing/${entry%%:*}/slack_$corner.rpt" setup_wns)
+        awk -v s="$slack" 'BEGIN { exit !(s < 0) }' && fail "${entry%%:*} setup_wns $slack at $corner"
+      done
+    done
+    ;;
+
+  pnr)
+    top_name=sq_top
+    nick=sq_top_d4
+    timing=$work/timing
+    logs=$work/logs/asap7/$nick/base
+    report_run "$timing" | tee "$work/summary.txt"
+    need "$timing/route.rpt"
+    need "$logs/5_2_route.log"
+    unrouted=$(field "$timing/route.rpt" unrouted_nets)
+    drc=$(grep -Eo 'Number of violations = [0-9]+' "$logs/5_2_route.log" | tail -n 1 |
+      grep -Eo '[0-9]+$' || true)
+    [[ -n $drc ]] || { echo "report: no violation count in 5_2_route.log" >&2; exit 1; }
+    { echo; echo "unrouted nets $unrouted"; echo "router drc violations $drc"; } |
+      tee -a "$work/summary.txt"
+    [[ $unrouted -eq 0 ]] || fail "$unrouted nets are not routed"
+    [[ $drc -eq 0 ]] || fail "$drc router DRC violations"
+    for corner in WC BC; do
+      for check in setup_wns hold_wns; do
+        slack=$(field "$timing/slack_$corner.rpt" $check)
+        awk -v s="$slack" 'BEGIN { exit !(s < 0) }' && fail "$check $slack at $corner"
+      done
+    done
+    ;;
+
+  *)
+    echo "report: unknown mode $mode" >&2
+    exit 1
+    ;;
+esac
 
 exit $failed

@@ -18,17 +18,32 @@ if { $stage == "synth" } {
   error "unknown stage $stage"
 }
 
+set start [clock seconds]
+
+# Each report is timed in the log, because the larger array units spend tens of minutes here.
 proc to_file { name body } {
-  global out_dir
+  global out_dir start
   sta::redirect_file_begin $out_dir/$name
   uplevel 1 $body
   sta::redirect_file_end
+  puts "sta: $name written after [expr {[clock seconds] - $start}] s"
 }
 
-# cells and area
+# cells, area and macros
 to_file design.rpt {
-  puts "instances [llength [get_cells -hierarchical *]]"
+  set block [ord::get_db_block]
+  set macros [dict create]
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if { [$master isBlock] } {
+      dict incr macros [$master getName]
+    }
+  }
+  puts "instances [llength [$block getInsts]]"
   report_design_area
+  dict for {name count} $macros {
+    puts "macro $name $count"
+  }
 }
 
 # slack per corner
