@@ -57,6 +57,8 @@ synth-units: $(addprefix synth-unit-,$(UNITS))
 synth-unit-%:
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile synth-unit UNIT=$*
 
+synth-unit-sq_array_quad: synth-unit-sq_array_cell
+
 # 4 by 4 array, layout to detailed route
 pnr: check-flow
 	$(call drop_stale,$(BUILD)/d4/results)

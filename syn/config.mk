@@ -28,9 +28,12 @@ export SYNTH_SLANG_ARGS = --no-implicit-memories
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# The quads and the array keep their multiply-accumulate cells as modules, so ABC maps each cell
-# (about 8,400 cells) apart instead of one flat netlist of over half a million.
+# The quads and the array take the multiply-accumulate cell as the netlist of its own run, which
+# must come first, and keep each cell as a module. The front end gives every instance its own
+# module, so a cell read as RTL would be mapped once per instance (over an hour for one quad).
 ifneq ($(filter sq_array_quad sq_array,$(SQ_TOP)),)
+SQ_CELL_NETLIST = $(WORK_HOME)/results/asap7/sq_array_cell_d16/base/1_2_yosys.v
+export VERILOG_FILES := $(filter-out %/sq_array_cell.sv,$(VERILOG_FILES)) $(SQ_CELL_NETLIST)
 export SYNTH_HIERARCHICAL = 1
 endif
 
