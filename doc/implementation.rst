@@ -5,8 +5,10 @@ The block is implemented with the stock OpenROAD flow (OpenROAD-flow-scripts, fo
 ``$FLOW_HOME``) on the ASAP7 platform. One configuration and one SDC file in ``syn/`` serve both
 builds: the full-size design (D = 16) is synthesized and timed, and a 4 by 4 array (D = 4) is taken
 through layout. The array size is selected by the make variable ``D``, which the configuration
-passes to ``sq_top`` as a top-level parameter. The full-size top is too large for one synthesis
-run, so it is synthesized unit by unit from the same configuration and SDC (see Results).
+passes to ``sq_top`` as a top-level parameter. The full-size top (about three million cells) is
+too large for one synthesis run, so ``make synth`` synthesizes and times it as a split from the
+same configuration and SDC: every unit of ``sq_top`` except the array on its own, and the array at
+D = 16 as its sub-units and one quad (see Results).
 
 Flow
 ----
@@ -28,8 +30,8 @@ Flow
        OpenROAD with the flow's own variables. Writes its reports to ``timing/`` in the work
        folder.
    * - ``syn/report.sh``
-     - Collects the figures into ``summary.txt`` in the work folder. It fails when a report or a
-       section of one is missing and, after layout, when a check below fails.
+     - Collects the figures into ``summary.txt`` in the work folder. It fails when a report, a
+       section of one or a figure in it is missing, and when a check below fails.
    * - ``syn/Makefile``
      - The targets below.
 
@@ -40,20 +42,25 @@ Flow
    * - Command
      - Steps
    * - ``make synth``
-     - D = 16: flow synthesis, timing of the synthesized netlist at WC and BC, summary. Work folder
-       ``build/syn/d16``.
-   * - ``make synth-unit UNIT=<unit>``
-     - The same steps for one module as the top, at its own parameter defaults, which are those of
-       the D = 16 build. Work folder ``build/syn/units``, reports and summary in
-       ``timing/<unit>``.
+     - D = 16: ``synth-units``, then one summary of every run of the split (slack at WC and BC,
+       cells and area by unit with the quad counted four times, macros by unit, peak memory and
+       wall time of each step). Summary ``build/syn/units/summary.txt``.
    * - ``make synth-units``
      - ``synth-unit`` for every unit of the split (``UNITS``), several at a time under ``make -j``.
+   * - ``make synth-unit UNIT=<unit>``
+     - One module as the top, at its own parameter defaults, which are those of the D = 16 build:
+       flow synthesis, timing of the synthesized netlist at WC and BC, and a summary with the
+       worst paths. Work folder ``build/syn/units``, reports and summary in ``timing/<unit>``.
+       Every flow step runs under ``/usr/bin/time -v``, whose output is kept next to the reports.
    * - ``make pnr``
      - D = 4: flow from synthesis to detailed route, timing of the routed database with extracted
        parasitics at WC and BC, summary and layout checks. Work folder ``build/syn/d4``.
 
-``make pnr`` passes when every signal net is routed, the detailed router reports no DRC
-violation, and the worst setup and hold slacks are both non-negative at WC and at BC. The targets
+``make synth`` fails when a run has negative setup slack at WC or at BC. Hold slack before
+clock-tree synthesis is reported but does not fail the target, because the flow repairs hold only
+after the clock tree is built. ``make pnr`` passes when every signal net is routed, the detailed
+router reports no DRC violation, and the worst setup and hold slacks are both non-negative at WC
+and at BC. The targets
 take ``NUM_CORES`` (default ``nproc``) and ``RTL_DIR``, and they run the flow with
 ``TMPDIR=/tmp`` and a terminal type other than ``dumb``, because yosys-abc hangs otherwise. The
 flow itself always runs with ``-j1``, because under a parallel make its rule for the two Yosys
@@ -74,6 +81,12 @@ Configuration
      - ``slang``, which reads the SystemVerilog packages and packed structs of the RTL.
    * - ``SYNTH_ARGS``
      - ``-noabc``. The flow still maps the logic with ABC after Yosys's own synthesis.
+   * - ``VERILOG_FILES``, ``SYNTH_HIERARCHICAL``
+     - For ``sq_array_quad`` and ``sq_array`` only, the multiply-accumulate cell is read as the
+       netlist of the ``sq_array_cell`` run, which must come first, and ``SYNTH_HIERARCHICAL`` is
+       1 so that each cell stays a module. The front end gives every instance its own module, so
+       a cell read as RTL would be mapped once per instance. Timing is unaffected, because the
+       netlist is flattened when it is loaded.
    * - ``SYNTH_SLANG_ARGS``
      - ``--no-implicit-memories``. Without it slang makes a memory of every unpacked array, and
        the operand staging of the array (up to 32,768 bits) fails the memory limit below. Register
@@ -117,9 +130,11 @@ output delays. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs load 2 fF.
      - 813.8 ps (30 % of the period)
      - 0 ps
 
-The SDC contains no timing exception. The reset net is not buffered before placement, so
-``sta.tcl`` sets a false path from ``i_rst_n`` when it times a synthesized netlist. The routed
-netlist is timed with the reset paths.
+The SDC contains no timing exception. ``sta.tcl`` sets one, a false path from ``i_rst_n``, and
+only when it times a synthesized netlist. Before placement the reset net drives every control
+register of a unit with no buffer, so its transition time would set the worst slack of every
+unit without saying anything about the logic. The routed netlist is timed with the reset paths.
+The clock period is never changed.
 
 Memory mapping
 --------------
@@ -168,10 +183,10 @@ address in one cycle, the old word is assumed to be returned, as in the flop mod
      - 100 %
    * - ``sq_ram_1r1w``
      - ``u_cvt.u_load`` Gram banks
-     - 128 x 96
-     - 16
-     - 2 ``fakeregfile_128x64``
-     - 75 %
+     - 64 x 192
+     - 8
+     - 3 ``fakeregfile_64x64``
+     - 100 %
    * - ``sq_ram_1r1w``
      - ``u_cvt.u_load`` diagonal and load stores, ``u_post`` SINR store
      - 128 x 32
@@ -180,20 +195,20 @@ address in one cycle, the old word is assumed to be returned, as in the flop mod
      - 50 %
    * - ``sq_ram_1r1w``
      - ``u_post.u_pack`` beat queue
-     - 64 x 578
+     - 128 x 526
      - 1
-     - 10 ``fakeregfile_64x64``
-     - 90 %
+     - 9 ``fakeregfile_128x64``
+     - 91 %
    * - ``sq_ram_1r1w``
      - ``u_post.u_pack`` request queue
-     - 64 x 83
+     - 64 x 64
      - 1
-     - 2 ``fakeregfile_64x64``
-     - 65 %
+     - 1 ``fakeregfile_64x64``
+     - 100 %
 
-This gives 151 macros. Every shape has a mapping, but the 128 x 32, 64 x 83 and 128 x 96 stores
-leave a third to a half of their macros unused and would map exactly at 64 or 128 bits wide. The
-remaining wrappers (queues of 8 to 32 words and the DMA address stores) stay in flops.
+This gives 141 macros, the count that ``make synth`` reports. The three 128 x 32 stores leave half
+of their macros unused. The remaining wrappers (queues of 8 to 64 words and the DMA address stores)
+stay in flops.
 
 RAMs
 ----
@@ -203,9 +218,8 @@ the platform's macros when ``SQ_ASAP7_MACROS`` is defined, except the array unit
 which is written as registers. The tables give each array's shape per wrapper, the macros that the
 tiling rule of the wrappers selects, and the area. A macro's area is the product of the ``SIZE``
 line of its LEF view: ``fakeram7_64x256`` 1,556.1 um2, ``fakeregfile_128x64`` 280.9 um2 and
-``fakeregfile_64x64`` 234.1 um2. The macro counts were taken by elaborating ``sq_top`` at D = 16 in
-Yosys with ``SQ_ASAP7_MACROS`` defined and black-box views of the macros. No make target runs this
-count.
+``fakeregfile_64x64`` 234.1 um2. The macro counts are those of the synthesized units
+(``make synth``, see Results).
 
 .. list-table::
    :header-rows: 1
@@ -289,11 +303,11 @@ count.
        read-out. The downlink column scale will need 16 values per entry.
    * - Beat queue (``u_post.u_pack.u_beat_queue``)
      - ``sq_post``
-     - 64 x 526
+     - 128 x 526
      - 1
-     - 9 ``fakeregfile_64x64``
-     - 2,107
-     - Four output credits of one detection pass each, and a pass closes at most 16 beats.
+     - 9 ``fakeregfile_128x64``
+     - 2,528
+     - Eight output credits (``DL_OUT_CREDITS``) of at most 16 beats each.
    * - Request queue (``u_post.u_pack.u_req_queue``)
      - ``sq_post``
      - 64 x 64
@@ -303,8 +317,8 @@ count.
      - Four passes of at most eight bursts need 32 entries. At 64 bits, 64 entries is the
        smallest depth that maps to a macro.
 
-The 141 macros take 107,928 um2, of which the two buffers of ``sq_hbuf`` built from
-``fakeram7_64x256`` take 87,141 um2.
+The 141 macros take 108,350 um2, of which the two buffers of ``sq_hbuf`` built from
+``fakeram7_64x256`` take 87,142 um2.
 
 The operand staging of the array unit is written as register arrays. Their area below counts
 only the storage flops (``DFFHQNx1_ASAP7_75t_R``, 0.2916 um2), without write enables and read
@@ -383,161 +397,213 @@ Results
 Full size
 ^^^^^^^^^
 
-The whole top at D = 16 does not fit one synthesis run. A ``make synth`` run took 35 minutes and
-2.5 GB to get through Yosys's coarse passes, on a shared machine that gave it about half of one
-core, and then stopped at the memory check because its elaborated design predated
-``SYNTH_SLANG_ARGS``. Technology mapping of about three million cells (2.15 million of them in
-the 256 array cells) was still ahead, so the top was not run again.
+The whole top at D = 16 (about three million cells) does not fit one synthesis run, so
+``make synth`` synthesizes and times it as a split, with the configuration and SDC of the top.
+Every unit of ``sq_top`` except ``sq_array`` is one run. The array is taken as its sub-units
+(``sq_array_stage``, ``sq_array_drain``, ``sq_array_coef``, ``sq_array_seq``) and one quad
+(``sq_array_quad``: 64 cells with their operand registers and pre-adds), which is counted four
+times in the totals. The quad reads the multiply-accumulate cell as the netlist of the
+``sq_array_cell`` run, so the cell is mapped once for all 64 instances.
 
-The full-size design is therefore synthesized unit by unit with ``make synth-units``, from the
-configuration and SDC of the top. Every unit of ``sq_top`` is run except ``sq_array``, which holds
-the 256 cells and is nearly as large as the top. The array is covered instead by its sub-units
-(``sq_array_stage``, ``sq_array_drain``, ``sq_array_coef``, ``sq_array_seq``) and by one
-multiply-accumulate cell (``sq_array_cell``). The quads (``sq_array_quad``, with the operand
-registers and pre-adds) and the wiring module ``sq_array`` are not synthesized at D = 16.
+``sq_array`` was not run whole. The front end gives every instance its own module, so read as RTL
+the 256 cells are mapped one by one. A quad read that way had mapped 36 of its 64 cells after
+about 90 minutes on the shared machine, which puts the array at over ten hours. Read as the cell
+netlist, the synthesis of one quad peaks at 4.1 GB, so the whole array would need about four
+times that, above the memory that one run may take on the shared machine. The logic of the module
+``sq_array`` itself (the tap lines of the read, landing and operand words, the read-port
+multiplexers and the pass completion) is in no run.
 
 A unit's ports carry the port delays of the top, so a path from or to a port is budgeted as if
-the unit sat at the chip boundary. The netlists have no wire parasitics and are timed with ideal
-clocks. ABC buffers high-fanout nets while it maps them, and the flow's own buffering and sizing
-follow only at floorplan. Area is the OpenROAD design area, including macros.
+the unit sat at the chip boundary, and no path between two runs is timed whole. The netlists have
+no wire parasitics and are timed with ideal clocks. ABC buffers high-fanout nets while it maps
+them, and the flow's own buffering and sizing follow only at floorplan. Cells are the instances of
+the OpenROAD database, and area is its design area, including macros. Peak memory and wall time
+are those of ``/usr/bin/time -v`` on the shared machine, whose load varied between runs.
 
-.. list-table::
+.. list-table:: Slack per run in ps, WNS / TNS (``make synth``)
    :header-rows: 1
-   :widths: 18 10 10 20 14 14 14
+   :widths: 24 19 19 19 19
 
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Macros
-     - Setup WNS / TNS at WC (ps)
-     - Setup WNS / TNS at BC (ps)
-     - Hold WNS at WC / BC (ps)
+   * - Run
+     - Setup at WC
+     - Setup at BC
+     - Hold at WC
+     - Hold at BC
    * - ``sq_csr``
-     - 5,248
-     - 735
-     - none
      - +1,414.8 / 0.0
      - +1,670.6 / 0.0
-     - +49.7 / +45.2
+     - +49.7 / 0.0
+     - +45.2 / 0.0
    * - ``sq_jobq``
-     - 13,914
-     - 2,098
-     - none
-     - +971.1 / 0.0
-     - +1,451.6 / 0.0
-     - +33.0 / +36.4
+     - +1,091.9 / 0.0
+     - +1,514.8 / 0.0
+     - +33.1 / 0.0
+     - +36.4 / 0.0
    * - ``sq_dma``
-     - 61,856
-     - 8,774
-     - none
-     - +618.6 / 0.0
-     - +864.5 / 0.0
-     - +33.8 / +36.9
+     - +671.2 / 0.0
+     - +886.3 / 0.0
+     - +53.8 / 0.0
+     - +45.2 / 0.0
    * - ``sq_hbuf``
-     - 155,141
-     - 111,169
-     - 56 ``fakeram7_64x256``, 16 ``fakeregfile_128x64``
      - +1,084.3 / 0.0
      - +1,481.7 / 0.0
-     - +17.8 / +3.4
+     - +17.8 / 0.0
+     - +3.4 / 0.0
+   * - ``sq_sched``
+     - +827.3 / 0.0
+     - +961.7 / 0.0
+     - +52.6 / 0.0
+     - +36.7 / 0.0
    * - ``sq_array_stage``
-     - 441,078
-     - 54,956
-     - none
-     - not timed
-     - not timed
-     - not timed
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+   * - ``sq_array_quad``
+     - +1,023.4 / 0.0
+     - +1,850.9 / 0.0
+     - +25.9 / 0.0
+     - +33.7 / 0.0
    * - ``sq_array_drain``
-     - 171,783
-     - 17,984
-     - none
-     - +759.8 / 0.0
-     - +998.0 / 0.0
-     - +71.4 / +36.7
+     - not finished
+     - not finished
+     - not finished
+     - not finished
    * - ``sq_array_coef``
-     - 22,469
-     - 3,166
-     - none
-     - +714.0 / 0.0
-     - +911.6 / 0.0
-     - +60.9 / +51.0
+     - +518.0 / 0.0
+     - +810.7 / 0.0
+     - +65.9 / 0.0
+     - +50.9 / 0.0
    * - ``sq_array_seq``
-     - 3,448
-     - 451
-     - none
-     - +982.4 / 0.0
-     - +1,462.6 / 0.0
-     - +80.4 / +45.2
-   * - ``sq_array_cell``
-     - 8,401
-     - 1,015
-     - none
-     - +422.7 / 0.0
-     - +1,197.1 / 0.0
-     - +92.6 / +45.6
+     - +684.2 / 0.0
+     - +1,320.9 / 0.0
+     - +80.4 / 0.0
+     - +45.2 / 0.0
    * - ``sq_cvt``
-     - 61,286
-     - 17,810
-     - 34 ``fakeregfile_128x64``
-     - +19.9 / 0.0
-     - +892.3 / 0.0
-     - +5.1 / -2.8
+     - +100.9 / 0.0
+     - +900.5 / 0.0
+     - +5.1 / 0.0
+     - -2.8 / -53.2
    * - ``sq_gj``
-     - 255,539
-     - 40,430
-     - 32 ``fakeregfile_64x64``
-     - +870.0 / 0.0
-     - +981.9 / 0.0
-     - +28.1 / +19.7
+     - +810.9 / 0.0
+     - +951.8 / 0.0
+     - +28.1 / 0.0
+     - +19.7 / 0.0
    * - ``sq_fpu``
-     - 52,516
-     - 7,076
-     - none
      - +769.0 / 0.0
      - +932.5 / 0.0
-     - +49.9 / +36.7
-   * - ``sq_sched``
-     - 4,606
-     - 612
-     - none
-     - +852.4 / 0.0
-     - +969.4 / 0.0
-     - +57.2 / +36.7
+     - +49.9 / 0.0
+     - +36.7 / 0.0
    * - ``sq_post``
-     - 147,639
-     - 21,122
-     - 1 ``fakeregfile_128x64``, 12 ``fakeregfile_64x64``
-     - +647.3 / 0.0
-     - +913.8 / 0.0
-     - +25.9 / -2.0
+     - +461.1 / 0.0
+     - +789.0 / 0.0
+     - +25.9 / 0.0
+     - -1.7 / -16.3
 
-The timing run of ``sq_array_stage`` did not finish in the time available. Its synthesis took
-107 minutes on the shared machine, and OpenSTA had not finished with the 441,078-cell netlist
-when the figures were taken, so its cells and area are those of Yosys.
+.. list-table:: Cells and area by unit (``make synth``)
+   :header-rows: 1
+   :widths: 22 8 12 12 20 26
 
-No setup path of the units timed fails at either corner. The tightest is in ``sq_cvt`` at WC
-(+19.9 ps), from the port ``i_gram`` into the first stage of the diagonal converter
-(``u_load.u_diag_fix2f.s1_mag_r``). Half a nanosecond of that path is the unbuffered port net,
-which drives 34 loads from the modelled ``BUFx2`` driver. Elsewhere the worst paths also start at
-ports, and the worst register-to-register paths keep more than 1.1 ns. The cell's two 48-bit
-additions in one stage (``k1_r`` and ``k3_r`` into ``acc_re_r``) keep 1,109.1 ps at WC, and its
-worst path is a multiplier input (``i_col_sum`` into ``k3_r``, +422.7 ps after the input budget).
-The issue register of ``sq_fpu`` feeds every operator, and its paths keep at least 1,444.4 ps,
-the unit's worst register-to-register slack (inside the reciprocal square root).
+   * - Unit
+     - Copies
+     - Cells
+     - Area (um2)
+     - Peak memory, synthesis / timing (GB)
+     - Wall time, synthesis / timing (h:mm:ss)
+   * - ``sq_csr``
+     - 1
+     - 5,248
+     - 735
+     - 0.3 / 0.3
+     - 0:01:15 / 0:00:17
+   * - ``sq_jobq``
+     - 1
+     - 14,437
+     - 2,164
+     - 0.3 / 0.4
+     - 0:02:43 / 0:00:33
+   * - ``sq_dma``
+     - 1
+     - 61,704
+     - 8,769
+     - 0.4 / 0.6
+     - 0:09:08 / 0:00:39
+   * - ``sq_hbuf``
+     - 1
+     - 155,141
+     - 111,169
+     - 0.7 / 1.0
+     - 0:17:22 / 0:01:07
+   * - ``sq_sched``
+     - 1
+     - 5,652
+     - 753
+     - 0.3 / 0.3
+     - 0:01:52 / 0:00:17
+   * - ``sq_array_stage``
+     - 1
+     - not finished
+     - not finished
+     - not finished
+     - not finished
+   * - ``sq_array_quad``
+     - 4
+     - 541,773
+     - 65,791
+     - 4.1 / 2.6
+     - 0:07:39 / 0:01:36
+   * - ``sq_array_drain``
+     - 1
+     - 411,287
+     - 43,875
+     - 1.6 / not finished
+     - 1:38:10 / not finished
+   * - ``sq_array_coef``
+     - 1
+     - 45,453
+     - 6,038
+     - 0.4 / 0.5
+     - 0:07:07 / 0:00:22
+   * - ``sq_array_seq``
+     - 1
+     - 4,590
+     - 592
+     - 0.3 / 0.3
+     - 0:01:30 / 0:00:19
+   * - ``sq_cvt``
+     - 1
+     - 65,507
+     - 14,816
+     - 0.4 / 0.6
+     - 0:09:30 / 0:01:07
+   * - ``sq_gj``
+     - 1
+     - 254,984
+     - 40,391
+     - 1.1 / 1.4
+     - 0:39:32 / 0:03:25
+   * - ``sq_fpu``
+     - 1
+     - 52,516
+     - 7,076
+     - 0.4 / 0.5
+     - 0:17:45 / 0:00:39
+   * - ``sq_post``
+     - 1
+     - 180,453
+     - 25,398
+     - 1.8 / 1.1
+     - 0:49:32 / 0:02:31
 
-Two units miss hold at BC, both on the write data of a register-file macro, whose Liberty view
-asks for 50 ps of hold. In ``sq_cvt`` (-2.8 ps, TNS -3,716.7 ps) the data comes straight from
-the port ``i_gram`` with its 40 ps minimum input delay, and in ``sq_post`` (-2.0 ps, TNS -70.4 ps)
-from the register ``u_factor.o_sinr`` (48 ps clock to output) into the SINR store. The flow's
-hold repair after clock-tree synthesis adds this delay, so the RTL is not changed. Every other
-hold slack is positive.
+Without ``sq_array_stage``, the split comes to 3,424,064 cells and 524,940 um2, of which the four
+quads take 2,167,092 cells and 263,164 um2. The timing of ``sq_array_drain`` (411,287 cells) had run
+for more than 20 minutes when these figures were taken, against 1 minute 37 seconds for the quad
+at 541,773 cells. A stack sample of the run showed every thread seeding arrivals at input ports.
+The drain has 24,841 input ports (the shadow accumulators of all 256 cells), each with its own
+input delay in the SDC that the flow writes, against 518 for the quad, so the port count is the
+likely cause. This has not been confirmed.
 
-At D = 16 the array holds 256 cells, which from the cell's figures come to about 2.15 million
-cells and 260,000 um2 before the quads and the sub-units above.
-
-The units contain 151 macros, as the memory mapping above gives.
-
-.. list-table::
+.. list-table:: Macros by unit (``make synth``)
    :header-rows: 1
    :widths: 30 10 60
 
@@ -546,14 +612,44 @@ The units contain 151 macros, as the memory mapping above gives.
      - Units
    * - ``fakeram7_64x256``
      - 56
-     - ``sq_hbuf`` (channel and sample banks)
+     - ``sq_hbuf`` (56, channel and sample banks)
    * - ``fakeregfile_128x64``
-     - 51
-     - ``sq_hbuf`` (16, filter copies), ``sq_cvt`` (34, Gram banks, diagonal and load
-       stores), ``sq_post`` (1, SINR store)
+     - 28
+     - ``sq_hbuf`` (16, filter copies), ``sq_post`` (10, beat queue and SINR store), ``sq_cvt``
+       (2, diagonal and loaded-diagonal stores)
    * - ``fakeregfile_64x64``
-     - 44
-     - ``sq_gj`` (32, slot banks), ``sq_post`` (12, beat and request queues)
+     - 57
+     - ``sq_gj`` (32, slot banks), ``sq_cvt`` (24, Gram banks), ``sq_post`` (1, request queue)
+
+The 141 macros take 108,350 um2. No array run contains a macro.
+
+No setup path fails at either corner in the runs that finished. The tightest is in ``sq_cvt`` at
+WC (+100.9 ps), from the row field of the port ``i_gram`` to the write address of the Gram-store
+banks. The address is decoded from the port and one ``AO21x1`` drives it into 24 macro pins
+(120 fF, 785 ps), because nothing sizes or buffers a net before floorplan. Elsewhere the worst
+paths start or end at ports. The tightest register-to-register path keeps 1,023.4 ps, from a
+control register of the quad (``ctl2_r``) into the accumulators of all 64 cells. Outside the
+array the tightest is in the lanes of ``sq_gj`` (1,151.8 ps, multiplier partial products).
+
+Hold before clock-tree synthesis fails at BC in ``sq_cvt`` (-2.8 ps, TNS -53.2 ps) and
+``sq_post`` (-1.7 ps, TNS -16.3 ps). Every failing endpoint is an address pin of a register-file
+macro driven straight from a flop, with no logic between: the tag bits of ``i_fpu_rsp`` into the
+write address of the loaded-diagonal store of ``sq_cvt`` (the response register of ``sq_fpu`` in
+the assembled design, modelled here by the 40 ps minimum input delay), the output register of
+``u_load.u_diag_fix2f`` into the diagonal store, and the pointer registers of the request queue of
+``sq_post``. The fakeregfile Liberty views ask for a flat 50 ps of hold at every corner, a flop
+reaches its output after about 48 ps at BC, and both clock pins are ideal. The paths are real, but
+whether they hold depends on the clock tree, and the flow repairs hold after clock-tree synthesis
+by adding delay cells, which the RTL cannot express. The RTL is therefore not changed. Every other
+hold slack is positive.
+
+``sq_array_stage`` has no figures in this revision. Its synthesis did not finish in the time
+available: one run stopped after 1 h 45 min, still in Yosys's coarse passes, and a second was
+still running when these figures were taken. The coarse passes are slow because the operand build
+selects a whole bank of a staging array at every use before it indexes a row and a lane, which
+elaborates into 288 bank multiplexers of 4,096 to 16,384 bits (192 of 4,096, 32 of 8,192 and 64
+of 16,384), and one CHECK pass over them took more than 40 minutes. No timing run of this unit
+has been observed in this revision.
 
 Layout at D = 4
 ^^^^^^^^^^^^^^^
@@ -567,22 +663,22 @@ on the routed database and ``report.sh pnr``) have never run.
 Known limitations
 -----------------
 
-* The whole top at D = 16 does not fit one synthesis run, so no path between units is timed.
-  ``sq_array_quad`` and ``sq_array`` are not synthesized at D = 16, so the operand registers of a
-  quad, each of which drives eight cells, are not timed either.
+* The whole top at D = 16 does not fit one synthesis run, so no path between two runs of the split
+  is timed, and the logic of the module ``sq_array`` itself is in no run.
 * With ``--no-implicit-memories`` the memory limit of the flow no longer catches a large register
   array outside the wrappers. Such an array shows up as flops in the unit's area instead.
 * Even at D = 4 the block is far beyond the 40,000 cells at which layout must go unit by unit, so
   ``make pnr`` at D = 4 is not expected to finish in about an hour. The unit split for layout is
   not defined yet.
 * Timing of a synthesized netlist has no wires and ideal clocks, and its high-fanout nets carry
-  only the buffers that ABC inserts. OpenSTA takes tens of minutes over the larger array units.
+  only the buffers that ABC inserts, so a net into many macro pins can carry a slew of over a
+  nanosecond.
 * The fakeregfile Liberty files have one typical characterisation (25 C), which is used at both
   corners. The fake macros' timing is not physical.
 * The repository has no simulation models of the macros, which the gate-level test of a netlist
   needs. The platform's fakeregfile Verilog models have one address port and do not match their
   LEF and Liberty views.
-* The read-hold registers add about 19,700 flops over the 151 macros.
+* The read-hold registers add about 19,600 flops over the 141 macros.
 * The macro branch of the wrappers has been checked only by a throw-away testbench (random traffic
   against a reference model, with behavioural stand-ins for the macros) covering one-macro,
   side-by-side and stacked tilings.
