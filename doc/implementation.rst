@@ -596,12 +596,16 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - 0:49:32 / 0:02:31
 
 Without ``sq_array_stage``, the split comes to 3,424,064 cells and 524,940 um2, of which the four
-quads take 2,167,092 cells and 263,164 um2. The timing of ``sq_array_drain`` (411,287 cells) had run
+quads take 2,167,092 cells and 263,164 um2. The quad's figures leave out the ``sq_array_cell`` run
+that it reads (8,401 cells, 1,015 um2, 0.3 GB, 4 minutes 46 seconds). The timing of ``sq_array_drain`` (411,287 cells) had run
 for more than 20 minutes when these figures were taken, against 1 minute 37 seconds for the quad
-at 541,773 cells. A stack sample of the run showed every thread seeding arrivals at input ports.
-The drain has 24,841 input ports (the shadow accumulators of all 256 cells), each with its own
-input delay in the SDC that the flow writes, against 518 for the quad, so the port count is the
-likely cause. This has not been confirmed.
+at 541,773 cells. OpenSTA keeps the input delay in the tag of a path that starts at a port, so a
+vertex carries one set of arrivals for every input port in its fan-in. The drain has 24,841 input
+ports (the shadow accumulators of all 256 cells) in front of wide multiplexers and shifters,
+against 518 for the quad, and a stack sample of the run showed every thread creating tags for
+input arrivals. The port count is therefore the likely cause, which no run has confirmed. Timing
+the drain together with the quads that drive it, or with its wide inputs constrained by one
+path-delay exception instead of an input delay per port, would avoid it.
 
 .. list-table:: Macros by unit (``make synth``)
    :header-rows: 1
