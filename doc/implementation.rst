@@ -603,9 +603,10 @@ at 541,773 cells. OpenSTA keeps the input delay in the tag of a path that starts
 vertex carries one set of arrivals for every input port in its fan-in. The drain has 24,841 input
 ports (the shadow accumulators of all 256 cells) in front of wide multiplexers and shifters,
 against 518 for the quad, and a stack sample of the run showed every thread creating tags for
-input arrivals. The port count is therefore the likely cause, which no run has confirmed. Timing
-the drain together with the quads that drive it, or with its wide inputs constrained by one
-path-delay exception instead of an input delay per port, would avoid it.
+input arrivals. With the paths from ``i_shadow`` cut (a diagnostic run, which gives no figure),
+the timing at WC finished in 61 seconds, so the port count is the cause. A single path-delay
+exception on those ports in place of their input delays was tried and was not faster. Timing the
+drain together with the quads that drive it would avoid the problem, but has not been run.
 
 .. list-table:: Macros by unit (``make synth``)
    :header-rows: 1
