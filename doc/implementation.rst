@@ -465,10 +465,10 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - +25.9 / 0.0
      - +33.7 / 0.0
    * - ``sq_array_drain``
-     - not finished
-     - not finished
-     - not finished
-     - not finished
+     - -39.5 / -96.2
+     - +980.6 / 0.0
+     - +71.6 / 0.0
+     - +36.7 / 0.0
    * - ``sq_array_coef``
      - +518.0 / 0.0
      - +810.7 / 0.0
@@ -556,8 +556,8 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - 1
      - 411,287
      - 43,875
-     - 1.6 / not finished
-     - 1:38:10 / not finished
+     - 1.6 / 2.4
+     - 1:38:10 / 0:23:11
    * - ``sq_array_coef``
      - 1
      - 45,453
@@ -597,9 +597,8 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
 
 Without ``sq_array_stage``, the split comes to 3,424,064 cells and 524,940 um2, of which the four
 quads take 2,167,092 cells and 263,164 um2. The quad's figures leave out the ``sq_array_cell`` run
-that it reads (8,401 cells, 1,015 um2, 0.3 GB, 4 minutes 46 seconds). The timing of ``sq_array_drain`` (411,287 cells) had run
-for more than 20 minutes when these figures were taken, against 1 minute 37 seconds for the quad
-at 541,773 cells. OpenSTA keeps the input delay in the tag of a path that starts at a port, so a
+that it reads (8,401 cells, 1,015 um2, 0.3 GB, 4 minutes 46 seconds). The timing of ``sq_array_drain`` (411,287 cells) took 23
+minutes, against 1 minute 37 seconds for the quad at 541,773 cells. OpenSTA keeps the input delay in the tag of a path that starts at a port, so a
 vertex carries one set of arrivals for every input port in its fan-in. The drain has 24,841 input
 ports (the shadow accumulators of all 256 cells) in front of wide multiplexers and shifters,
 against 518 for the quad, and a stack sample of the run showed every thread creating tags for
@@ -628,13 +627,18 @@ drain together with the quads that drive it would avoid the problem, but has not
 
 The 141 macros take 108,350 um2. No array run contains a macro.
 
-No setup path fails at either corner in the runs that finished. The tightest is in ``sq_cvt`` at
-WC (+100.9 ps), from the row field of the port ``i_gram`` to the write address of the Gram-store
-banks. The address is decoded from the port and one ``AO21x1`` drives it into 24 macro pins
-(120 fF, 785 ps), because nothing sizes or buffers a net before floorplan. Elsewhere the worst
-paths start or end at ports. The tightest register-to-register path keeps 1,023.4 ps, from a
-control register of the quad (``ctl2_r``) into the accumulators of all 64 cells. Outside the
-array the tightest is in the lanes of ``sq_gj`` (1,151.8 ps, multiplier partial products).
+One run fails setup. In ``sq_array_drain`` at WC (-39.5 ps, TNS -96.2 ps) the path runs from the
+port ``i_shadow`` through the row selection of a quadrant's shadow values and the 48-bit addition
+of two quadrants (``cadd``, mapped as a ripple of ``MAJx2`` cells) into ``pair01_r``. The port
+carries the input delay of the top (813.8 ps), whereas in the assembled design it is driven
+straight from the shadow registers of the cells. The RTL of the array is not changed here. Every
+other run meets setup at both corners. The tightest of them is ``sq_cvt`` at WC (+100.9 ps), from
+the row field of the port ``i_gram`` to the write address of the Gram-store banks. The address is
+decoded from the port and one ``AO21x1`` drives it into 24 macro pins (120 fF, 785 ps), because
+nothing sizes or buffers a net before floorplan. The tightest register-to-register path keeps
+590.8 ps, in the drain from the beat counter (``beat_r``) through the same selection and addition
+into ``pair01_r``. Outside the array the tightest is in the lanes of ``sq_gj`` (1,151.8 ps,
+multiplier partial products).
 
 Hold before clock-tree synthesis fails at BC in ``sq_cvt`` (-2.8 ps, TNS -53.2 ps) and
 ``sq_post`` (-1.7 ps, TNS -16.3 ps). Every failing endpoint is an address pin of a register-file
