@@ -61,7 +61,7 @@ machine image, and fails if one is missing.
 | `make elab` | Yosys with `read_slang` on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | the 30 one-line mutants of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies), each against its unit's test, or proved equivalent with eqy where the table's `proof` column names a module; needs eqy, sby and Yices |
 | `make sinr`, `make sinr-rtl` | post-detection SINR against double-precision MMSE on the model and on the RTL, 1,000 draws per level |
-| `make synth`, `make synth-units`, `make pnr` | the OpenROAD flow (see the implementation chapter). The whole top at D = 16 does not fit one synthesis run, so `make synth-units` synthesizes it unit by unit from the same config and SDC, with the array taken as its sub-units and one cell. `make pnr` runs the array at 4 by 4 from the same config. None is part of CI |
+| `make synth`, `make synth-unit`, `make pnr` | the OpenROAD flow (implementation chapter). The whole top at D = 16 does not fit one synthesis run, so `make synth` runs the D = 16 split (every unit, the array as its sub-units and one quad counted four times) from the same config and SDC and writes one summary; `make synth-unit UNIT=<unit>` runs one unit; `make pnr` runs the array at 4 by 4 from the same config. None is part of CI |
 
 A test or a surviving mutant listed in `dv/tests/known_issues.txt` is still run and reported but
 does not fail the run.
@@ -76,8 +76,9 @@ Working and tested at the top level:
 - Descriptor ring with prefetch, field checks, admission with per-slot cost sums, status
   write-back, interrupt, abort and termination with one record per group in order, bus-error
   handling on every channel, ring halt on descriptor errors, register file with running counters.
-- Admission as an upper bound of the array cycles of every group, for the build's array size,
-  checked group by group at the top level.
+- Admission as an upper bound of the array cycles of every group in both directions, for the
+  build's array size, checked group by group at the top level, with a retry allowance per job
+  (RETRY_MAX, by default a retry for every group) that admission charges in full.
 - Two 512-bit managers with 32 tagged reads and 16 writes outstanding each, read data landing by
   ID, 4 KB-safe bursts of up to 16 beats.
 - Gauss-Jordan engine with eight interleaved slots on four complex lanes, partial pivoting, retry
@@ -86,7 +87,8 @@ Working and tested at the top level:
   reciprocal square root from generated seed tables.
 - Downlink ZF and RZF precoding for 8, 16, 32 and 64 antennas and 1 to 16 layers, group sizes 1,
   2 and 4 with partial last groups, with a norm pass that measures every precoder column and a
-  write pass that stores unit-norm columns, bit-exact against the reference model at D = 16. The
+  write pass that stores unit-norm columns, bit-exact against the reference model at D = 16 and
+  at D = 4. The
   top-level tests cover the all-zero group, two identical users with the retry, one layer, a
   square 8 x 8 ZF job, an uplink-to-downlink switch under output backpressure, abort and a read
   error.
@@ -95,10 +97,10 @@ Working and tested at the top level:
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,690 cycles (JOB_CYCLES, seed 1) | `make test` (suite tb, test `ul_full`) |
-| largest accepted downlink job (64 x 16, 273 RB, G = 4, S = 11, AXI latency up to 200) | within SLOT_LEN, 184,320 cycles | 164,969 cycles (JOB_CYCLES, seed 1), precoding 4.001 array cycles per resource element | `make test` (suite tb, test `dl_budget`) |
-| 8 x 8 inverse, batch | 1 per 160 cycles | 1 per 142.5 cycles | `make -C dv/gj test` |
-| 16 x 16 inverse, batch | 1 per 1,200 cycles | 1 per 1,019 cycles | `make -C dv/gj test` |
+| reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,423 cycles (JOB_CYCLES, seed 1) | `make test` (suite tb, test `ul_full`) |
+| largest accepted downlink job (64 x 16, 273 RB, G = 4, S = 11, AXI latency up to 200) | within SLOT_LEN, 184,320 cycles | 165,061 cycles (JOB_CYCLES, seed 1), precoding 4.001 array cycles per resource element | `make test` (suite tb, test `dl_budget`) |
+| 8 x 8 inverse, batch | 1 per 160 cycles | 1 per 143.1 cycles | `make -C dv/gj test` |
+| 16 x 16 inverse, batch | 1 per 1,200 cycles | 1 per 1,019.6 cycles | `make -C dv/gj test` |
 | worst `||XG - I||_F / sqrt(n)`, n = 1 to 16, condition number up to 100 | 2^-12 (2.4e-4) | 5.3e-6 | `make -C dv/gj test` |
 | post-detection SINR against double-precision MMSE, 30 dB SNR, 1,000 draws at channel rms 2^-6 and 2^-2, on the RTL | within 0.1 dB | worst -0.060 dB (2^-6) and -0.011 dB (2^-2), no miss | `make sinr-rtl` |
 | the same on the bit-exact reference model | within 0.1 dB | worst -0.064 dB, no miss | `make sinr` |
@@ -110,14 +112,14 @@ Working and tested at the top level:
 
 `make sinr-rtl` runs the draws through the RTL with the scoreboard on, reads the filter back from
 the outputs and compares each layer's SINR with NumPy's double-precision MMSE. Timing figures of
-the synthesized units are in the implementation chapter (`make synth-units`).
+the synthesized units are in the implementation chapter (`make synth`).
 
 ## Known issues
 
 | item | reason |
 | --- | --- |
-| Downlink only at D = 16 | At D = 4 the array stops a downlink job on its assertion `dl_needs_full_array`, and admission charges the D = 16 downlink figures times 16. |
-| A retry is not in the admission cost | A retry adds one Gram pass and one inversion to its group, which the cost does not include. |
+| Downlink capacity at the reset value of RETRY_MAX | Admission charges a retry for every group by default, which doubles the inversion cycles. A 273-block 64 x 16 downlink job then fits a slot only at G = 4 (S up to 11), and at most 69 groups at G = 1. Software can lower RETRY_MAX to fit larger jobs, and a group that fails beyond the allowance is delivered singular with RETRY_DENIED (interface chapter, Admission). |
+| `sq_array_stage` elaborates slowly | The operand build selects a whole bank of a staging array at every use, which Yosys elaborates into 288 wide multiplexers. Its synthesis did not finish in two runs of about 90 and 30 minutes, so it has no area or timing figure. Selecting the bank once before the per-lane loops is the expected fix and has not been made. |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 25 of 30 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
 | `make synth` is a split and does not finish | The whole top at D = 16 (about three million cells) does not fit one synthesis run, so `make synth` synthesizes every unit on its own and the array as its sub-units and one quad counted four times, from the same config and SDC. `sq_array` is not run whole (the 256 cells do not fit one run either), and the logic of the module `sq_array` itself is in no run. The synthesis of `sq_array_stage` did not finish in the time available, so `make synth` fails on its missing reports. |
