@@ -686,8 +686,9 @@ Layout size
 DUT_PARAMS=-GD=4`` (``BUILD`` in the environment selects another folder) and runs the list
 ``d4_tests`` of ``run.sh``. A build folder records its parameters and is verilated again when they
 change. The array folds every uplink and downlink shape onto its 4 x 4 cells, so the list holds the
-tests whose jobs finish within seconds at D = 4, and two tests of its own, ``d4_ul_64x8`` and
-``d4_dl_64x16``, for the largest shape of each direction.
+tests whose jobs finish within seconds at D = 4, and three tests of its own, ``d4_ul_64x8`` and
+``d4_dl_64x16`` for the largest shape of each direction and ``d4_dl_shapes`` for a random mix of
+downlink shapes.
 
 The testbench passes D to the tests. The expected admission cost and the cost monitor's bound of
 every downlink group then come from the reference model at D = 4. Where a test uses N = 16 and

@@ -176,7 +176,9 @@ by the group 16 earlier, which has then not yet had its record issued.
      - ``sq_ram_1r1w`` of 128 words (entry, layer), read by the record sequencer
    * - lambda, flags, floor mask
      - Loading, record flags (RETRIED, SINGULAR and REF_FLOOR from the read-out, LAYER_FLOOR and
-       SINR_SAT from the layers) and one floor bit per layer
+       SINR_SAT from the layers) and one floor bit per layer. The record sequencer sets
+       RETRY_DENIED on a SINGULAR group without RETRIED and REF_FLOOR, which only a group denied
+       its retry can be.
 
 Output path
 -----------
