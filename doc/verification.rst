@@ -1647,5 +1647,8 @@ average 12 to 19). ``lint`` ran first beside the others, which ran at the same t
      - 1,235
 
 The D = 16 elaboration (749 CPU seconds in this run) bounds the run, and ``test`` and
-``mutants`` together finished about two minutes before it. In ``test`` the array suite at D = 16
+``mutants`` together finished about two minutes before it. A later run on a clean clone of the tree with the
+retry allowance and the downlink at D = 4 (110 verdicts in ``test``, all passed, 29 mutants killed
+or proved and M09 waived) took 1,007 seconds while two synthesis runs and unit builds shared the
+machine. In ``test`` the array suite at D = 16
 took longest (505 seconds), because its five benches are built one after another.
