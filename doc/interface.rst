@@ -688,7 +688,7 @@ group may retry) and at RETRY_MAX = 0.
      - 138 groups, any S
      - 126,408 at S = 14
      - 165,600
-     - 131 groups (166,800 inversion cycles)
+     - 139 groups (166,800 inversion cycles)
    * - 2
      - 0
      - 273 blocks, S = 10

@@ -379,8 +379,9 @@ Coefficient store
 
 The store has two slots, selected by ``group[0]``, each with L x L 16-bit coefficients and L row
 shifts. ``o_coef_ready`` is low while the addressed slot holds a complete group (``last`` seen)
-whose filter command has not yet started the drain of its last plane. At that point every
-coefficient has been used and the row shifts have been taken into the drain. The scheduler must
+whose filter command has not yet started the drain of the last fold of its last plane (the only
+fold at D = 16). At that point every coefficient has been used and the row shifts have been taken
+into the drain, also on a folded pass, whose later folds read the same columns again. The scheduler must
 issue a filter command only after ``o_coef_done_valid`` from ``sq_cvt`` for that group.
 
 Termination and idle
@@ -655,8 +656,8 @@ At D = 16 the store holds four banks of 8 x 8 coefficients and two banks of eigh
 For ``L <= 8`` banks 0 and 1 form the two uplink slots. For ``L > 8`` the four banks form one
 slot, coefficient ``(j, l)`` in bank ``2 * (j / 8) + l / 8``, and the column read returns rows 0
 to 7 for quadrants 0 and 1 and rows 8 to 15 for quadrants 2 and 3. ``o_coef_ready`` then stays low
-from the last coefficient of a load until the filter command that uses it starts the drain of its
-last plane. Each group loads the store twice, ``e0_j`` as the row shift of the norm load and
+from the last coefficient of a load until the filter command that uses it starts the drain of the
+last fold of its last plane. Each group loads the store twice, ``e0_j`` as the row shift of the norm load and
 ``sh_j`` of the write load.
 
 D = 4
@@ -808,9 +809,9 @@ exponent, energy, ``coef_exp``, order and ``last``), every filter word (rounded 
 inputs contain full-scale negative channel, coefficient and symbol values, row shifts of -16 and
 63, a norm row of small coefficients and an all-zero norm row, random values in the padding lanes
 of the symbols and random coefficient and command stalls. It then compares the cycles that each
-downlink phase owns with the downlink cost of the interface chapter (Downlink cost). At D = 4 it
-also counts every owned cycle for the group of its command and checks each group against its own
-cost. ``dv/array/run.sh`` runs the bench at both sizes (suites ``array`` and ``array4``).
+downlink phase owns with the downlink cost of the interface chapter (Downlink cost). It also
+counts every owned cycle for the group of its command and checks each group against its own cost
+at both sizes. The admitted precoding cycles include the gate allowance of every group. ``dv/array/run.sh`` runs the bench at both sizes (suites ``array`` and ``array4``).
 
 .. list-table::
    :header-rows: 1
@@ -826,67 +827,67 @@ cost. ``dv/array/run.sh`` runs the bench at both sizes (suites ``array`` and ``a
      - 16
      - 320 (320)
      - 640 (640)
-     - 512 (512)
+     - 512 (740)
      - exact
    * - N = 64, L = 9, 5 x 12
      - 16
      - 320 (320)
      - 360 (430)
-     - 285 (352)
+     - 285 (420)
      - exact
    * - N = 16, L = 12, 3 x 24 and 12
      - 16
      - 64 (64)
      - 96 (128)
-     - 84 (96)
+     - 84 (192)
      - exact
    * - N = 16, L = 16, 5 x 12
      - 16
      - 80 (80)
      - 160 (160)
-     - 80 (88)
+     - 80 (180)
      - exact
    * - N = 64, L = 8, 5 x 24
      - 16
      - 160 (160)
      - 320 (400)
-     - 480 (512)
+     - 480 (740)
      - exact
    * - N = 64, L = 4, 3 x 24 and 12
      - 16
      - 64 (64)
      - 128 (224)
-     - 348 (384)
+     - 348 (528)
      - exact
    * - N = 16, L = 1, 5 x 12
      - 16
      - 53 (80)
      - 10 (160)
-     - 19 (88)
+     - 19 (180)
      - exact
    * - N = 64, L = 1, 3 x 36
      - 16
      - 48 (48)
      - 24 (114)
-     - 452 (512)
+     - 452 (636)
      - exact
    * - N = 8, L = 8, 5 x 36
      - 16
      - 64 (80)
      - 80 (160)
-     - 100 (112)
+     - 100 (260)
      - exact
    * - N = 8, L = 1, 5 x 12
      - 16
      - 42 (80)
      - 10 (160)
-     - 30 (52)
+     - 30 (180)
      - exact
    * - N = 8, L = 4, 3 x 48 and 24
      - 16
      - 40 (64)
      - 32 (128)
-     - 60 (96)
+     - 60 (192)
      - exact
    * - N = 64, L = 16, 3 x 24
      - 4

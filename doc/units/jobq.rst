@@ -216,7 +216,8 @@ mid-job, followed by a random stream of batches with aborts, disables, halts and
 
 The test ``retry_allowance`` checks its own admission codes. It costs a downlink, an uplink and a
 three-group job at RETRY_MAX 0, 1, 8, 137, 273 and 511, runs the downlink limits at the reset value
-(273 blocks at G = 2 refused, G = 4 with S = 11 accepted, 130 groups at G = 1 accepted and 131
-refused), accepts a job at its limit with eight retries and refuses it with nine retries or with
-SLOT_LEN one lower, and writes RETRY_MAX while a costed descriptor waits behind a running job, which must start with
-the value it was costed with.
+(273 blocks at G = 2 refused, G = 4 with S = 11 accepted, 69 groups at G = 1 accepted and 70
+refused) and at RETRY_MAX 8 (130 groups accepted and 131 refused), accepts a job at its limit with
+eight retries and refuses it with nine retries or with SLOT_LEN one lower, and writes RETRY_MAX
+while a costed descriptor waits behind a running job, which must start with the value it was
+costed with.
