@@ -6,8 +6,9 @@ Each finding was worked through a concrete case. The fixes are part of the speci
 (interface and numerics chapters) and of the microarchitecture. A second reading of the plan
 added the cases S1 to S5, the downlink design added D1 to D9, and the review of the downlink
 specification added S6 to S9. S10 was found by the array's downlink bench. A1 records the retry
-allowance, which closed a gap between the retry and the admission invariant, and A2 to A5 come
-from a separate review of that change and from the downlink tests at the layout size.
+allowance, which closed a gap between the retry and the admission invariant, A2 to A5 come from a
+separate review of that change and from the downlink tests at the layout size, and A6 and A7 from
+a review of the downlink at D = 4.
 
 The last column names the test or run that covers each finding. "Not covered yet" means that no
 test exercises the case today; the case is then in the test plan of the verification chapter.
@@ -349,3 +350,21 @@ test exercises the case today; the case is then in the test plan of the verifica
        the admission cost, and the downlink record flags lacked RETRY_DENIED.
      - The chapters were brought in line with the Admission section.
      - None needed (text).
+   * - A6
+     - high
+     - At D = 4 and L > 8 a filter pass runs several folds over the same coefficient columns, but
+       the array chapter released the coefficient store when the drain of the last plane started,
+       so the next group's load could overwrite rows that later folds still read.
+     - The store is released when the drain of the last fold of the last plane starts, which is
+       what the array does (its release follows the command's last fold). The chapter now says
+       so.
+     - Array bench ``tb_array_dl`` at D = 4 (N = 64 with L = 16 and L = 9, random coefficient
+       stalls), top-level test ``d4_dl_64x16``.
+   * - A7
+     - medium
+     - No bench drives a downlink retry, abort or reset at D = 4 at a chosen fold, for example an
+       abort in the cycle after the first fold of a norm word fills the drain hold.
+     - None yet. The top-level tests ``dl_identical_zf`` (retries), ``dl_abort`` and
+       ``dl_reset_mid_job`` run at D = 4 with the assertions ``half_hold_pairs`` and
+       ``stage_bank_free`` on, at the cycles that their jobs reach.
+     - Not covered yet at a chosen fold.
