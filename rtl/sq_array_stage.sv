@@ -44,9 +44,16 @@ module sq_array_stage
   lanes_t gram_r[2][MAX_ROWS];
   logic [FLT_DELAY-1:0][SMP_DATA_W-1:0] flt_delay_r;
 
-  // layer word of the downlink gram, layers 8 to 15 in the port 0 half of the filter transpose
-  function automatic lanes_t dl_gram_word(input logic bank, input int layer);
-    return (layer < int'(MAX_ROWS)) ? gram_r[bank][layer] : flt_r[0][bank][layer-int'(MAX_ROWS)];
+  lanes_t gram_word[MAX_ROWS];
+  logic [CPLX16_W-1:0] gram_lane[MAX_ROWS];
+  logic [CPLX16_W-1:0] filter_lane[2][MAX_ROWS];
+  logic [CPLX16_W-1:0] sample_lane[ELEMS];
+  lanes_t ring_word;
+
+  // operand lane of a downlink gram layer, layers 8 to 15 in the port 0 half of the filter
+  // transpose
+  function automatic logic [CPLX16_W-1:0] dl_gram_lane(input int layer);
+    return (layer < int'(MAX_ROWS)) ? gram_lane[layer] : filter_lane[0][layer-int'(MAX_ROWS)];
   endfunction
 
   function automatic lanes_t low_lanes(input logic [SMP_DATA_W-1:0] word);
@@ -136,6 +143,23 @@ module sq_array_stage
     end
   end
 
+  // The bank and the operand lane are selected here once per row. Selecting a whole bank at
+  // every use in the operand build elaborates into hundreds of bank-wide multiplexers.
+  always_comb begin
+    for (int row = 0; row < int'(MAX_ROWS); row++) begin
+      gram_word[row] = i_op.bank ? gram_r[1][row] : gram_r[0][row];
+      gram_lane[row] = gram_word[row][i_op.index];
+      for (int port = 0; port < 2; port++) begin
+        filter_lane[port][row] = i_op.bank ? flt_r[port][1][row][i_op.index] :
+            flt_r[port][0][row][i_op.index];
+      end
+    end
+    for (int e = 0; e < int'(ELEMS); e++) begin
+      sample_lane[e] = i_op.bank ? smp_r[1][e][i_op.index] : smp_r[0][e][i_op.index];
+    end
+    ring_word = flt_r[1][i_op.ring[3]][i_op.ring[2:0]];
+  end
+
   // operand build
   always_comb begin
     int   index;
@@ -175,18 +199,18 @@ module sq_array_stage
             // quadrant q holds columns q * Q on, the fold holds rows row_base on
             for (int k = 0; k < int'(Q); k++) begin
               if (row_base + k < layers && row_base + k < int'(MAX_ROWS)) begin
-                o_row[q][k] = gram_r[i_op.bank][row_base+k][index];
+                o_row[q][k] = gram_lane[row_base+k];
               end
               if (q * int'(Q) + k < layers && q * int'(Q) + k < int'(MAX_ROWS)) begin
-                o_col[q][k] = gram_r[i_op.bank][q*Q+k][index];
+                o_col[q][k] = gram_lane[q*Q+k];
               end
             end
           end else begin
             gram_ant = i_op.n8 ? 2 * q + index : 4 * q + index;
             for (int k = 0; k < int'(Q); k++) begin
               if (k < layers && gram_ant < int'(LANES)) begin
-                o_row[q][k] = gram_r[i_op.bank][k][gram_ant];
-                o_col[q][k] = gram_r[i_op.bank][k][gram_ant];
+                o_row[q][k] = gram_word[k][gram_ant];
+                o_col[q][k] = gram_word[k][gram_ant];
               end
             end
           end
@@ -211,10 +235,10 @@ module sq_array_stage
           for (int k = 0; k < int'(Q); k++) begin
             if (tile * int'(Q) + k < layers && tile * int'(Q) + k < int'(MAX_ROWS) &&
                 index < int'(LANES)) begin
-              o_row[q][k] = flt_r[det_port][i_op.bank][tile*Q+k][index];
+              o_row[q][k] = filter_lane[det_port][tile*Q+k];
             end
             if (quad_elem < 4 && i_op.elem_valid[quad_elem*Q+k] && index < int'(LANES)) begin
-              o_col[q][k] = smp_r[i_op.bank][quad_elem*Q+k][index];
+              o_col[q][k] = sample_lane[quad_elem*Q+k];
             end
           end
         end
@@ -225,12 +249,10 @@ module sq_array_stage
               dl_row = (q >> 1) * int'(Q) + k;
               dl_col = (q & 1) * int'(Q) + k;
               if (dl_row < layers) begin
-                o_row[q][k] = (dl_row < int'(MAX_ROWS)) ? gram_r[i_op.bank][dl_row][index] :
-                    flt_r[0][i_op.bank][dl_row-int'(MAX_ROWS)][index];
+                o_row[q][k] = dl_gram_lane(dl_row);
               end
               if (dl_col < layers) begin
-                o_col[q][k] = (dl_col < int'(MAX_ROWS)) ? gram_r[i_op.bank][dl_col][index] :
-                    flt_r[0][i_op.bank][dl_col-int'(MAX_ROWS)][index];
+                o_col[q][k] = dl_gram_lane(dl_col);
               end
             end
           end else begin
@@ -239,10 +261,10 @@ module sq_array_stage
               dl_row = row_base + k;
               dl_col = half_base + q * int'(Q) + k;
               if (dl_row < layers && index < int'(LANES)) begin
-                o_row[q][k] = dl_gram_word(i_op.bank, dl_row) [index];
+                o_row[q][k] = dl_gram_lane(dl_row);
               end
               if (dl_col < layers && index < int'(LANES)) begin
-                o_col[q][k] = dl_gram_word(i_op.bank, dl_col) [index];
+                o_col[q][k] = dl_gram_lane(dl_col);
               end
             end
           end
@@ -258,7 +280,7 @@ module sq_array_stage
               end
               flt_lane = (i_op.n8 && i_op.index[0]) ? dl_col + HALF_LANES : dl_col;
               if (i_op.wide) begin
-                o_col[q][k] = flt_r[1][i_op.ring[3]][i_op.ring[2:0]][dl_col];
+                o_col[q][k] = ring_word[dl_col];
               end else if (dl_col < ants) begin
                 o_col[q][k] = flt_delay_r[FLT_DELAY-1][flt_lane*CPLX16_W+:CPLX16_W];
               end
@@ -272,7 +294,7 @@ module sq_array_stage
               dl_col   = half_base + q * int'(Q) + k;
               flt_lane = (i_op.n8 && i_op.index[0]) ? dl_col + HALF_LANES : dl_col;
               if (i_op.wide && dl_col < int'(LANES)) begin
-                o_col[q][k] = flt_r[1][i_op.ring[3]][i_op.ring[2:0]][dl_col];
+                o_col[q][k] = ring_word[dl_col];
               end else if (dl_col < ants) begin
                 o_col[q][k] = flt_delay_r[FLT_DELAY-1][flt_lane*CPLX16_W+:CPLX16_W];
               end
@@ -290,7 +312,7 @@ module sq_array_stage
                 o_row[q][k] = i_flt_data[det_port][dl_row*CPLX16_W+:CPLX16_W];
               end
               if (i_op.elem_valid[quad_elem*Q+k] && index < layers) begin
-                o_col[q][k] = smp_r[i_op.bank][quad_elem*Q+k][index];
+                o_col[q][k] = sample_lane[quad_elem*Q+k];
               end
             end
           end else begin
@@ -304,7 +326,7 @@ module sq_array_stage
               end
               if (quad_elem < 4 && i_op.elem_valid[quad_elem*Q+k] && index < layers &&
                   index < int'(LANES)) begin
-                o_col[q][k] = smp_r[i_op.bank][quad_elem*Q+k][index];
+                o_col[q][k] = sample_lane[quad_elem*Q+k];
               end
             end
           end
