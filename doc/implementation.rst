@@ -465,10 +465,10 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - +25.9 / 0.0
      - +33.7 / 0.0
    * - ``sq_array_drain``
-     - -39.5 / -96.2
-     - +980.6 / 0.0
-     - +71.6 / 0.0
-     - +36.7 / 0.0
+     - not finished
+     - not finished
+     - not finished
+     - not finished
    * - ``sq_array_coef``
      - +518.0 / 0.0
      - +810.7 / 0.0
@@ -554,10 +554,10 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - 0:07:39 / 0:01:36
    * - ``sq_array_drain``
      - 1
-     - 411,287
-     - 43,875
-     - 1.6 / 2.4
-     - 1:38:10 / 0:23:11
+     - not finished
+     - not finished
+     - not finished
+     - not finished
    * - ``sq_array_coef``
      - 1
      - 45,453
@@ -595,11 +595,12 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - 1.8 / 1.1
      - 0:49:32 / 0:02:31
 
-Without ``sq_array_stage``, the split comes to 3,424,064 cells and 524,940 um2, of which the four
-quads take 2,167,092 cells and 263,164 um2. The quad's figures leave out the ``sq_array_cell`` run
-that it reads (8,401 cells, 1,015 um2, 0.3 GB, 4 minutes 46 seconds). The timing of ``sq_array_drain`` (411,287 cells) took 23
-minutes, against 1 minute 37 seconds for the quad at 541,773 cells. OpenSTA keeps the input delay in the tag of a path that starts at a port, so a
-vertex carries one set of arrivals for every input port in its fan-in. The drain has 24,841 input
+Without ``sq_array_stage`` and ``sq_array_drain``, the split comes to 3,012,777 cells and
+481,065 um2, of which the four quads take 2,167,092 cells and 263,164 um2. The quad's figures
+leave out the ``sq_array_cell`` run that it reads (8,401 cells, 1,015 um2, 0.3 GB, 4 minutes 46
+seconds). The timing of the previous drain RTL (411,287 cells) took 23 minutes, against 1 minute
+37 seconds for the quad at 541,773 cells. OpenSTA keeps the input delay in the tag of a path that
+starts at a port, so a vertex carries one set of arrivals for every input port in its fan-in. The drain has 24,841 input
 ports (the shadow accumulators of all 256 cells) in front of wide multiplexers and shifters,
 against 518 for the quad, and a stack sample of the run showed every thread creating tags for
 input arrivals. With the paths from ``i_shadow`` cut (a diagnostic run, which gives no figure),
@@ -627,18 +628,22 @@ drain together with the quads that drive it would avoid the problem, but has not
 
 The 141 macros take 108,350 um2. No array run contains a macro.
 
-One run fails setup. In ``sq_array_drain`` at WC (-39.5 ps, TNS -96.2 ps) the path runs from the
-port ``i_shadow`` through the row selection of a quadrant's shadow values and the 48-bit addition
-of two quadrants (``cadd``, mapped as a ripple of ``MAJx2`` cells) into ``pair01_r``. The port
+The previous drain RTL missed setup at WC (-39.5 ps, TNS -96.2 ps). Its path ran from the port
+``i_shadow`` through the row selection of a quadrant's shadow values and the 48-bit addition of
+two quadrants (``cadd``, mapped as a ripple of ``MAJx2`` cells) into ``pair01_r``. The port
 carries the input delay of the top (813.8 ps), whereas in the assembled design it is driven
-straight from the shadow registers of the cells. The RTL of the array is not changed here. Every
-other run meets setup at both corners. The tightest of them is ``sq_cvt`` at WC (+100.9 ps), from
-the row field of the port ``i_gram`` to the write address of the Gram-store banks. The address is
-decoded from the port and one ``AO21x1`` drives it into 24 macro pins (120 fF, 785 ps), because
-nothing sizes or buffers a net before floorplan. The tightest register-to-register path keeps
-590.8 ps, in the drain from the beat counter (``beat_r``) through the same selection and addition
-into ``pair01_r``. Outside the array the tightest is in the lanes of ``sq_gj`` (1,151.8 ps,
-multiplier partial products).
+straight from the shadow registers of the cells. The tightest register-to-register path of that
+run kept 590.8 ps, from the beat counter (``beat_r``) through the same selection and addition. The
+first quadrant sum is now written in the RTL as a Kogge-Stone network (``cadd_lookahead``), which
+the flow maps as logic instead of a ripple. The values and the cycle timing of the drain are
+unchanged. The synthesis of the new drain had not finished when these figures were taken, so its
+rows have no figures.
+
+Every other run meets setup at both corners. The tightest of them is ``sq_cvt`` at WC
+(+100.9 ps), from the row field of the port ``i_gram`` to the write address of the Gram-store
+banks. The address is decoded from the port and one ``AO21x1`` drives it into 24 macro pins
+(120 fF, 785 ps), because nothing sizes or buffers a net before floorplan. Outside the array the
+tightest path is in the lanes of ``sq_gj`` (1,151.8 ps, multiplier partial products).
 
 Hold before clock-tree synthesis fails at BC in ``sq_cvt`` (-2.8 ps, TNS -53.2 ps) and
 ``sq_post`` (-1.7 ps, TNS -16.3 ps). Every failing endpoint is an address pin of a register-file
@@ -652,13 +657,14 @@ whether they hold depends on the clock tree, and the flow repairs hold after clo
 by adding delay cells, which the RTL cannot express. The RTL is therefore not changed. Every other
 hold slack is positive.
 
-``sq_array_stage`` has no figures in this revision. Its synthesis did not finish in the time
-available: one run stopped after 1 h 45 min, still in Yosys's coarse passes, and a second was
-still running when these figures were taken. The coarse passes are slow because the operand build
-selects a whole bank of a staging array at every use before it indexes a row and a lane, which
-elaborates into 288 bank multiplexers of 4,096 to 16,384 bits (192 of 4,096, 32 of 8,192 and 64
-of 16,384), and one CHECK pass over them took more than 40 minutes. No timing run of this unit
-has been observed in this revision.
+The synthesis of the previous ``sq_array_stage`` RTL never finished. Its runs were stopped
+unfinished, one after 1 h 45 min still in Yosys's coarse passes. The operand build selected a whole bank of a staging array at every use before it indexed a row and a lane,
+which elaborated into 288 bank multiplexers of 4,096 to 16,384 bits, and one CHECK pass over them
+took more than 40 minutes. The stage now selects the bank and the operand lane once per row
+(``gram_lane``, ``filter_lane``, ``sample_lane``) and the filter ring word once
+(``ring_word``), ahead of the per-lane loops, with the same values in the same cycle. Its
+synthesis had not finished when these figures were taken either, so the unit still has no area or
+timing figure.
 
 Layout at D = 4
 ^^^^^^^^^^^^^^^
