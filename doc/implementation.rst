@@ -455,10 +455,10 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - +52.6 / 0.0
      - +36.7 / 0.0
    * - ``sq_array_stage``
-     - not finished
-     - not finished
-     - not finished
-     - not finished
+     - +499.0 / 0.0
+     - +801.5 / 0.0
+     - +28.1 / 0.0
+     - +34.5 / 0.0
    * - ``sq_array_quad``
      - +1,023.4 / 0.0
      - +1,850.9 / 0.0
@@ -542,10 +542,10 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - 0:01:52 / 0:00:17
    * - ``sq_array_stage``
      - 1
-     - not finished
-     - not finished
-     - not finished
-     - not finished
+     - 440,776
+     - 55,972
+     - 1.8 / 2.4
+     - 0:42:05 / 0:01:17
    * - ``sq_array_quad``
      - 4
      - 541,773
@@ -595,8 +595,7 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - 1.8 / 1.1
      - 0:49:32 / 0:02:31
 
-Without ``sq_array_stage`` and ``sq_array_drain``, the split comes to 3,012,777 cells and
-481,065 um2, of which the four quads take 2,167,092 cells and 263,164 um2. The quad's figures
+Without ``sq_array_drain``, the split comes to 3,453,553 cells and 537,037 um2, of which the four quads take 2,167,092 cells and 263,164 um2. The quad's figures
 leave out the ``sq_array_cell`` run that it reads (8,401 cells, 1,015 um2, 0.3 GB, 4 minutes 46
 seconds). The timing of the previous drain RTL (411,287 cells) took 23 minutes, against 1 minute
 37 seconds for the quad at 541,773 cells. OpenSTA keeps the input delay in the tag of a path that
@@ -663,8 +662,8 @@ which elaborated into 288 bank multiplexers of 4,096 to 16,384 bits, and one CHE
 took more than 40 minutes. The stage now selects the bank and the operand lane once per row
 (``gram_lane``, ``filter_lane``, ``sample_lane``) and the filter ring word once
 (``ring_word``), ahead of the per-lane loops, with the same values in the same cycle. Its
-synthesis had not finished when these figures were taken either, so the unit still has no area or
-timing figure.
+synthesis now takes 42 minutes, and it meets setup at both corners. The tightest path at WC
+(+499.0 ps) runs from the port ``i_op`` through the operand build to ``o_col``.
 
 Layout at D = 4
 ^^^^^^^^^^^^^^^
