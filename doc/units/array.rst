@@ -465,8 +465,10 @@ Limitations
 * The array has been mapped at D = 4 with Yosys and ABC, but not placed. Without buffering its
   select nets have fanouts above 800, so the timing report of that netlist says nothing. The
   longest logic path found runs from the drain beat counter through the shadow row select into
-  the filter rounding shifter, which is why the filter drain has its own select stage. Timing at
-  D = 16 is unverified.
+  the filter rounding shifter, which is why the filter drain has its own select stage. At D = 16
+  the array's sub-units and one quad are synthesized and timed one by one by ``make synth``
+  (implementation chapter), but the array is not placed and no path between its sub-units is
+  timed.
 
 Downlink
 --------
