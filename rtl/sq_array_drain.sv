@@ -179,29 +179,6 @@ module sq_array_drain
     return {a[CPLX_ACC_W-1:ACC_W] + b[CPLX_ACC_W-1:ACC_W], a[ACC_W-1:0] + b[ACC_W-1:0]};
   endfunction
 
-  // The flow maps a + b as a ripple, which does not fit behind the shadow row select in one
-  // cycle, so the quadrant sum at the shadow read is written as a Kogge-Stone network.
-  function automatic logic [ACC_W-1:0] lookahead_add(input logic [ACC_W-1:0] a,
-                                                     input logic [ACC_W-1:0] b);
-    logic [ACC_W-1:0] gen;
-    logic [ACC_W-1:0] prop;
-    gen  = a & b;
-    prop = a ^ b;
-    for (int span = 1; span < int'(ACC_W); span = 2 * span) begin
-      gen  = gen | (prop & (gen << span));
-      prop = prop & (prop << span);
-    end
-    return a ^ b ^ {gen[ACC_W-2:0], 1'b0};
-  endfunction
-
-  function automatic logic [CPLX_ACC_W-1:0] cadd_lookahead(input logic [CPLX_ACC_W-1:0] a,
-                                                           input logic [CPLX_ACC_W-1:0] b);
-    return {
-      lookahead_add(a[CPLX_ACC_W-1:ACC_W], b[CPLX_ACC_W-1:ACC_W]),
-      lookahead_add(a[ACC_W-1:0], b[ACC_W-1:0])
-    };
-  endfunction
-
   // first rounding step: the shift, leaving the half bit in place
   function automatic pre_t round_pre(input acc_t value, input logic signed [SHIFT_W-1:0] shift);
     pre_t wide;
@@ -274,8 +251,8 @@ module sq_array_drain
           pair01_r[j] <= i_shadow[0][row][j];
           pair23_r[j] <= i_shadow[1][row][j];
         end else begin
-          pair01_r[j] <= cadd_lookahead(i_shadow[0][row][j], i_shadow[1][row][j]);
-          pair23_r[j] <= cadd_lookahead(i_shadow[2][row][j], i_shadow[3][row][j]);
+          pair01_r[j] <= cadd(i_shadow[0][row][j], i_shadow[1][row][j]);
+          pair23_r[j] <= cadd(i_shadow[2][row][j], i_shadow[3][row][j]);
         end
       end
     end
