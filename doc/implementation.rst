@@ -465,10 +465,10 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - +25.9 / 0.0
      - +33.7 / 0.0
    * - ``sq_array_drain``
-     - not finished
-     - not finished
-     - not finished
-     - not finished
+     - -39.5 / -96.2
+     - +980.6 / 0.0
+     - +71.6 / 0.0
+     - +36.7 / 0.0
    * - ``sq_array_coef``
      - +518.0 / 0.0
      - +810.7 / 0.0
@@ -554,10 +554,10 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - 0:07:39 / 0:01:36
    * - ``sq_array_drain``
      - 1
-     - not finished
-     - not finished
-     - not finished
-     - not finished
+     - 411,287
+     - 43,875
+     - 1.6 / 2.4
+     - 1:38:10 / 0:23:11
    * - ``sq_array_coef``
      - 1
      - 45,453
@@ -595,9 +595,10 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - 1.8 / 1.1
      - 0:49:32 / 0:02:31
 
-Without ``sq_array_drain``, the split comes to 3,453,553 cells and 537,037 um2, of which the four quads take 2,167,092 cells and 263,164 um2. The quad's figures
-leave out the ``sq_array_cell`` run that it reads (8,401 cells, 1,015 um2, 0.3 GB, 4 minutes 46
-seconds). The timing of the previous drain RTL (411,287 cells) took 23 minutes, against 1 minute
+The split comes to 3,864,840 cells and 580,912 um2, of which the four quads take 2,167,092 cells
+and 263,164 um2. The quad's figures leave out the ``sq_array_cell`` run that it reads (8,401
+cells, 1,015 um2, 0.3 GB, 4 minutes 46 seconds). The timing of ``sq_array_drain`` (411,287 cells)
+took 23 minutes, against 1 minute
 37 seconds for the quad at 541,773 cells. OpenSTA keeps the input delay in the tag of a path that
 starts at a port, so a vertex carries one set of arrivals for every input port in its fan-in. The drain has 24,841 input
 ports (the shadow accumulators of all 256 cells) in front of wide multiplexers and shifters,
@@ -627,16 +628,15 @@ drain together with the quads that drive it would avoid the problem, but has not
 
 The 141 macros take 108,350 um2. No array run contains a macro.
 
-The previous drain RTL missed setup at WC (-39.5 ps, TNS -96.2 ps). Its path ran from the port
-``i_shadow`` through the row selection of a quadrant's shadow values and the 48-bit addition of
-two quadrants (``cadd``, mapped as a ripple of ``MAJx2`` cells) into ``pair01_r``. The port
+One run fails setup. In ``sq_array_drain`` at WC (-39.5 ps, TNS -96.2 ps) the path runs from the
+port ``i_shadow`` through the row selection of a quadrant's shadow values and the 48-bit addition
+of two quadrants (``cadd``, mapped as a ripple of ``MAJx2`` cells) into ``pair01_r``. The port
 carries the input delay of the top (813.8 ps), whereas in the assembled design it is driven
-straight from the shadow registers of the cells. The tightest register-to-register path of that
-run kept 590.8 ps, from the beat counter (``beat_r``) through the same selection and addition. The
-first quadrant sum is now written in the RTL as a Kogge-Stone network (``cadd_lookahead``), which
-the flow maps as logic instead of a ripple. The values and the cycle timing of the drain are
-unchanged. The synthesis of the new drain had not finished when these figures were taken, so its
-rows have no figures.
+straight from the shadow registers of the cells, but that path has not been timed. The tightest
+register-to-register path of the run keeps 590.8 ps, from the beat counter (``beat_r``) through the
+same selection and addition. A second attempt wrote the first quadrant sum as a Kogge-Stone
+network in the RTL, with the same values and cycles. It timed worse (-86.2 ps, TNS -277.2 ps at
+WC, 409,513 cells), so the plain addition was kept and the miss stands at -39.5 ps.
 
 Every other run meets setup at both corners. The tightest of them is ``sq_cvt`` at WC
 (+100.9 ps), from the row field of the port ``i_gram`` to the write address of the Gram-store

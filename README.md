@@ -107,8 +107,8 @@ Working and tested at the top level:
 | downlink ZF inter-layer leakage of `H^H W` on the bit-exact model, condition number up to 100, 200 draws per row | none stated | worst -57.4 dB (condition number 100) | `make -C dv/model test` |
 | downlink RZF column error against the closed-form precoder on the model, condition number up to 100 | none stated | worst -69.3 dB | `make -C dv/model test` |
 | reciprocal, reciprocal square root error over all normal inputs | none stated | 1.98 ulp, 2.16 ulp | `make fpu-sweep` |
-| setup slack of the full-size design at 368.64 MHz (2,712.7 ps), synthesized as a split by unit, before placement | no negative slack at WC and BC | met in the 13 runs timed (tightest +100.9 ps, `sq_cvt` at WC). `sq_array_drain` has no figure for the current RTL (known issues) | `make synth` |
-| cells and area of the split at D = 16 | none stated | 3,453,553 cells and 537,037 um2 without `sq_array_drain`, of which 141 macros take 108,350 um2 | `make synth` |
+| setup slack of the full-size design at 368.64 MHz (2,712.7 ps), synthesized as a split by unit, before placement | no negative slack at WC and BC | met in 13 of the 14 runs (tightest +100.9 ps, `sq_cvt` at WC); `sq_array_drain` misses at WC by 39.5 ps (TNS -96.2 ps) from its shadow input port (known issues) | `make synth` |
+| cells and area of the split at D = 16 | none stated | 3,864,840 cells and 580,912 um2, of which 141 macros take 108,350 um2 | `make synth` |
 
 `make sinr-rtl` runs the draws through the RTL with the scoreboard on, reads the filter back from
 the outputs and compares each layer's SINR with NumPy's double-precision MMSE. Timing figures of
@@ -119,12 +119,12 @@ the synthesized units are in the implementation chapter (`make synth`).
 | item | reason |
 | --- | --- |
 | Downlink capacity at the reset value of RETRY_MAX | Admission charges a retry for every group by default, which doubles the inversion cycles. A 273-block 64 x 16 downlink job then fits a slot only at G = 4 (S up to 11), and at most 69 groups at G = 1. Software can lower RETRY_MAX to fit larger jobs, and a group that fails beyond the allowance is delivered singular with RETRY_DENIED (interface chapter, Admission). |
-| `sq_array_drain` not timed at this revision | The previous drain missed setup at WC by 39.5 ps from the port `i_shadow` through a 48-bit ripple addition. It now adds the two quadrants in a carry-lookahead network, with the same values and cycles. Its `make synth-unit` run had not finished when these figures were taken, so it has no area or timing figure. |
+| `sq_array_drain` misses setup at WC | The drain misses by 39.5 ps (TNS -96.2 ps) from the port `i_shadow` through the row selection and a 48-bit ripple addition of two quadrants, with the port budgeted at 30 % of the period although the cells' shadow registers drive it directly in the assembled design, which has not been timed. A carry-lookahead form of the addition timed worse (-86.2 ps) and was not kept. Two attempts, best figure -39.5 ps (`make synth`). |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 25 of 30 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
-| `make synth` is a split and does not finish | The whole top at D = 16 (about three million cells) does not fit one synthesis run, so `make synth` synthesizes every unit on its own and the array as its sub-units and one quad counted four times, from the same config and SDC. `sq_array` is not run whole (the 256 cells do not fit one run either), and the logic of the module `sq_array` itself is in no run. The run of `sq_array_drain` had not finished when these figures were taken, so `make synth` has no complete summary. |
+| `make synth` is a split and does not finish | The whole top at D = 16 (about three million cells) does not fit one synthesis run, so `make synth` synthesizes every unit on its own and the array as its sub-units and one quad counted four times, from the same config and SDC. `sq_array` is not run whole (the 256 cells do not fit one run either), and the logic of the module `sq_array` itself is in no run. `make synth` fails on the drain's negative slack. |
 | `make pnr` not completed | Even the D = 4 build is far over 40,000 cells because every buffer keeps its full size; the layout needs a split by unit that is not defined yet. |
-| Full-size timing known only per run | Every timed run meets setup at WC and BC. A unit's ports carry the port delays of the top, so the drain's port `i_shadow` is budgeted at 30 % of the period although the cells' shadow registers drive it directly. No path between two runs is timed. |
+| Full-size timing known only per run | Every run but the drain meets setup at WC and BC. A unit's ports carry the port delays of the top. No path between two runs is timed. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | Downlink symbol fetch at N = 8 | At N = 8 and G = 1 the 32 sample entries of the fetch table cover 200 cycles of read latency only at 0.48 (L <= 4) or 0.96 (L = 8) beats per cycle against the 0.5 or 1 needed. The figures are computed, not measured (DMA chapter). |
