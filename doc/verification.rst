@@ -1650,5 +1650,7 @@ The D = 16 elaboration (749 CPU seconds in this run) bounds the run, and ``test`
 ``mutants`` together finished about two minutes before it. A later run on a clean clone of the tree with the
 retry allowance and the downlink at D = 4 (110 verdicts in ``test``, all passed, 29 mutants killed
 or proved and M09 waived) took 1,007 seconds while two synthesis runs and unit builds shared the
-machine. In ``test`` the array suite at D = 16
+machine. After the operand-build change of ``sq_array_stage`` a run on a clean clone took
+1,928 seconds: ``test`` and ``mutants`` passed as before within about 16 minutes, and the D = 16
+elaboration, whose ``check`` pass takes about twice as long with the new stage, bounded the run. In ``test`` the array suite at D = 16
 took longest (505 seconds), because its five benches are built one after another.

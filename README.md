@@ -129,4 +129,4 @@ the synthesized units are in the implementation chapter (`make synth`).
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | Downlink symbol fetch at N = 8 | At N = 8 and G = 1 the 32 sample entries of the fetch table cover 200 cycles of read latency only at 0.48 (L <= 4) or 0.96 (L = 8) beats per cycle against the 0.5 or 1 needed. The figures are computed, not measured (DMA chapter). |
 | Coverage and formal proofs | The top-level cover groups are collected per run but not held to a figure, and no line or branch coverage is measured. The admission proof (`dv/jobq/prove.sh`) and the scheduler's ownership proof (`dv/array/prove_sched.sh`) exist but are not part of CI. Tag order in `sq_gj` has no proof. |
-| CI time | The last run of `.ci/run` on a clean clone took 1,007 seconds (17 minutes) on 8 cores while other builds shared the machine, within the half-hour aim and above the ten-minute aim. The elaboration of the D = 16 build, which spends about 700 CPU seconds on one core in the Yosys `check` pass, runs beside the tests and bounds the run. The verification chapter (CI) gives the time of each step. |
+| CI time | The last run of `.ci/run` on a clean clone took 1,928 seconds (32 minutes) on 8 cores while other builds shared the machine, above the half-hour and the ten-minute aims. `test` and `mutants` finished after about 16 minutes; the elaboration of the D = 16 build, which runs beside them, took the rest, most of it in the Yosys `check` pass. With the operand-build change of `sq_array_stage` (which lets the stage synthesize) that pass takes about twice as long as before (1,007 seconds for a whole run on the tree before the change); the cause has not been found. The verification chapter (CI) gives the time of each step. |
