@@ -53,6 +53,42 @@ module sq_jobq_cost
     return (a < b) ? a : b;
   endfunction
 
+  // Gram term of one group, also the array cycles of a retry before its drain wait
+  function automatic int gram_cycles(input int dir, input int n, input int l);
+    int ants;
+    int planes;
+    int row_tiles;
+    int gram_folds;
+    int reduce;
+    int words;
+    int window;
+    int layer_tiles;
+    int drain_left;
+    int cycles;
+    ants   = min2(n, int'(PLANE_ANT));
+    planes = n / ants;
+    if (dir == 0) begin
+      row_tiles = max2((l + int'(Q) - 1) / int'(Q), 1);
+      gram_folds = (l > int'(Q)) ? row_tiles : 1;
+      reduce = (l > int'(Q)) ? ants : ants / 4;
+      words = (n == 8) ? (l + 1) / 2 : l;
+      window = max2(max2(l, 4), reduce + max2(words - 4, 0));
+      layer_tiles = (l <= int'(Q)) ? 1 : (l <= 2 * int'(Q)) ? 2 : 4;
+      drain_left = max2(min2(l, int'(Q)) - 1, int'(D) / layer_tiles - 1 - (16 - ants));
+      cycles = gram_folds * planes * window + max2(0, drain_left + 1 - planes * window);
+    end else if (!DL_FOLDED) begin
+      cycles = (l > 8) ? n : max2(planes * l, 16);
+    end else begin
+      row_tiles = max2((l + 1) / 2, 1);
+      gram_folds = (l > int'(Q)) ? row_tiles : 1;
+      reduce = (l > int'(Q)) ? ants : ants / 4;
+      words = (n == 8) ? (l + 1) / 2 : l;
+      window = max2(max2(l, 4), reduce + max2(words - 4, 0));
+      cycles = (l > 8) ? 32 * row_tiles * planes : gram_folds * planes * window;
+    end
+    return cycles;
+  endfunction
+
   // Gram, filter and gate cycles of one group, the same for every group of a job. Entry
   // dir * 128 + log2(N / 8) * 32 + L, and the UL terms follow the pass lengths of the array.
   function automatic fixed_table_t fixed_table();
@@ -64,11 +100,7 @@ module sq_jobq_cost
           int ants;
           int planes;
           int row_tiles;
-          int gram_folds;
           int flt_folds;
-          int reduce;
-          int words;
-          int window;
           int layer_tiles;
           int drain_left;
           int flt_window;
@@ -76,33 +108,23 @@ module sq_jobq_cost
           n = 8 << ant_class;
           ants = min2(n, int'(PLANE_ANT));
           planes = n / ants;
+          cycles = gram_cycles(dir, n, l);
           if (dir == 0) begin
             row_tiles = max2((l + int'(Q) - 1) / int'(Q), 1);
-            gram_folds = (l > int'(Q)) ? row_tiles : 1;
             flt_folds = (n > 8 && int'(PLANE_ANT) > 2 * int'(D)) ?
                 row_tiles * int'(PLANE_ANT) / (2 * int'(D)) : row_tiles;
-            reduce = (l > int'(Q)) ? ants : ants / 4;
-            words = (n == 8) ? (l + 1) / 2 : l;
-            window = max2(max2(l, 4), reduce + max2(words - 4, 0));
             layer_tiles = (l <= int'(Q)) ? 1 : (l <= 2 * int'(Q)) ? 2 : 4;
             drain_left = max2(min2(l, int'(Q)) - 1, int'(D) / layer_tiles - 1 - (16 - ants));
             flt_window = (planes - 1) * min2(flt_folds * l, 16);
-            cycles = gram_folds * planes * window + max2(0, drain_left + 1 - planes * window);
             cycles += flt_folds * planes * l + max2(0, drain_left + 1 - l);
             cycles += 2 * max2(0, int'(ARRAY_FLT_TAIL) - flt_window);
           end else if (!DL_FOLDED) begin
-            cycles = (l > 8) ? n : max2(planes * l, 16);
             cycles += 2 * ((planes - 1) * l + 16);
             cycles += int'(DL_GATE_CYCLES);
           end else begin
-            // folded downlink: gram as the uplink up to 8 layers, two column halves above
+            // folded downlink filter: two column halves per row tile above N = 8
             row_tiles = max2((l + 1) / 2, 1);
-            gram_folds = (l > int'(Q)) ? row_tiles : 1;
-            reduce = (l > int'(Q)) ? ants : ants / 4;
-            words = (n == 8) ? (l + 1) / 2 : l;
-            window = max2(max2(l, 4), reduce + max2(words - 4, 0));
             flt_folds = (n > 8) ? 2 * row_tiles : row_tiles;
-            cycles = (l > 8) ? 32 * row_tiles * planes : gram_folds * planes * window;
             cycles += 2 * (flt_folds * l * planes + 1);
             cycles += int'(DL_GATE_CYCLES);
           end
@@ -151,42 +173,6 @@ module sq_jobq_cost
       end
     end
     return table_value;
-  endfunction
-
-  // Gram term of one group, as in the fixed table
-  function automatic int gram_cycles(input int dir, input int n, input int l);
-    int ants;
-    int planes;
-    int row_tiles;
-    int gram_folds;
-    int reduce;
-    int words;
-    int window;
-    int layer_tiles;
-    int drain_left;
-    int cycles;
-    ants   = min2(n, int'(PLANE_ANT));
-    planes = n / ants;
-    if (dir == 0) begin
-      row_tiles = max2((l + int'(Q) - 1) / int'(Q), 1);
-      gram_folds = (l > int'(Q)) ? row_tiles : 1;
-      reduce = (l > int'(Q)) ? ants : ants / 4;
-      words = (n == 8) ? (l + 1) / 2 : l;
-      window = max2(max2(l, 4), reduce + max2(words - 4, 0));
-      layer_tiles = (l <= int'(Q)) ? 1 : (l <= 2 * int'(Q)) ? 2 : 4;
-      drain_left = max2(min2(l, int'(Q)) - 1, int'(D) / layer_tiles - 1 - (16 - ants));
-      cycles = gram_folds * planes * window + max2(0, drain_left + 1 - planes * window);
-    end else if (!DL_FOLDED) begin
-      cycles = (l > 8) ? n : max2(planes * l, 16);
-    end else begin
-      row_tiles = max2((l + 1) / 2, 1);
-      gram_folds = (l > int'(Q)) ? row_tiles : 1;
-      reduce = (l > int'(Q)) ? ants : ants / 4;
-      words = (n == 8) ? (l + 1) / 2 : l;
-      window = max2(max2(l, 4), reduce + max2(words - 4, 0));
-      cycles = (l > 8) ? 32 * row_tiles * planes : gram_folds * planes * window;
-    end
-    return cycles;
   endfunction
 
   // array cycles of one retry
