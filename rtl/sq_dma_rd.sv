@@ -119,7 +119,7 @@ module sq_dma_rd
   assign o_arburst = AXI_BURST_INCR;
   assign o_arcache = 4'b0011;
   assign o_arprot = 3'b000;
-  assign o_arvalid = ar_valid_r;
+  assign o_arvalid = ar_valid_r && i_rst_n;
 
   // landing register
   logic land_valid_r;
@@ -136,7 +136,7 @@ module sq_dma_rd
   logic [SMP_ADDR_W-1:0] dest_next;
 
   assign land_free = !land_valid_r || land_drop_r || i_land_ready;
-  assign o_rready = i_run && land_free;
+  assign o_rready = i_run && land_free && i_rst_n;
   assign r_take = i_rvalid && o_rready;
   assign r_tag = TAG_IDX_W'(i_rid);
   assign r_entry = entry_r[r_tag];

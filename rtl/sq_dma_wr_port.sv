@@ -106,7 +106,7 @@ module sq_dma_wr_port
   assign o_awburst = AXI_BURST_INCR;
   assign o_awcache = 4'b0011;
   assign o_awprot = 3'b000;
-  assign o_awvalid = aw_valid_r;
+  assign o_awvalid = aw_valid_r && i_rst_n;
 
   // data channel
   logic w_valid_r;
@@ -137,14 +137,14 @@ module sq_dma_wr_port
   assign o_wdata  = w_data_r;
   assign o_wstrb  = w_strb_r;
   assign o_wlast  = w_last_r;
-  assign o_wvalid = w_valid_r;
+  assign o_wvalid = w_valid_r && i_rst_n;
 
   // responses
   logic b_take;
   logic [TAG_IDX_W-1:0] b_tag;
   logic resp_valid_r;
 
-  assign o_bready = i_run;
+  assign o_bready = i_run && i_rst_n;
   assign b_take = i_bvalid && o_bready;
   assign b_tag = TAG_IDX_W'(i_bid);
 
