@@ -108,7 +108,8 @@ Reset
 
 ``i_rst_n`` resets every register of the block in the cycle it is sampled low. While it is low
 ``o_pready`` is low, no AXI ``valid`` is asserted, ``bready`` and ``rready`` are low, and
-``o_irq`` is low. Because the same reset is ARESETn of the AXI interfaces, the interconnect and
+``o_irq`` is low. These outputs are gated with ``i_rst_n``, so they are low from the cycle in
+which ``i_rst_n`` falls and not only from the first clock edge that samples it. Because the same reset is ARESETn of the AXI interfaces, the interconnect and
 memory must be reset with the block. An APB access or a ring enable in the first cycle after
 ``i_rst_n`` rises is served normally. A job interrupted by reset leaves the descriptor status and
 the output memory in an undefined but written-only-inside-its-regions state.
