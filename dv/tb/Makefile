@@ -41,8 +41,11 @@ VERILATE_SOURCES = $(patsubst $(ROOT)/%,%,$(RTL_ARGS) $(TB_SV) $(TB_CPP))
 # (the one-time setup code without optimization).
 OPT_FLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-# user coverage holds the cover points of the test plan
-VFLAGS := --main --exe --timing --assert --coverage-user -O2 --x-assign unique --x-initial unique \
+# user coverage holds the cover points of the test plan, line coverage (with its branch points)
+# measures the RTL for make coverage, and the exclusion file keeps the rest out of the figures
+COVERAGE_FLAGS ?= --coverage-user --coverage-line dv/coverage/exclude.vlt
+
+VFLAGS := --main --exe --timing --assert $(COVERAGE_FLAGS) -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
 	--top-module sq_tb_top --output-groups $(OUTPUT_GROUPS) --Mdir $(OBJ) -o sq_tb_top \
 	-Idv/tb -CFLAGS -I$(MODEL_DIR) \
@@ -58,7 +61,8 @@ $(shell mkdir -p $(BUILD) && { echo '$(STAMP_TEXT)' | cmp -s - $(PARAMS_STAMP) |
 all: $(SIM)
 
 # the C parts relink without verilating again
-$(OBJ)/Vsq_tb_top.mk: $(RTL_DEPS) $(TB_SV) $(TB_INCLUDES) $(TB_CPP) $(MODEL_DIR)/sq_model.h $(PARAMS_STAMP)
+$(OBJ)/Vsq_tb_top.mk: $(RTL_DEPS) $(TB_SV) $(TB_INCLUDES) $(TB_CPP) $(MODEL_DIR)/sq_model.h $(PARAMS_STAMP) \
+		$(ROOT)/dv/coverage/exclude.vlt
 	mkdir -p $(OBJ)
 	cd $(ROOT) && verilator -j $(JOBS) $(VFLAGS) $(VERILATE_SOURCES) $(C_LIB) > $(BUILD)/build.log 2>&1 || { \
 	  tail -40 $(BUILD)/build.log; echo "build failed: see $(BUILD)/build.log"; exit 1; }
