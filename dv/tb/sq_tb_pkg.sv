@@ -1106,7 +1106,9 @@ package sq_tb_pkg;
     endtask
   endclass
 
-  // cover points of the test plan, read from the coverage data file
+  // Cover points of the test plan, read from the coverage data file. Verilator keeps every bin of
+  // a plain cross and ignores binsof, so a combination that cannot occur is left out by sampling a
+  // coverpoint under iff instead of crossing; make coverage then requires every bin.
   covergroup cg_job with function sample (
       int dir,
       int mode,
@@ -1131,9 +1133,47 @@ package sq_tb_pkg;
       bins s12 = {12}; bins s13 = {13}; bins s14 = {14};
     }
     x_mode_antennas: cross cp_mode, cp_antennas;
-    x_mode_layers: cross cp_mode, cp_layers;
-    x_antennas_layers: cross cp_antennas, cp_layers;
-    x_group_partial: cross cp_group, cp_partial;
+
+    // mode x L, without MMSE above 8 layers
+    cp_mmse_layers: coverpoint layers iff (mode == MODE_MMSE) {
+      bins l1 = {1}; bins l2 = {2}; bins l3 = {3}; bins l4 = {4};
+      bins l5 = {5}; bins l6 = {6}; bins l7 = {7}; bins l8 = {8};
+    }
+    cp_zf_layers: coverpoint layers iff (mode == MODE_ZF) {
+      bins l1 = {1}; bins l2 = {2}; bins l3 = {3}; bins l4 = {4};
+      bins l5 = {5}; bins l6 = {6}; bins l7 = {7}; bins l8 = {8};
+      bins above_8 = {[9 : 16]};
+    }
+    cp_rzf_layers: coverpoint layers iff (mode == MODE_RZF) {
+      bins l1 = {1}; bins l2 = {2}; bins l3 = {3}; bins l4 = {4};
+      bins l5 = {5}; bins l6 = {6}; bins l7 = {7}; bins l8 = {8};
+      bins above_8 = {[9 : 16]};
+    }
+
+    // N x L, without 8 antennas above 8 layers
+    cp_n8_layers: coverpoint layers iff (antennas == 8) {
+      bins l1 = {1}; bins l2 = {2}; bins l3 = {3}; bins l4 = {4};
+      bins l5 = {5}; bins l6 = {6}; bins l7 = {7}; bins l8 = {8};
+    }
+    cp_n16_layers: coverpoint layers iff (antennas == 16) {
+      bins l1 = {1}; bins l2 = {2}; bins l3 = {3}; bins l4 = {4};
+      bins l5 = {5}; bins l6 = {6}; bins l7 = {7}; bins l8 = {8};
+      bins above_8 = {[9 : 16]};
+    }
+    cp_n32_layers: coverpoint layers iff (antennas == 32) {
+      bins l1 = {1}; bins l2 = {2}; bins l3 = {3}; bins l4 = {4};
+      bins l5 = {5}; bins l6 = {6}; bins l7 = {7}; bins l8 = {8};
+      bins above_8 = {[9 : 16]};
+    }
+    cp_n64_layers: coverpoint layers iff (antennas == 64) {
+      bins l1 = {1}; bins l2 = {2}; bins l3 = {3}; bins l4 = {4};
+      bins l5 = {5}; bins l6 = {6}; bins l7 = {7}; bins l8 = {8};
+      bins above_8 = {[9 : 16]};
+    }
+
+    // G x partial last group, a group of one block is never partial
+    cp_whole_group: coverpoint group iff (!partial) {bins g1 = {1}; bins g2 = {2}; bins g4 = {4};}
+    cp_partial_group: coverpoint group iff (partial) {bins g2 = {2}; bins g4 = {4};}
   endgroup
 
   covergroup cg_group with function sample (
@@ -1145,7 +1185,7 @@ package sq_tb_pkg;
       bit sinr_sat,
       bit retry_denied
   );
-    cp_mode: coverpoint mode {bins mmse = {MODE_MMSE}; bins zf = {MODE_ZF};}
+    cp_mode: coverpoint mode {bins mmse = {MODE_MMSE}; bins zf = {MODE_ZF}; bins rzf = {MODE_RZF};}
     cp_retried: coverpoint retried {bins no = {0}; bins yes = {1};}
     cp_singular: coverpoint singular {bins no = {0}; bins yes = {1};}
     cp_ref_floor: coverpoint ref_floor {bins no = {0}; bins yes = {1};}
@@ -1173,8 +1213,29 @@ package sq_tb_pkg;
       bins desc_read = {CH_DESC_READ}; bins desc_write = {CH_DESC_WRITE};
       bins none = {-1};
     }
-    cp_phase: coverpoint phase {bins before_records = {0}; bins between_records = {1}; bins after_records = {2};}
-    x_cause_phase: cross cp_cause, cp_phase;
+
+    // cause x phase, without the phases a cause cannot have
+    cp_abort_phase: coverpoint phase iff (cause == 0) {
+      bins before_records = {0}; bins between_records = {1}; bins after_records = {2};
+    }
+    cp_chan_read_phase: coverpoint phase iff (cause == CH_CHAN_READ) {
+      bins before_records = {0}; bins between_records = {1};
+    }
+    cp_smp_read_phase: coverpoint phase iff (cause == CH_SMP_READ) {
+      bins before_records = {0}; bins between_records = {1};
+    }
+    cp_smp_write_phase: coverpoint phase iff (cause == CH_SMP_WRITE) {
+      bins before_records = {0}; bins between_records = {1};
+    }
+    cp_rec_write_phase: coverpoint phase iff (cause == CH_REC_WRITE) {
+      bins before_records = {0}; bins between_records = {1};
+    }
+    cp_desc_read_phase: coverpoint phase iff (cause == CH_DESC_READ) {
+      bins before_records = {0}; bins between_records = {1}; bins after_records = {2};
+    }
+    cp_desc_write_phase: coverpoint phase iff (cause == CH_DESC_WRITE) {
+      bins before_records = {0}; bins after_records = {2};
+    }
   endgroup
 
   // state 1 transfer, 2 valid held without ready
@@ -1190,8 +1251,32 @@ package sq_tb_pkg;
     cp_setting: coverpoint setting {
       bins normal = {0}; bins heavy = {1}; bins latency_only = {2}; bins stall_free = {3}; bins random = {4};
     }
-    x_port_channel_state: cross cp_port, cp_channel, cp_state;
-    x_channel_setting: cross cp_channel, cp_state, cp_setting;
+
+    // port x channel x state
+    x_port_channel_transfer: cross cp_port, cp_channel iff (state == 1);
+    cp_dm_stalled: coverpoint channel iff (state == 2 && port == PORT_DM) {
+      bins aw = {0}; bins w = {1}; bins ar = {2};
+    }
+    cp_m0_stalled: coverpoint channel iff (state == 2 && port == PORT_M0) {
+      bins aw = {0}; bins w = {1}; bins ar = {2}; bins r = {3};
+    }
+    cp_m1_stalled: coverpoint channel iff (state == 2 && port == PORT_M1) {
+      bins aw = {0}; bins w = {1}; bins ar = {2}; bins r = {3};
+    }
+
+    // channel x state x setting
+    x_channel_setting_transfer: cross cp_channel, cp_setting iff (state == 1);
+    cp_normal_stalled: coverpoint channel iff (state == 2 && setting == 0) {
+      bins aw = {0}; bins w = {1}; bins ar = {2}; bins r = {3};
+    }
+    cp_heavy_stalled: coverpoint channel iff (state == 2 && setting == 1) {
+      bins aw = {0}; bins w = {1}; bins ar = {2};
+    }
+    cp_latency_only_stalled: coverpoint channel iff (state == 2 && setting == 2) {bins r = {3};}
+    cp_stall_free_stalled: coverpoint channel iff (state == 2 && setting == 3) {bins r = {3};}
+    cp_random_stalled: coverpoint channel iff (state == 2 && setting == 4) {
+      bins aw = {0}; bins w = {1}; bins ar = {2}; bins r = {3};
+    }
   endgroup
 
   cg_job cov_job;
