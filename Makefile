@@ -7,7 +7,7 @@ RTL_F := rtl/sq_top.f
 RTL_D4_F := rtl/sq_top_d4.f
 VLT_WAIVERS := rtl/sq_lint.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab elab-d16 elab-d4 test mutants sinr sinr-rtl gj-sweep fpu-sweep synth synth-unit synth-units pnr clean
+.PHONY: all lint lint-verilator lint-slang elab elab-d16 elab-d4 test coverage mutants sinr sinr-rtl gj-sweep fpu-sweep synth synth-unit synth-units pnr clean
 
 # suites or mutants run at once, and the compile jobs and simulations of each
 TEST_PARALLEL ?= 4
@@ -44,6 +44,15 @@ elab-d4:
 
 test:
 	python3 scripts/run_tests.py --build $(BUILD) --parallel $(TEST_PARALLEL)
+
+# Line, branch and cover point figures of the top-level lists at D = 16 and D = 4. Given together
+# with test, it waits for it and merges the files of its runs. Alone, it runs both lists first.
+coverage: | $(filter test,$(MAKECMDGOALS))
+ifeq ($(filter test,$(MAKECMDGOALS)),)
+	rm -f $(BUILD)/tb/logs/*.cov $(BUILD)/tb4/logs/*.cov
+	python3 scripts/run_tests.py --build $(BUILD) --parallel $(TEST_PARALLEL) tb tb4
+endif
+	scripts/coverage.sh $(BUILD)
 
 # mutants of every unit whose own tests pass; the table in dv/mutants lists them
 MUTANT_TESTS ?= fpu gj dma jobq cvt post tb
