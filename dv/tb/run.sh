@@ -21,7 +21,8 @@ ci_tests="ul_full ul_full_backpressure sinr_rtl smoke regs ul_antennas ul_layers
   err_record_unmapped dl_smoke dl_zf dl_rzf dl_random dl_layers_one dl_square_8x8_zf dl_zero_group dl_identical_zf
   ul_dl_switch dl_abort dl_err_read ul_phase_counters dl_budget dl_reset_mid_job ul_retry_allowance
   dl_retry_allowance retry_max_zero ul_mmse_retry dl_rzf_retry retry_singular ul_dl_shapes dl_desc_invalid
-  abort_last_record err_chan_read_late err_desc_prefetch err_status_write_invalid"
+  abort_last_record err_chan_read_late err_desc_prefetch err_status_write_invalid err_record_last
+  err_desc_discarded"
 long_tests="ul_full ul_full_backpressure"
 
 # tests listed in the known issues run in the full list only, so that the mutant runs, which use

@@ -342,9 +342,76 @@
       clean_job("job after a status write error");
     endtask
 
+    // an error response to the last record only, which may arrive after the job has ended
+    task automatic test_err_record_last();
+      set_watchdog(3000000);
+      bring_up(RING_LOG2);
+      bus_error_case("DECERR on the last record", CH_REC_WRITE, 4, ERR_WRITE, RESP_DECERR, 3, 15);
+      clean_job("job after an error on the last record");
+    endtask
+
+    // ENABLE cleared while a descriptor read is outstanding, so its error response is ignored
+    task automatic test_err_desc_discarded();
+      sq_tb_job jobs[$];
+      longint unsigned desc, start, disabled_at, irq_at;
+      bit [31:0] value;
+      longint waited;
+      int tail, new_tail, reads, done, seen;
+      set_watchdog(2000000);
+      bring_up(RING_LOG2);
+      use_bus('{200, 100, 100, 100, 5, 100}, 4);
+      jobs.push_back(ul_job(MODE_MMSE, 8, 2, 0, 2, 1, 1));
+      jobs[0].layout();
+      memory.clear_counts();
+      wlog.delete();
+      err_events.delete();
+      read_tail(tail);
+      desc = desc_addr(ring_head);
+      err_add(1, ERR_READ, RESP_SLVERR, desc, desc + DESC_BYTES);
+      write_reg(REG_IRQ_STATUS, IRQ_ALL);
+      post(jobs[0]);
+      kick();
+      start = cycle;
+      do begin
+        wait_cycles(1);
+        reads = desc_read_count(desc, done);
+      end while (reads == 0 && cycle - start < 1000);
+      if (reads == 0) begin
+        fail("discarded descriptor: no read");
+        return;
+      end
+      enable(1'b0);
+      disabled_at = cycle;
+      while (err_events.size() == 0 && cycle - start < 20000) wait_cycles(1);
+      if (err_events.size() == 0 || err_events[0].cycle <= disabled_at) begin
+        fail($sformatf("discarded descriptor: error response %s the disable",
+                       err_events.size() == 0 ? "missing after" : "before"));
+        return;
+      end
+      wait_idle(5000, waited);
+      if (waited < 0) fail("discarded descriptor: STATUS.IDLE not set");
+      read_reg(REG_IRQ_STATUS, value);
+      if (value != 0) fail($sformatf("discarded descriptor: interrupt status 0x%0h", value));
+      read_reg(REG_STATUS, value);
+      if ((value & STATUS_HALTED) != 0) fail($sformatf("discarded descriptor: STATUS 0x%0h with HALTED", value));
+      read_reg(REG_ERR_CODE, value);
+      if (value != 0) fail($sformatf("discarded descriptor: ERR_CODE 0x%0h", value));
+      read_tail(new_tail);
+      if (new_tail != tail) fail($sformatf("discarded descriptor: RING_TAIL moved to %0d", new_tail));
+
+      // the entry is read again after the enable and runs
+      err_ranges.delete();
+      enable(1'b1);
+      wait_ring(job_budget(jobs), seen, irq_at);
+      if (seen >= 0) check_last(jobs[0]);
+      if (desc_read_count(desc, done) < 2) fail("discarded descriptor: the entry was not read again");
+      void'(sb_check_done(jobs));
+    endtask
+
     function automatic void list_cover_tests();
       $display("ul_mmse_retry dl_rzf_retry retry_singular ul_dl_shapes dl_desc_invalid abort_last_record");
-      $display("err_chan_read_late err_desc_prefetch err_status_write_invalid");
+      $display("err_chan_read_late err_desc_prefetch err_status_write_invalid err_record_last");
+      $display("err_desc_discarded");
     endfunction
 
     task automatic run_cover_test(input string name, output bit found);
@@ -359,6 +426,8 @@
         "err_chan_read_late": test_err_chan_read_late();
         "err_desc_prefetch": test_err_desc_prefetch();
         "err_status_write_invalid": test_err_status_write_invalid();
+        "err_record_last": test_err_record_last();
+        "err_desc_discarded": test_err_desc_discarded();
         default: found = 1'b0;
       endcase
     endtask
