@@ -599,17 +599,15 @@ the first (interface chapter, Downlink cost).
 Cover points
 ~~~~~~~~~~~~
 
-The test plan's cover points are cover groups in ``sq_tb_pkg.sv``, with plain crosses only. The
-simulator is built with ``--coverage-user``, and every run writes its counts to
-``build/tb/logs/NAME.cov``. Verilator's ``get_coverage()`` returns 0, so coverage is read from
-these files, for example with ``verilator_coverage --write merged.dat build/tb/logs/*.cov``.
-Coverage is collected but not yet held to a figure, and no exclusion is written yet. In the merged
-files of the full list at seeds 1 to 5, 207 of the 269 bins are hit. Some of the others cannot be
-hit today: the DL, RZF and L above 8 bins (the downlink is not built), G = 1 with a partial last
-group, and a descriptor read error other than before the first record or a status write error
-other than after the last. The rest (for example an abort after the last record, a retry under
-MMSE, a second pivot failure after a retry, and some stall states of the B and R channels) need
-new stimulus.
+The test plan's cover points are cover groups in ``sq_tb_pkg.sv``. Every run writes its counts to
+``build/tb/logs/NAME.cov`` (``build/tb4/logs`` at D = 4), and ``make coverage`` (Coverage
+section) merges them and fails when a bin is not hit. Verilator's ``get_coverage()`` returns 0, so
+the figures are read from these files.
+
+Verilator keeps every bin of a plain cross and ignores ``binsof``, so a cross cannot leave out a
+combination that never occurs. Where a cross would hold such a combination, the group samples one
+coverpoint per value of the first item under ``iff`` instead, with only the bins that can occur.
+Every bin in the groups is therefore in the plan.
 
 .. list-table::
    :header-rows: 1
@@ -623,19 +621,53 @@ new stimulus.
        7 to 11, 12, 13, 14) of every posted job that passes the field checks.
      - mode x N, mode x L, N x L, G x partial last group
    * - ``cg_group``
-     - Mode and each record flag (RETRIED, SINGULAR, REF_FLOOR, LAYER_FLOOR, SINR_SAT,
-       RETRY_DENIED) of every
-       group of a DONE job.
+     - Mode (MMSE, ZF, RZF) and each record flag (RETRIED, SINGULAR, REF_FLOOR, LAYER_FLOOR,
+       SINR_SAT, RETRY_DENIED) of every group of a DONE job.
      - mode x RETRIED, RETRIED x SINGULAR, mode x REF_FLOOR
    * - ``cg_outcome``
-     - Status code, termination cause (abort or the bus error channel, none for a job that
-       completed) and the phase it hit, seen as the records in memory when the abort was written
-       or the error returned (before the first record, between records, after the last).
+     - Status code of every job, termination cause (abort, the bus error channel, or none for a
+       job that completed) and its phase (before the first record, between records, after the
+       last). For an abort or a descriptor read error the phase is taken from the records of the
+       running job in memory when the abort was written or the error returned, and for a status
+       write error from the records of its job. For a bus error of a job it follows from the first
+       record that is not DONE.
      - cause x phase
    * - ``cg_bus``
      - Port, channel (AW, W, AR, R, B), handshake state (transfer, valid held without ready) and
        the bus setting of the test, every cycle in which a valid is high.
      - port x channel x state, channel x state x setting
+
+The following combinations cannot occur and are left out of the plan:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Combination
+     - Reason
+   * - MMSE with L above 8, N = 8 with L above 8
+     - The field checks refuse them (L <= 8 in the uplink, L <= N).
+   * - G = 1 with a partial last group
+     - A group of one resource block is always whole.
+   * - Channel read, sample read or sample write error after the last record
+     - A group's record is issued only after its reads and the write responses of its outputs, so
+       no such error can follow the last record.
+   * - Record write error after the last record
+     - The record whose write fails is not in memory, so some record is always missing.
+   * - Status write error between records
+     - The status is written after the last record of its job.
+   * - Completed job before or after some records
+     - A completed job has all its records.
+   * - B held without BREADY on any port, R held without RREADY on the descriptor manager
+     - The block holds BREADY high on every port, and RREADY high on the descriptor manager,
+       whenever a response can be due.
+   * - AW, W or AR held without ready under the latency-only and stall-free settings
+     - These settings keep every ready high.
+   * - R held without RREADY under heavy backpressure
+     - RREADY falls only when the two-entry landing queue of ``sq_hbuf`` is full, which takes
+       three beats in a row while the array reads the bank being landed. With RVALID offered in
+       20% of cycles the lists never produced it. The stall is hit under the other four
+       settings.
 
 Reset, watchdog and random state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1069,6 +1101,52 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
      - Scoreboard, every failing group denied at RETRY_MAX 0 and no retry counted, A with every
        failing group denied and B with three retried and the fourth denied (CNT_RETRY advanced by
        three), the job REFUSED at RETRY_MAX 1 and DONE at RETRY_MAX 0.
+   * - ``ul_mmse_retry``
+     - MMSE 16 x 4 over six groups with sigma^2 = 0, identical user columns in group 1 and an
+       all-zero channel in group 4.
+     - Scoreboard, RETRIED on group 1, REF_FLOOR and SINGULAR with zero outputs on group 4.
+   * - ``dl_rzf_retry``
+     - The same in the downlink under RZF with a regularization of 0.
+     - As ``ul_mmse_retry``.
+   * - ``retry_singular``
+     - RETRY_LOAD 0, then a UL and a DL ZF 16 x 4 job with identical user columns in group 1.
+     - Scoreboard, RETRIED and SINGULAR with zero outputs on group 1 of both jobs.
+   * - ``ul_dl_shapes``
+     - UL MMSE 64 x 2, UL ZF 64 x 3 (G = 2, partial last group), DL RZF 32 x 7 and DL ZF 32 x 7
+       (G = 4).
+     - Scoreboard, every job DONE.
+   * - ``dl_desc_invalid``
+     - DL descriptors with L = 17, with L = 9 at N = 8, with MMSE, and with L = 0 and mode 3.
+     - Status code and cause bits.
+   * - ``abort_last_record``
+     - Write responses offered in 10% of cycles. A four-group job is aborted in the first cycle in
+       which all its records are in memory, up to four times until one ends ABORTED.
+     - Termination invariants, status ABORTED with every record DONE, or the job by scoreboard
+       when it completed first. ENABLE cleared and IDLE in both cases.
+   * - ``err_chan_read_late``
+     - 64 x 8 over 24 groups with SLVERR on the channel block of the last group, then a clean job.
+     - Termination invariants, status BUS_ERROR, ERR_CODE channel 1 and ERR_ADDR, ENABLE kept.
+   * - ``err_desc_prefetch``
+     - Job A (twelve groups) running and job B posted behind it with SLVERR on B's descriptor:
+       once after A's third record and once after A's last record is in memory (up to three
+       times until the error returns before A's status is written). ENABLE is then written from
+       0 to 1.
+     - HALT interrupt, HALTED, ENABLE cleared, ERR_CODE and ERR_ADDR, A DONE and RING_TAIL past A
+       only, then B runs after the enable, both by scoreboard.
+   * - ``err_status_write_invalid``
+     - DECERR on the status write of a descriptor that fails the antenna check, then ENABLE
+       written from 0 to 1 and a clean job.
+     - HALT interrupt, HALTED, ENABLE cleared, RING_TAIL kept, ERR_CODE and ERR_ADDR, the entry
+       INVALID after the enable.
+   * - ``err_record_last``
+     - DECERR on the record of the last of 16 groups, then a clean job.
+     - Termination invariants, records 0 to 14 DONE, every output by the model, status
+       BUS_ERROR, ERR_CODE channel 4, ENABLE kept.
+   * - ``err_desc_discarded``
+     - SLVERR on a descriptor read with R beats offered in 5% of cycles. ENABLE is cleared once
+       the read is issued and before its response, then set again.
+     - No interrupt, HALTED clear, ERR_CODE 0, RING_TAIL kept, the entry read again after the
+       enable and the job by scoreboard.
 
 Planned tests
 ~~~~~~~~~~~~~
@@ -1163,6 +1241,144 @@ status match the model bit for bit in every run.
 Under latency alone the job finishes within the target of 110,592 cycles with about 8% to spare.
 With the default backpressure added (ready and valid on 70% of cycles), which limits each sample
 manager to 0.7 beats per cycle, it takes about 14% more than the target.
+
+Coverage
+--------
+
+``make coverage`` measures the RTL's line and branch coverage and the test plan's cover points
+over the two top-level lists, ``tb`` at D = 16 (with ``sinr_rtl``) and ``tb4`` at D = 4. The
+top-level testbench is built with ``--coverage-line --coverage-user`` and the exclusion file
+``dv/coverage/exclude.vlt``, so every test run writes its counts (Cover points). The target then
+runs ``scripts/coverage.sh``, which merges the files with ``verilator_coverage``, writes
+``build/coverage/summary.txt`` and annotated sources in ``build/coverage/annotated`` (a line with
+an unhit point is marked ``%000000``), and fails when:
+
+* line or branch coverage is below 90%, each counted on its own;
+* a bin of a cover group is not hit (the unhit bins are listed);
+* a build has no coverage file, or the summary holds no figure of a type.
+
+Given together with ``test``, the target waits for it and reads the files of its runs, as CI
+does. Given alone, it deletes the coverage files of the two lists and runs the suites ``tb`` and
+``tb4`` first. The unit benches are not counted, because Verilator keys a point by its
+hierarchy, so a point of a unit bench would be a second point of the same line rather than a hit
+of the first.
+
+Verilator's line points are statement blocks, and its branch points are the arms of conditions
+(``if`` and ``?:``). A point belongs to a page named after the module and its parameter
+values, so the modules whose parameters follow D (the array, the scheduler and the job queue)
+would count every line twice, once per build. The script drops the parameter part of the page
+name before the merge. A point then counts as hit when either build hits it, and lines that only
+one array size uses need no exclusion.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is in ``dv/coverage/exclude.vlt`` with its reason. The line ranges follow the
+RTL, so a change to one of the files below must be checked against the list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Lines
+     - Reason
+   * - ``dv/``, the simulator's ``verilated_std.sv``
+     - Only the RTL is measured.
+   * - ``sq_ram_1r1w.sv`` and ``sq_ram_sp.sv``, macro selection functions
+     - Called only in the layout build (``SQ_ASAP7_MACROS``).
+   * - ``sq_jobq_cost.sv``, the cost table functions
+     - Evaluated at elaboration into localparams.
+   * - Functions whose branches end in ``return`` (``sq_fpu.sv``, ``sq_post_factor.sv``,
+       ``sq_post_scale.sv``, ``sq_cvt_load.sv``, ``sq_array_drain.sv``)
+     - Verilator 5.052 does not count a point whose block leaves the function through a
+       ``return``. A small example in which every branch ran read 0 on each of them, and the same
+       function written with a result variable counted correctly.
+   * - ``default`` of the state machines in ``sq_jobq.sv`` (two), ``sq_cvt_load.sv`` and
+       ``sq_post_record.sv``
+     - The case lists every state, and the state is reset, so no state reaches the default.
+
+Results
+~~~~~~~
+
+Figures of ``make coverage`` at seed 1, with the lists of ``run.sh`` (71 runs at D = 16 including
+``sinr_rtl``, 39 at D = 4). Every test passed. ``err_record_last`` and ``err_desc_discarded`` were
+added to the list after the full run and were run alone on the same build, and
+``scripts/coverage.sh`` then merged all the files. The points are counted after the exclusions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - D = 16
+     - D = 4
+     - Merged
+   * - Line points
+     - 90%
+     - 1,155 of 1,191 (97.0%)
+     - 1,165 of 1,191 (97.8%)
+     - 1,176 of 1,191 (98.7%)
+   * - Branch points
+     - 90%
+     - 1,607 of 1,728 (93.0%)
+     - 1,639 of 1,728 (94.8%)
+     - 1,690 of 1,728 (97.8%)
+   * - Cover bins
+     - every bin
+     - not counted alone
+     - not counted alone
+     - 246 of 246
+
+Before the tests ``ul_mmse_retry`` to ``err_desc_discarded`` of the test plan were added, 233 of
+the 271 bins of the earlier groups were hit. Of the 38 others, 26 left the plan (Cover points)
+and the new tests hit the remaining 12. ``dl_desc_invalid`` reaches the failing arm of the
+downlink layer check, and ``err_desc_discarded`` a descriptor discarded while its read is
+outstanding, which no test had reached.
+
+The 15 line points and 38 branch points that stay unhit fall into these groups:
+
+* Infinities, NaNs and saturation in the conversions (``sq_cvt_f2fix``, ``sq_cvt_fix2f``,
+  ``sq_cvt_coef``, ``sq_fp_recip``, ``sq_fp_rsqrt``). The samples and channels are Q1.15, so
+  these values do not arise from the inputs of a job.
+* Range checks in ``sq_array_stage``, ``sq_array_drain`` and ``sq_array_coef`` whose failing arm
+  neither array size takes.
+* Events inside a window of a few cycles: a termination while a record is read for
+  ``sq_post_record``, a record write error reported after the end of the job (``sq_jobq``,
+  which ``err_record_last`` aims at without reaching), and the last write of a group after an
+  empty flush in ``sq_post_pack``.
+* A read served from the landing queue of ``sq_hbuf`` before the bank write, a retry header
+  waiting for the operator in ``sq_cvt_load``, and stall arms of the scheduler and the
+  Gauss-Jordan engine.
+
+The annotated sources in ``build/coverage/annotated`` mark each of them.
+
+Line coverage makes the top-level testbench slower to build and to run. Measured at D = 16 with
+the same sources on a shared 8-core machine (load average about 25), in CPU seconds, with
+verilation and compile together:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Compile
+     - ``ul_full``
+     - ``dl_budget``
+   * - ``--coverage-user``
+     - 209
+     - 10.9
+     - 23.1
+   * - ``--coverage-user --coverage-line``
+     - 305
+     - 16.1
+     - 30.9
+
+The two runs of each test were started together, one on each build. ``scripts/coverage.sh``
+itself takes about 8 seconds. ``make coverage`` alone, which rebuilt the D = 4 simulator and ran
+both lists with ``JOBS=2 TEST_PARALLEL=2``, took 871 seconds. A mutant copy still generates the
+same C++ as the tree outside the mutated lines: for M18, 2 of the 124 generated files of the
+instrumented testbench differed, as 2 of 113 did before. The mutant rows were not run with the
+instrumented build, because the compiler cache is not installed on the machine where this was
+measured.
 
 Mutants
 -------
