@@ -476,6 +476,8 @@ second sparse memory that holds the expected bytes.
        class.
    * - ``sq_tb_env.sv``, ``sq_tb_tests.svh``, ``sq_tb_corner.svh``
      - The environment class: register and ring driver tasks and the test sequences.
+   * - ``sq_tb_cover.svh``
+     - Test sequences for cover points and RTL branches that the other tests do not reach.
    * - ``sq_tb_axi_mem.sv``
      - AXI memory model wrapper, one instance per manager, with its hold assertions.
    * - ``sq_tb_watchdog.sv``
@@ -637,7 +639,7 @@ Every bin in the groups is therefore in the plan.
        the bus setting of the test, every cycle in which a valid is high.
      - port x channel x state, channel x state x setting
 
-The following combinations cannot occur and are left out of the plan:
+The following combinations are left out of the plan. All but the last cannot occur.
 
 .. list-table::
    :header-rows: 1
@@ -656,7 +658,7 @@ The following combinations cannot occur and are left out of the plan:
      - The record whose write fails is not in memory, so some record is always missing.
    * - Status write error between records
      - The status is written after the last record of its job.
-   * - Completed job before or after some records
+   * - Completed job before the first record or between records
      - A completed job has all its records.
    * - B held without BREADY on any port, R held without RREADY on the descriptor manager
      - The block holds BREADY high on every port, and RREADY high on the descriptor manager,
