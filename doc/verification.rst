@@ -1260,8 +1260,9 @@ an unhit point is marked ``%000000``), and fails when:
 * a build has no coverage file, or the summary holds no figure of a type.
 
 Given together with ``test``, the target waits for it and reads the files of its runs, as CI
-does. Given alone, it deletes the coverage files of the two lists and runs the suites ``tb`` and
-``tb4`` first. The unit benches are not counted, because Verilator keys a point by its
+does. Every coverage file in the two log folders counts, including those of earlier runs of
+other tests or seeds, so a build folder that is reused should be cleaned first. Given alone, the
+target deletes the coverage files of the two lists and runs the suites ``tb`` and ``tb4`` first. The unit benches are not counted, because Verilator keys a point by its
 hierarchy, so a point of a unit bench would be a second point of the same line rather than a hit
 of the first.
 
