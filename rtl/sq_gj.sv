@@ -721,11 +721,109 @@ module sq_gj
   end
 
 `ifdef FORMAL
+  // tag window helpers
+  logic retire_skipped;
+  logic [MAT_SLOT_W:0] retry_waiting;
+  logic [MAT_SLOT_W:0] live;
+  logic [MAT_SLOT_W:0] reading;
+  logic [GTAG_W-1:0] window;
+  logic [GTAG_W-1:0] decided;
+  logic off_window;
+  logic tag_repeated;
+
+  assign window  = hdr_order_tag_r - next_tag_r;
+  assign decided = first_tag_r - next_tag_r;
+
+  // live tags fill the window from the retirement pointer to the last header, once each, and
+  // the first-outcome pointer splits them into decided and undecided ones
+  always_comb begin
+    retire_skipped = 1'b0;
+    retry_waiting = '0;
+    live = '0;
+    reading = '0;
+    off_window = 1'b0;
+    tag_repeated = 1'b0;
+    for (int unsigned slot = 0; slot < GJ_SLOTS; slot++) begin
+      reading = reading + (MAT_SLOT_W + 1)'(slot_state[slot] == SLOT_READ);
+      if (!slot_free[slot]) begin
+        live = live + 1'b1;
+        if (GTAG_W'(slot_hdr[slot].tag - next_tag_r) > window ||
+            counted_r[slot] != (GTAG_W'(slot_hdr[slot].tag - next_tag_r) < decided) ||
+            !counted_r[slot] && (slot_hdr[slot].retry || slot_state[slot] == SLOT_READ ||
+            slot_state[slot] == SLOT_RETRY || slot_state[slot] == SLOT_RELOAD)) begin
+          off_window = 1'b1;
+        end
+        for (int unsigned other = slot + 1; other < GJ_SLOTS; other++) begin
+          if (!slot_free[other] && slot_hdr[other].tag == slot_hdr[slot].tag) begin
+            tag_repeated = 1'b1;
+          end
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < GJ_SLOTS; slot++) begin
+      if (!slot_free[slot] && tag_sync_r &&
+          (GTAG_W'(slot_hdr[slot].tag - next_tag_r) >= GTAG_W'(GJ_SLOTS))) begin
+        retire_skipped = 1'b1;
+      end
+      retry_waiting = retry_waiting + (MAT_SLOT_W + 1)'(slot_state[slot] == SLOT_RETRY);
+    end
+  end
+
+  // allowance of the job that started last
+  logic [RETRY_MAX_W-1:0] job_retry_max_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_job_start) begin
+      job_retry_max_r <= i_job.retry_max;
+    end
+  end
+
+  // the job queue loads other descriptors into i_job only while the engine is empty
+  job_held :
+  assume property (@(posedge i_clk) !i_rst_n || engine_empty ||
+                   (i_job.retry_max == job_retry_max_r));
+
+  // the sequencer sends first attempts in tag order, from any tag when the engine is empty
+  headers_in_order :
+  assume property (@(posedge i_clk) !(i_rst_n && mat_accept && !i_mat.retry && !engine_empty &&
+                                      hdr_order_valid_r) || (i_mat.tag == hdr_order_tag_r + 1'b1));
+
   formal_retire_in_tag_order :
   assert property (@(posedge i_clk) !(i_rst_n && retire_start && order_valid_r) ||
                    (retire_tag == order_tag_r + 1'b1));
+  formal_retire_none_skipped :
+  assert property (@(posedge i_clk) !i_rst_n || !retire_skipped);
+  formal_outcome_in_tag_order :
+  assert property (@(posedge i_clk) !(i_rst_n && first_take && outcome_valid_r) ||
+                   (slot_hdr[first_pick].tag == outcome_tag_r + 1'b1));
+  formal_outcome_none_skipped :
+  assert property (@(posedge i_clk) !i_rst_n || !outcome_skipped);
+  formal_retire_after_outcome :
+  assert property (@(posedge i_clk) !(i_rst_n && retire_start) || counted_r[retire_pick]);
   formal_grants_within_allowance :
   assert property (@(posedge i_clk) !i_rst_n || engine_empty || (grants_r <= i_job.retry_max));
+  formal_grants_within_job :
+  assert property (@(posedge i_clk) !i_rst_n || (grants_r <= job_retry_max_r));
+  formal_retries_within_grants :
+  assert property (@(posedge i_clk) !i_rst_n || (retries_taken_r <= grants_r));
+  formal_grants_counted :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (grants_r == retries_taken_r + RETRY_MAX_W'(retry_waiting)));
+  formal_live_window :
+  assert property (@(posedge i_clk) !i_rst_n || engine_empty ||
+                   (tag_sync_r && hdr_order_valid_r && 32'(window) + 1 == 32'(live) &&
+                    decided <= window + 1'b1 && !off_window && !tag_repeated));
+  formal_one_read :
+  assert property (@(posedge i_clk) !i_rst_n || (rd_busy ? reading == 1'b1 &&
+                   slot_state[rd_slot] == SLOT_READ && slot_hdr[rd_slot].tag == next_tag_r &&
+                   (!order_valid_r || next_tag_r == order_tag_r) : reading == '0 &&
+                   (!order_valid_r || next_tag_r == order_tag_r + 1'b1)));
+  formal_outcome_pointer :
+  assert property (@(posedge i_clk) !(i_rst_n && outcome_valid_r) ||
+                   (first_tag_r == outcome_tag_r + 1'b1));
+  formal_retry_slot_waits :
+  assert property (@(posedge i_clk) !(i_rst_n && retry_valid_r) ||
+                   (slot_state[retry_slot_r] == SLOT_RETRY));
 `endif
 
 `ifndef SYNTHESIS

@@ -215,6 +215,36 @@ module sq_gj_rdout
     o_rd.lambda = hdr_r.lambda;
   end
 
+`ifdef FORMAL
+  // the last element of pass 1 is waiting, being read or queued, exactly once per read-out
+  logic [2:0] finals;
+  logic final_not_last;
+
+  always_comb begin
+    finals = 3'(!issue_done_r) + 3'(read_valid_r && read_entry_r.pass && read_entry_r.last);
+    final_not_last = 1'b0;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      if ((PTR_W'(PTR_W'(entry) - rd_ptr_r) < count_r[PTR_W-1:0] || count_r[PTR_W]) &&
+          fifo_entry_r[entry].pass && fifo_entry_r[entry].last) begin
+        finals = finals + 1'b1;
+        if (PTR_W'(entry) != PTR_W'(wr_ptr_r - 1'b1) || read_valid_r) begin
+          final_not_last = 1'b1;
+        end
+      end
+    end
+  end
+
+  formal_idle_empty :
+  assert property (@(posedge i_clk) !i_rst_n || busy_r ||
+                   (count_r == '0 && !read_valid_r && issue_done_r));
+  formal_one_final :
+  assert property (@(posedge i_clk) !(i_rst_n && busy_r) || (finals == 3'd1 && !final_not_last));
+  formal_queue_count :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (32'(count_r) + 32'(read_valid_r) <= DEPTH &&
+                    wr_ptr_r == rd_ptr_r + count_r[PTR_W-1:0]));
+`endif
+
 `ifndef SYNTHESIS
   start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term) i_start |-> !busy_r)

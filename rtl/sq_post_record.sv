@@ -390,6 +390,52 @@ module sq_post_record
   assign o_job_end_flags = flags_or_r;
   assign o_idle = rec_state_r != REC_SEND && !req_valid_r && acc_count_r == '0;
 
+`ifdef FORMAL
+  // records sent in this job, and the group count it started with
+  logic [GROUP_W:0] records_r;
+  logic [GROUP_W-1:0] job_groups_r;
+  logic record_held;
+  logic building;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_job_start) begin
+      records_r <= '0;
+    end else if (req_fire && req_is_record_r) begin
+      records_r <= records_r + 1'b1;
+    end
+    if (i_job_start) begin
+      job_groups_r <= i_job.groups;
+    end
+  end
+
+  assign record_held = req_valid_r && req_is_record_r;
+  assign building = rec_state_r != REC_IDLE && rec_state_r != REC_SEND;
+
+  // jobs never overlap, the job register holds during a job, and a record response answers a
+  // record that was sent
+  job_start_after_end :
+  assume property (@(posedge i_clk) !(i_rst_n && i_job_start) || !job_active_r);
+  job_held :
+  assume property (@(posedge i_clk) !(i_rst_n && job_active_r && !i_job_start) ||
+                   (i_job.groups == job_groups_r));
+  ack_for_record :
+  assume property (@(posedge i_clk) !(i_rst_n && i_record_ack) ||
+                   (job_active_r && acks_r < records_r));
+
+  formal_records_in_order :
+  assert property (@(posedge i_clk) !(i_rst_n && req_fire && req_is_record_r) ||
+                   (req_r.group == records_r[GROUP_W-1:0] && records_r < {1'b0, job_groups_r}));
+  formal_records_complete :
+  assert property (@(posedge i_clk) !(i_rst_n && o_job_end) ||
+                   (records_r == {1'b0, job_groups_r}));
+  formal_records_counted :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (32'(next_group_r) == 32'(records_r) + 32'(record_held) &&
+                    acks_r <= records_r && next_group_r <= job_groups_r &&
+                    (!record_held || req_r.group + 1'b1 == next_group_r) &&
+                    (!building || next_group_r < job_groups_r) && (job_active_r || !building && !record_held)));
+`endif
+
 `ifndef SYNTHESIS
   // helper registers for the one-record-per-group properties
   logic [GROUP_W:0] issued_r;
