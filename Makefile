@@ -7,7 +7,7 @@ RTL_F := rtl/sq_top.f
 RTL_D4_F := rtl/sq_top_d4.f
 VLT_WAIVERS := rtl/sq_lint.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab elab-d16 elab-d4 test mutants sinr sinr-rtl gj-sweep fpu-sweep synth synth-unit synth-units pnr clean
+.PHONY: all lint lint-verilator lint-slang elab elab-d16 elab-d4 test formal mutants sinr sinr-rtl gj-sweep fpu-sweep synth synth-unit synth-units pnr clean
 
 # suites or mutants run at once, and the compile jobs and simulations of each
 TEST_PARALLEL ?= 4
@@ -44,6 +44,10 @@ elab-d4:
 
 test:
 	python3 scripts/run_tests.py --build $(BUILD) --parallel $(TEST_PARALLEL)
+
+# SymbiYosys proofs, each by k-induction
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal
 
 # mutants of every unit whose own tests pass; the table in dv/mutants lists them
 MUTANT_TESTS ?= fpu gj dma jobq cvt post tb

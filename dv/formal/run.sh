@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# usage: dv/formal/run.sh [build folder]
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${1:-$root/build/formal}
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+export TMPDIR=/tmp
+
+if ! command -v sby > /dev/null; then
+  echo "formal: sby not found"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# name, folder of the .sby file, .sby file
+proofs=(
+  "ownership dv/array sq_sched.sby"
+  "admission dv/jobq sq_jobq_cost.sby"
+  "tag_order dv/formal sq_gj.sby"
+  "records dv/formal sq_post_record.sby"
+)
+
+passed=0
+failed=0
+for entry in "${proofs[@]}"; do
+  read -r name dir file <<< "$entry"
+  work=$build/$name
+  log=$build/$name.log
+  depth=$(sed -n 's/^depth *//p' "$root/$dir/$file")
+  start=$(date +%s)
+  (cd "$root/$dir" && timeout 900 sby -f -d "$work" "$file") > "$log" 2>&1
+  status=$?
+  seconds=$(($(date +%s) - start))
+  # only a k-induction pass counts, anything else fails the run
+  if [ "$status" -eq 0 ] && grep -q "DONE (PASS, rc=0)" "$log" &&
+    grep -q "successful proof by k-induction" "$log"; then
+    echo "formal $name: proved by k-induction at depth $depth in $seconds s"
+    passed=$((passed + 1))
+  else
+    verdict=$(grep -o "DONE ([A-Z]*" "$log" | tail -n 1 | sed 's/DONE (//')
+    echo "formal $name: ${verdict:-no verdict} (sby status $status) after $seconds s, see $log"
+    grep "failed assertion" "$log" | sed 's/^.*summary: */  /'
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
