@@ -2,7 +2,7 @@ module sq_gj_prove
   import sq_pkg::*;
   import sq_gj_pkg::*;
 #(
-    parameter int unsigned LANES = 4
+    parameter int unsigned LANES = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
