@@ -39,7 +39,7 @@ for entry in "${proofs[@]}"; do
     passed=$((passed + 1))
   else
     verdict=$(grep -o "DONE ([A-Z]*" "$log" | tail -n 1 | sed 's/DONE (//')
-    echo "formal $name: ${verdict:-no verdict} (sby status $status) after $seconds s, see $log"
+    echo "formal $name: not proved, sby verdict ${verdict:-missing} (status $status) after $seconds s, see $log"
     grep "failed assertion" "$log" | sed 's/^.*summary: */  /'
     failed=$((failed + 1))
   fi
