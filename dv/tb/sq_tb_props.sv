@@ -124,15 +124,16 @@ module sq_tb_gj_props
     input logic [MAT_SLOT_W-1:0] i_first_pick,
     input logic i_retire_start,
     input logic [MAT_SLOT_W-1:0] i_retire_pick,
-    input logic i_retry_take
+    input logic i_retry_take,
+    input logic i_tag_sync,
+    input logic [GTAG_W-1:0] i_retire_pointer,
+    input logic [GTAG_W-1:0] i_outcome_pointer
 );
 
   logic retired_r;
   logic [GTAG_W-1:0] retired_tag_r;
-  logic [GTAG_W-1:0] retire_next_r;
   logic decided_any_r;
   logic [GTAG_W-1:0] decided_tag_r;
-  logic [GTAG_W-1:0] decide_next_r;
   logic [GJ_SLOTS-1:0] decided_r;
   logic [RETRY_MAX_W:0] retries_r;
   logic [GTAG_W-1:0] retire_tag;
@@ -143,7 +144,7 @@ module sq_tb_gj_props
   assign retire_tag = i_slot_hdr[i_retire_pick].tag;
   assign first_tag  = i_slot_hdr[i_first_pick].tag;
 
-  // last retired and last decided tag, and the tag each pointer expects next
+  // last retired and last decided tag, and the slots whose first outcome was taken
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_term) begin
       retired_r <= 1'b0;
@@ -153,18 +154,14 @@ module sq_tb_gj_props
       if (i_mat_accept && i_engine_empty) begin
         retired_r <= 1'b0;
         decided_any_r <= 1'b0;
-        retire_next_r <= i_mat.tag;
-        decide_next_r <= i_mat.tag;
       end else begin
         if (i_retire_start) begin
           retired_r <= 1'b1;
           retired_tag_r <= retire_tag;
-          retire_next_r <= retire_tag + 1'b1;
         end
         if (i_first_take) begin
           decided_any_r <= 1'b1;
           decided_tag_r <= first_tag;
-          decide_next_r <= first_tag + 1'b1;
         end
       end
       for (int slot = 0; slot < GJ_SLOTS; slot++) begin
@@ -186,17 +183,18 @@ module sq_tb_gj_props
     end
   end
 
-  // a slot that waits for retirement or for its first outcome lies within reach of its pointer
+  // a slot that waits for retirement or for its first outcome is at its pointer or after it
   always_comb begin
     retire_passed = 1'b0;
     decide_passed = 1'b0;
     for (int slot = 0; slot < GJ_SLOTS; slot++) begin
-      if (i_slot_state[slot] != SLOT_FREE && i_slot_state[slot] != SLOT_READ &&
-          GTAG_W'(i_slot_hdr[slot].tag - retire_next_r) >= GTAG_W'(GJ_SLOTS)) begin
+      if (i_slot_state[slot] != SLOT_FREE && i_tag_sync &&
+          GTAG_W'(i_slot_hdr[slot].tag - i_retire_pointer) >= GTAG_W'(GJ_SLOTS)) begin
         retire_passed = 1'b1;
       end
       if (i_slot_state[slot] != SLOT_FREE && !i_slot_hdr[slot].retry && !decided_r[slot] &&
-          GTAG_W'(i_slot_hdr[slot].tag - decide_next_r) >= GTAG_W'(GJ_SLOTS)) begin
+          i_tag_sync && GTAG_W'(i_slot_hdr[slot].tag - i_outcome_pointer) >= GTAG_W'(GJ_SLOTS))
+      begin
         decide_passed = 1'b1;
       end
     end
@@ -320,7 +318,10 @@ bind sq_gj sq_tb_gj_props u_gj_props (
     .i_first_pick(first_pick),
     .i_retire_start(retire_start),
     .i_retire_pick(retire_pick),
-    .i_retry_take(retry_take)
+    .i_retry_take(retry_take),
+    .i_tag_sync(tag_sync_r),
+    .i_retire_pointer(next_tag_r),
+    .i_outcome_pointer(first_tag_r)
 );
 
 bind sq_post_record sq_tb_record_props u_record_props (
