@@ -60,7 +60,8 @@ test exercises the case today; the case is then in the test plan of the verifica
        channel and matrix slots and is served within a bounded time.
      - Gauss-Jordan unit test with a singular matrix in the middle of a batch that holds all eight
        slots, assertion ``retry_served_in_bound`` (256 cycles) in the scheduler, top-level test
-       ``ul_singular_batch``. The formal proof of tag order is not run yet.
+       ``ul_singular_batch``. ``make formal`` proves that retirement keeps tag order with retries,
+       but not the bound.
    * - R5
      - high
      - After a retry the ZF SINR formula reported a high SINR for two identical users, and a

@@ -482,6 +482,9 @@ second sparse memory that holds the expected bytes.
      - Cycle watchdog.
    * - ``sq_tb_dpi.cpp``
      - DPI layer of the reference model: job run, cost and reset.
+   * - ``sq_tb_props.sv``
+     - The properties of the formal proofs as concurrent assertions, bound into the units
+       (Formal proofs).
 
 The tests, the drivers and the scoreboard are class methods rather than module tasks or package
 functions. Verilator copies a module task or package function into every caller, and with the
@@ -1163,6 +1166,334 @@ status match the model bit for bit in every run.
 Under latency alone the job finishes within the target of 110,592 cycles with about 8% to spare.
 With the default backpressure added (ready and valid on 70% of cycles), which limits each sample
 manager to 0.7 beats per cycle, it takes about 14% more than the target.
+
+Formal proofs
+-------------
+
+``make formal`` runs four SymbiYosys proofs with ``dv/formal/run.sh``. Each proof is a ``mode
+prove`` run with the ``smtbmc`` engine and Bitwuzla, so the base case and the induction step
+both have to pass and the property then holds in every state reachable from reset. The design is
+read with ``read_slang`` and both ``SYNTHESIS`` and ``FORMAL`` defined, which leaves the
+simulation assertions out and compiles the ``FORMAL`` blocks at the end of the modules. Every
+property is an immediate or one-expression clocked assertion over helper registers, because the
+proof flow takes no implication or delay. Proof-only helpers and assumptions sit in those blocks
+or in the wrapper of the proof. A proof that fails, stays undecided, times out after 900 seconds
+or cannot run fails the target. Each proof prints one line with its verdict, depth and time, and
+the run ends with ``N passed, N failed``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 26 10 20
+
+   * - Proof
+     - Design
+     - Sizes
+     - Depth
+     - Files
+   * - ownership
+     - ``sq_sched`` with ``sq_array_seq`` and the operand line of ``sq_array``
+     - D = 4
+     - 4
+     - ``dv/array/sq_sched.sby``, ``sq_sched_prove.sv``
+   * - admission
+     - ``sq_jobq_cost``, every input free
+     - D = 16
+     - 3
+     - ``dv/jobq/sq_jobq_cost.sby``, ``sq_jobq_cost_prove.sv``
+   * - tag order
+     - ``sq_gj`` with abstract slots and datapath
+     - 8 slots, 2 lanes
+     - 6
+     - ``dv/formal/sq_gj.sby``, ``sq_gj_prove.sv``, ``sq_gj_slot_abs.sv``, ``sq_gj_stubs.sv``
+   * - records
+     - ``sq_post_record``, every input free
+     - 16 table entries, 16 layers
+     - 4
+     - ``dv/formal/sq_post_record.sby``, ``sq_post_record_prove.sv``
+
+Every wrapper assumes that the proof starts in reset. The depth is the length of the induction
+window. A proof by induction covers every reachable state, so no bound on the job length or the
+number of groups applies. The induction step passes at these depths with the strengthening
+assertions listed below, which are proved together with the properties.
+
+Ownership
+~~~~~~~~~
+
+The scheduler feeds the array sequencer through the command handshake, and the completions that
+``sq_sched`` sees come from the sequencer's operations through a copy of the operand line of
+``sq_array`` (``sq_array_delay``, ``OP_TAP`` stages). The owner is the sequencer's ``o_owner``,
+as in ``sq_array``. The array counts as idle when the sequencer is not busy, no operation is in
+the operand line and a free input for the drain is high, because the drain can only make the
+array idle later. The fetch, retry, matrix-free, coefficient and output-credit inputs and the
+idle flags of the other units are free. The job queue starts a job only while ``o_idle`` is
+high and changes the job register only then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - ``formal_one_owner`` (``sq_sched``)
+     - At most one phase loads the command register in a cycle, the command held for the array
+       belongs to the running job's direction, and an open window holds a downlink precoding
+       command.
+   * - ``owner_is_issuing_phase``
+     - When the array issues an operation, the owner it reports is the phase of that operation.
+   * - ``one_command_until_its_end``
+     - Once a command has issued an operation, every operation up to its last one belongs to the
+       same command (phase, group, epoch and retry flag), so no second command issues in between.
+   * - ``open_is_active``
+     - Strengthening assertion. The open command is the sequencer's active command.
+
+The sequencer at D = 4 is the smallest array size that is built. It has one queued and one
+active command at any size, and D changes only the number of folds and slots of a command,
+which the properties do not count.
+
+``owner_in_direction`` in ``sq_sched`` (the array's owner is idle or a phase of the running
+job's direction) is not proved. With completions, retries and coefficient returns free, the
+induction step fails on a state in which a command of the previous job is still in the sequencer
+when the next job of the other direction starts. Ruling that out needs a model of the group
+stages of the retry path and of the coefficient returns, which the proof does not have. The
+property stays a simulation assertion.
+
+Admission
+~~~~~~~~~
+
+``formal_decision_consistent`` says that a held decision that is not a refusal has both ``10 *
+sum`` within ``9 * SLOT_LEN``, and ``formal_sums_never_over_budget`` says the same of the
+committed slot sums (job queue chapter, Admission). The sums include the retry term of the
+allowance. The proof runs the product size with every input free.
+
+Tag order
+~~~~~~~~~
+
+The proof runs ``sq_gj`` with its own pointers, arbiters, pipes and read-out sequencer
+(``sq_gj_rdout``). ``sq_gj_slot_abs.sv`` replaces the slot by a module of the same name and
+ports, whose free, reload, done, fail, retry and read states move exactly as in the real slot.
+Loading, pivot search, normalization and elimination are one working state that may end in any
+cycle, in done with either zero flag or, for a first attempt, in fail. Every outcome sequence of
+a real slot is one of these, so a property proved with the abstract slot holds for the real one.
+The storage, the magnitude units, the lanes and the pivot unit (``sq_gj_stubs.sv``) keep their
+ports and drive free outputs, which the abstract slot does not read.
+
+The sequencer sends first attempts in tag order, from any tag when the engine is empty
+(``headers_in_order``), a first header only to a free slot and a retry header only to the slot
+that waits for it with that slot's tag (``header_kind``). Jobs start only on an empty engine,
+and the job's ``retry_max`` holds while the engine is not empty (``job_held``), because the job
+queue loads refused descriptors only between jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Property
+     - Meaning
+   * - ``formal_retire_in_tag_order``
+     - A retirement after the first one carries the tag after the last retired tag.
+   * - ``formal_retire_none_skipped``
+     - Every slot that holds a group lies within eight tags at or after the retirement pointer.
+   * - ``formal_outcome_in_tag_order``
+     - First outcomes are taken in tag order.
+   * - ``formal_outcome_none_skipped``
+     - The first-outcome pointer never passes an undecided first attempt.
+   * - ``formal_retire_after_outcome``
+     - A group retires only after its first outcome was taken.
+   * - ``formal_grants_within_allowance``, ``formal_grants_within_job``
+     - Retries granted in a job never exceed its ``retry_max``.
+   * - ``formal_retries_within_grants``
+     - Retry requests never exceed the grants.
+   * - ``formal_grants_counted``, ``formal_retry_slot_waits``, ``formal_live_window``,
+       ``formal_one_read``, ``formal_outcome_pointer``, and in ``sq_gj_rdout``
+       ``formal_idle_empty``, ``formal_one_final``, ``formal_queue_count``
+     - Strengthening assertions. Grants equal requests plus slots waiting for their retry, and
+       live tags fill the window from the retirement pointer to the last header once each, with
+       the first-outcome pointer between the decided and the undecided ones. One slot is read at
+       a time, and the read-out holds its last element exactly once.
+
+The slot count is the package constant ``MAT_SLOTS`` and not a parameter of ``sq_gj``, so the
+proof runs the product's eight slots. Two lanes is the smallest lane count the parameter
+allows, because one lane leaves the lane index without bits. The lane count sets only how the
+datapath and the read-out address spread over the banks, and the tag pointers, the allowance
+and the read-out handshake do not depend on it. The tags are the product's 8 bits, so the
+window wraps as in the product.
+
+Records
+~~~~~~~
+
+``sq_post_record`` runs with its product parameters and every input free. Jobs start only after
+the previous job has ended, the job register holds while a job runs, and a record response
+answers a record that was sent and not yet answered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Property
+     - Meaning
+   * - ``formal_records_in_order``
+     - Every record request that is taken is for the group equal to the number of records sent
+       in the job, and below the group count.
+   * - ``formal_records_complete``
+     - When the job ends, exactly one record has been sent for every group.
+   * - ``formal_records_counted``
+     - Strengthening assertion. The group pointer equals the records sent plus a record held in
+       the request register, responses never exceed records, and no record is built outside a
+       job.
+
+The properties hold for any sequence of ``i_term`` and ``i_flush_done``, so they cover the
+termination records after an abort. A record that was already requested still goes out, and
+termination records continue from the next group. The table size and the layer count select
+only inputs, which are free. The properties say nothing
+about progress: a job that never receives its last record response never ends, and the
+testbenches check that every job ends.
+
+Concurrent assertions
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/sq_tb_props.sv`` holds every proved property again as a concurrent assertion with its
+own helper registers. Its modules are bound into the units, so every top-level test at D = 16
+and at D = 4 checks them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Proof property
+     - Concurrent assertion (bound module)
+   * - ``formal_one_owner``
+     - ``owner_one_command``, ``owner_command_in_direction``, ``owner_window_precode``
+       (``sq_tb_owner_props`` in ``sq_sched``)
+   * - ``owner_is_issuing_phase``, ``one_command_until_its_end``
+     - The same names (``sq_tb_seq_props`` in ``sq_array_seq``)
+   * - ``formal_decision_consistent``, ``formal_sums_never_over_budget``
+     - ``admission_decision_fits``, ``admission_slot_fits`` (``sq_tb_admission_props`` in
+       ``sq_jobq_cost``)
+   * - ``formal_retire_in_tag_order``, ``formal_retire_none_skipped``
+     - ``gj_retire_in_tag_order``, ``gj_retire_none_skipped`` (``sq_tb_gj_props`` in ``sq_gj``)
+   * - ``formal_outcome_in_tag_order``, ``formal_outcome_none_skipped``,
+       ``formal_retire_after_outcome``
+     - ``gj_outcome_in_tag_order``, ``gj_outcome_none_skipped``, ``gj_retire_after_outcome``
+   * - ``formal_grants_within_allowance``, ``formal_retries_within_grants``
+     - ``gj_retries_within_allowance`` (retry requests of the job within its ``retry_max``)
+   * - ``formal_records_in_order``, ``formal_records_complete``
+     - ``record_for_next_group``, ``record_every_group`` (``sq_tb_record_props`` in
+       ``sq_post_record``)
+
+The order checks keep their own copy of the last tag and count, and the checks that no group is
+skipped compare the live slots with the engine's own pointers, as the proofs do. The retry check
+counts accepted retry requests, which can only be fewer than the grants of the proof. Every
+test of the ``ci`` list at D = 16 (60 tests) and of the ``d4`` list at D = 4 (39 tests) passed
+with these assertions bound (``bash dv/tb/run.sh ci``, and ``run.sh`` with the ``d4`` names on
+a D = 4 build).
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each proof was run on a copy of the tree with one planted fault, and none of them was proved.
+The run that fails a proof in ``make formal`` is the same ``mode prove`` run, so any fault that
+stops the induction fails the target. A ``mode bmc`` run of the same copy found a trace from reset
+for three of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - Fault (copy only)
+     - Proof
+     - Result
+   * - The sequencer issues the queued command while another is active
+     - ownership
+     - Induction fails, trace from reset at step 7 on ``one_command_until_its_end``
+   * - The refusal compares ``9 * sum`` instead of ``10 * sum``
+     - admission
+     - Induction fails, trace from reset at step 10 on ``formal_decision_consistent``
+   * - The retirement pointer steps by two tags
+     - tag order
+     - Induction fails on ``formal_retire_none_skipped`` and ``formal_live_window``. The bounded
+       run found no trace within 9 steps in ten minutes and was stopped, because a retirement
+       from reset takes longer.
+   * - The record group pointer steps by two groups
+     - records
+     - Induction fails, trace from reset at step 6 on ``formal_records_counted``
+
+The concurrent assertions were checked the same way, on one copy with each fault behind a plus
+argument, so that one build served every fault. Without the plus argument the copy passed
+``smoke``. With ``+verilator+error+limit`` raised, so that one failing assertion does not hide
+another, every fault made the test fail and the bound assertion named below fired.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 20 34
+
+   * - Fault (copy only)
+     - Test
+     - Bound assertion, first cycle
+   * - A detection pass is loaded while a filter command is also picked
+     - ``ul_random``
+     - ``owner_one_command``, 17,777
+   * - The queued command takes the issue slot while another is active
+     - ``smoke``
+     - ``one_command_until_its_end``, 303
+   * - The owner reports the queued command's phase
+     - ``dl_smoke``
+     - ``owner_is_issuing_phase``, 1,151
+   * - The refusal compares ``9 * sum``
+     - ``case_descriptors``
+     - ``admission_decision_fits``, 24,411, ``admission_slot_fits``, 25,857
+   * - The retirement pointer steps by two tags
+     - ``smoke``
+     - ``gj_retire_none_skipped``, 863
+   * - Retirement ignores the tag pointer
+     - ``ul_singular_batch``
+     - ``gj_retire_in_tag_order``, 3,101, and ``gj_retire_none_skipped``
+   * - The first outcome ignores the tag pointer
+     - ``ul_retry_allowance``
+     - ``gj_outcome_none_skipped``, 1,077, ``gj_outcome_in_tag_order``, 1,111
+   * - The allowance admits one retry more
+     - ``ul_retry_allowance``
+     - ``gj_retries_within_allowance``, 1,559
+   * - The record group pointer steps by two groups
+     - ``ul_groups``
+     - ``record_for_next_group``, 2,437
+   * - The job ends one response early
+     - ``ul_groups``
+     - ``record_every_group``, 2,881
+
+``admission`` and ``admission_slot`` passed with the ``9 * sum`` fault, because no job of theirs
+lands between nine and ten tenths of the slot, and ``smoke`` hung without a failing assertion with
+the record fault, because its job has two groups and no record for a wrong group was sent.
+
+Run time
+~~~~~~~~
+
+``make formal`` took 164 seconds wall-clock and 77 CPU seconds, while a Verilator build and
+other runs shared the 8-core machine (load average above 20).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Proof
+     - Depth
+     - Seconds, wall
+     - Engine
+   * - ownership
+     - 4
+     - 14
+     - ``smtbmc bitwuzla``
+   * - admission
+     - 3
+     - 18
+     - ``smtbmc bitwuzla``
+   * - tag order
+     - 6
+     - 130
+     - ``smtbmc bitwuzla``
+   * - records
+     - 4
+     - 2
+     - ``smtbmc bitwuzla``
 
 Mutants
 -------

@@ -387,14 +387,17 @@ The helper ``owner_ok`` is true when at most one command is loaded in the cycle,
 held for the array belongs to the direction of the running job, and when the window copy is empty
 or holds a precoding command of a downlink job. ``formal_one_owner`` asserts it as one expression
 under ``FORMAL``, and ``one_owner`` is the same property in simulation. The proof
-(``dv/array/prove_sched.sh``, SymbiYosys with ``dv/array/sq_sched.sby``) runs ``sq_sched`` at D =
-4 with free inputs, assuming only that the proof starts in reset and that ``i_job_start`` comes
-while ``o_idle`` is high. It passes by k-induction at depth 4, so the property holds in every
-reachable state. Without the window term the induction step fails on a state with an open window
-in an uplink job, which no reset sequence reaches.
+(``dv/array/prove_sched.sh``, SymbiYosys with ``dv/array/sq_sched.sby``, part of ``make formal``)
+runs ``sq_sched`` at D = 4 together with ``sq_array_seq`` and the operand line that returns its
+completions. It also proves that the owner the array reports is the phase of the operation it
+issues and that no command issues before the previous one has issued its last operation. It
+passes by k-induction at depth 4. Without the window term the induction step fails on a state
+with an open window in an uplink job, which no reset sequence reaches. The verification chapter
+(Formal proofs) gives the assumptions.
 
 ``owner_in_direction`` checks in simulation that ``i_pass_done.owner`` is idle or a phase of the
-running job's direction. It depends on ``sq_array``, so it is not part of the proof.
+running job's direction. It is not proved, because it depends on when the previous job's last
+command leaves the array (verification chapter, Formal proofs).
 
 Downlink results
 ~~~~~~~~~~~~~~~~
