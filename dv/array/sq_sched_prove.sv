@@ -46,6 +46,7 @@ module sq_sched_prove
   logic started_r = 1'b0;
 
   logic [OP_TAP-1:0][$bits(arr_op_t)-1:0] op_taps;
+  arr_op_t [OP_TAP-1:0] op_line;
   arr_op_t op_cell;
   logic op_line_busy;
   logic array_idle;
@@ -124,13 +125,14 @@ module sq_sched_prove
       .o_taps (op_taps)
   );
 
-  assign op_cell = op_taps[OP_TAP-1];
+  assign op_line = op_taps;
+  assign op_cell = op_line[OP_TAP-1];
 
   // the drain is left free, it can only make the array idle later
   always_comb begin
     op_line_busy = op.valid;
     for (int tap = 0; tap < OP_TAP; tap++) begin
-      op_line_busy = op_line_busy || op_taps[tap][$bits(arr_op_t)-1];
+      op_line_busy = op_line_busy || op_line[tap].valid;
     end
   end
 
