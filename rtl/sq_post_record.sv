@@ -426,8 +426,7 @@ module sq_post_record
   assert property (@(posedge i_clk) !(i_rst_n && req_fire && req_is_record_r) ||
                    (req_r.group == records_r[GROUP_W-1:0] && records_r < {1'b0, job_groups_r}));
   formal_records_complete :
-  assert property (@(posedge i_clk) !(i_rst_n && o_job_end) ||
-                   (records_r == {1'b0, job_groups_r}));
+  assert property (@(posedge i_clk) !(i_rst_n && o_job_end) || (records_r == {1'b0, job_groups_r}));
   formal_records_counted :
   assert property (@(posedge i_clk) !i_rst_n ||
                    (32'(next_group_r) == 32'(records_r) + 32'(record_held) &&
