@@ -1203,7 +1203,7 @@ the run ends with ``N passed, N failed``.
    * - tag order
      - ``sq_gj`` with abstract slots and datapath
      - 8 slots, 2 lanes
-     - 6
+     - 4
      - ``dv/formal/sq_gj.sby``, ``sq_gj_prove.sv``, ``sq_gj_slot_abs.sv``, ``sq_gj_stubs.sv``
    * - records
      - ``sq_post_record``, every input free
@@ -1432,6 +1432,12 @@ another, every fault made the test fail and the bound assertion named below fire
    * - A detection pass is loaded while a filter command is also picked
      - ``ul_random``
      - ``owner_one_command``, 17,777
+   * - A downlink Gram command is loaded with the uplink phase
+     - ``dl_smoke``
+     - ``owner_command_in_direction``, 135
+   * - An uplink detection pass opens a plane window
+     - ``ul_antennas``
+     - ``owner_window_precode``, 6,651
    * - The queued command takes the issue slot while another is active
      - ``smoke``
      - ``one_command_until_its_end``, 303
@@ -1450,6 +1456,9 @@ another, every fault made the test fail and the bound assertion named below fire
    * - The first outcome ignores the tag pointer
      - ``ul_retry_allowance``
      - ``gj_outcome_none_skipped``, 1,077, ``gj_outcome_in_tag_order``, 1,111
+   * - Retirement does not wait for the first outcome
+     - ``smoke``
+     - ``gj_retire_after_outcome``, 699
    * - The allowance admits one retry more
      - ``ul_retry_allowance``
      - ``gj_retries_within_allowance``, 1,559
@@ -1461,14 +1470,16 @@ another, every fault made the test fail and the bound assertion named below fire
      - ``record_every_group``, 2,881
 
 ``admission`` and ``admission_slot`` passed with the ``9 * sum`` fault, because no job of theirs
-lands between nine and ten tenths of the slot, and ``smoke`` hung without a failing assertion with
-the record fault, because its job has two groups and no record for a wrong group was sent.
+lands between nine and ten tenths of the slot. ``smoke`` hung without a failing assertion with
+the record fault, because its job has two groups and no record for a wrong group was sent, and
+it passed with the window fault, because a job of 8 antennas has one plane.
 
 Run time
 ~~~~~~~~
 
-``make formal`` took 164 seconds wall-clock and 77 CPU seconds, while a Verilator build and
-other runs shared the 8-core machine (load average above 20).
+``make formal`` took 81 seconds wall-clock and 68 CPU seconds, while other builds and runs
+shared the 8-core machine (load average 23 to 28). The proofs run one after another, and each
+uses two processes, one for the base case and one for the induction step.
 
 .. list-table::
    :header-rows: 1
@@ -1480,19 +1491,19 @@ other runs shared the 8-core machine (load average above 20).
      - Engine
    * - ownership
      - 4
-     - 14
+     - 7
      - ``smtbmc bitwuzla``
    * - admission
      - 3
-     - 18
+     - 9
      - ``smtbmc bitwuzla``
    * - tag order
-     - 6
-     - 130
+     - 4
+     - 62
      - ``smtbmc bitwuzla``
    * - records
      - 4
-     - 2
+     - 3
      - ``smtbmc bitwuzla``
 
 Mutants
