@@ -1344,9 +1344,8 @@ answers a record that was sent and not yet answered.
 The properties hold for any sequence of ``i_term`` and ``i_flush_done``, so they cover the
 termination records after an abort. A record that was already requested still goes out, and
 termination records continue from the next group. The table size and the layer count select
-only inputs, which are free. The properties say nothing
-about progress: a job that never receives its last record response never ends, and the
-testbenches check that every job ends.
+only inputs, which are free. The properties say nothing about progress. A job that never
+receives its last record response never ends, and the testbenches check that every job ends.
 
 Concurrent assertions
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1382,7 +1381,7 @@ and at D = 4 checks them.
 
 The order checks keep their own copy of the last tag and count, and the checks that no group is
 skipped compare the live slots with the engine's own pointers, as the proofs do. The retry check
-counts accepted retry requests, which can only be fewer than the grants of the proof. Every
+counts accepted retry requests, which never exceed the grants of the proof. Every
 test of the ``ci`` list at D = 16 (60 tests) and of the ``d4`` list at D = 4 (39 tests) passed
 with these assertions bound (``bash dv/tb/run.sh ci``, and ``run.sh`` with the ``d4`` names on
 a D = 4 build).
