@@ -7,11 +7,13 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 export TMPDIR=/tmp
 
-if ! command -v sby > /dev/null; then
-  echo "formal: sby not found"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
+for tool in sby yosys yosys-smtbmc bitwuzla; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "formal: $tool not found"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
 
 # name, folder of the .sby file, .sby file
 proofs=(
