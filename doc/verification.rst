@@ -1177,9 +1177,10 @@ read with ``read_slang`` and both ``SYNTHESIS`` and ``FORMAL`` defined, which le
 simulation assertions out and compiles the ``FORMAL`` blocks at the end of the modules. Every
 property is an immediate or one-expression clocked assertion over helper registers, because the
 proof flow takes no implication or delay. Proof-only helpers and assumptions sit in those blocks
-or in the wrapper of the proof. A proof that fails, stays undecided, times out after 900 seconds
-or cannot run fails the target. Each proof prints one line with its verdict, depth and time, and
-the run ends with ``N passed, N failed``.
+or in the wrapper of the proof. The target needs sby, Yosys and Bitwuzla on the PATH. A missing
+tool, and a proof that fails, stays undecided, times out after 900 seconds or cannot run, fail
+the target. Each proof prints one line with its verdict, depth and time, and the run ends with
+``N passed, N failed``.
 
 .. list-table::
    :header-rows: 1
