@@ -1,7 +1,5 @@
-// Abstract slot for the tag-order proof of sq_gj. The states that sq_gj reads (free, reload,
-// done, fail, retry, read) move exactly as in the real slot. Loading, pivoting, normalization and
-// elimination are one working state that may end in any cycle, in done with any zero flag or, for
-// a first attempt, in fail. Every outcome sequence of the real slot is one of these.
+// stands in for the real slot in the tag-order proof, its working states end in any cycle in done
+// or, for a first attempt, in fail
 module sq_gj_slot
   import sq_pkg::*;
   import sq_gj_pkg::*;

@@ -1,5 +1,4 @@
-// Datapath units of sq_gj with ports only. The abstract slot reads none of their results, and
-// the proof script makes every output free.
+// datapath units with ports only, the proof script makes their outputs free
 
 module sq_fp_cmsub
   import sq_pkg::*;
