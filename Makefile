@@ -7,7 +7,7 @@ RTL_F := rtl/sq_top.f
 RTL_D4_F := rtl/sq_top_d4.f
 VLT_WAIVERS := rtl/sq_lint.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab elab-d16 elab-d4 test coverage mutants sinr sinr-rtl gj-sweep fpu-sweep synth synth-unit synth-units pnr clean
+.PHONY: all lint lint-verilator lint-slang elab elab-d16 elab-d4 test coverage formal mutants sinr sinr-rtl gj-sweep fpu-sweep synth synth-unit synth-units pnr clean
 
 # suites or mutants run at once, and the compile jobs and simulations of each
 TEST_PARALLEL ?= 4
@@ -53,6 +53,9 @@ ifeq ($(filter test,$(MAKECMDGOALS)),)
 	python3 scripts/run_tests.py --build $(BUILD) --parallel $(TEST_PARALLEL) tb tb4
 endif
 	scripts/coverage.sh $(BUILD)
+# SymbiYosys proofs, each by k-induction
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal
 
 # mutants of every unit whose own tests pass; the table in dv/mutants lists them
 MUTANT_TESTS ?= fpu gj dma jobq cvt post tb
