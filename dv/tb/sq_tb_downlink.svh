@@ -338,6 +338,7 @@
       sq_tb_job last[$];
       bit [31:0] value;
       bit found, err;
+      longint unsigned busy_resets;
       set_watchdog(4000000);
       bring_up(RING_LOG2);
       use_bus('{int'($urandom % 201), 30 + int'($urandom % 70), 30 + int'($urandom % 70),
@@ -354,8 +355,10 @@
       if (!found) return;
       info($sformatf("reset with %0d of %0d records in memory", records_written(interrupted[0]),
                      interrupted[0].groups));
+      busy_resets = reset_entries_busy;
       reset_then_write(5, REG_CTRL, CTRL_ENABLE, err);
       if (err) fail("CTRL write in the first cycle after reset: pslverr");
+      if (reset_entries_busy == busy_resets) fail("first reset entered with no AXI traffic in flight");
       sb_check_writes_inside(interrupted);
       read_reg(REG_CTRL, value);
       if (value != CTRL_ENABLE) fail($sformatf("CTRL written in the first cycle after reset reads 0x%08h", value));
@@ -383,8 +386,10 @@
       if (!found) return;
       info($sformatf("second reset with %0d of %0d records in memory", records_written(second[0]),
                      second[0].groups));
+      busy_resets = reset_entries_busy;
       reset_then_write(3, REG_RING_BASE_LO, ring_base[31:0], err);
       if (err) fail("RING_BASE_LO in the first cycle: pslverr");
+      if (reset_entries_busy == busy_resets) fail("second reset entered with no AXI traffic in flight");
       sb_check_writes_inside(second);
       sb_reset();
       last.push_back(dl_job(MODE_RZF, 32, 8, 80, 91, 1, 3));
@@ -395,6 +400,7 @@
       ring_head = 0;
       enable(1'b1);
       run_batch(last, "downlink job after a second mid-job reset");
+      $display("dl_reset_mid_job: %0d handshakes high in the first cycle of a reset", reset_entry_handshakes);
       print_bus_stats();
     endtask
 

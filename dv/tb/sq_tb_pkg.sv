@@ -316,6 +316,27 @@ package sq_tb_pkg;
     ));
   endfunction
 
+  // reset cycles seen by the handshake checker, and resets entered with traffic in flight
+  longint unsigned reset_cycles;
+  longint unsigned reset_entries_busy;
+  // handshakes seen in the first cycle of a reset, which fail the test only where this is set
+  bit check_reset_entry;
+  longint unsigned reset_entry_handshakes;
+
+  // array commands by kind and norm beats, from the array monitor
+  localparam int CMD_DL_GRAM = 0;
+  localparam int CMD_DL_RETRY = 1;
+  localparam int CMD_NORM = 2;
+  localparam int CMD_WRITE = 3;
+  localparam int CMD_PRECODE = 4;
+  localparam int CMD_OTHER = 5;
+  localparam int CMD_KINDS = 6;
+  longint unsigned array_cmds[CMD_KINDS];
+  longint unsigned array_cmd_at[CMD_KINDS];
+  int retry_after[CMD_KINDS];
+  longint unsigned norm_beats;
+  longint unsigned norm_group_beats[512];
+
   // reference model
   typedef struct {
     bit [31:0] slot_len;

@@ -1320,6 +1320,7 @@
     `include "sq_tb_corner.svh"
     `include "sq_tb_downlink.svh"
     `include "sq_tb_retry.svh"
+    `include "sq_tb_review.svh"
 
     function automatic void list_tests();
       $display("smoke regs ul_full ul_full_backpressure ul_antennas ul_layers ul_groups ul_symbols ul_ring");
@@ -1329,6 +1330,7 @@
       list_corner_tests();
       list_downlink_tests();
       list_retry_tests();
+      list_review_tests();
     endfunction
 
     task automatic run_test(input string name, output bit found);
@@ -1369,6 +1371,7 @@
           run_corner_test(name, found);
           if (!found) run_downlink_test(name, found);
           if (!found) run_retry_test(name, found);
+          if (!found) run_review_test(name, found);
         end
       endcase
     endtask

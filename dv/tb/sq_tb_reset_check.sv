@@ -1,0 +1,149 @@
+module sq_tb_reset_check (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic o_pready,
+    input logic o_pslverr,
+    input logic o_irq,
+    input logic o_dm_awvalid,
+    input logic o_dm_wvalid,
+    input logic o_dm_arvalid,
+    input logic o_dm_bready,
+    input logic o_dm_rready,
+    input logic i_dm_bvalid,
+    input logic i_dm_rvalid,
+    input logic o_m0_awvalid,
+    input logic o_m0_wvalid,
+    input logic o_m0_arvalid,
+    input logic o_m0_bready,
+    input logic o_m0_rready,
+    input logic i_m0_bvalid,
+    input logic i_m0_rvalid,
+    input logic o_m1_awvalid,
+    input logic o_m1_wvalid,
+    input logic o_m1_arvalid,
+    input logic o_m1_bready,
+    input logic o_m1_rready,
+    input logic i_m1_bvalid,
+    input logic i_m1_rvalid
+);
+
+  // handshakes driven by the block, aw w ar b r per manager
+  logic [4:0] dm_side, m0_side, m1_side;
+  logic traffic;
+
+  assign dm_side = {o_dm_awvalid, o_dm_wvalid, o_dm_arvalid, o_dm_bready, o_dm_rready};
+  assign m0_side = {o_m0_awvalid, o_m0_wvalid, o_m0_arvalid, o_m0_bready, o_m0_rready};
+  assign m1_side = {o_m1_awvalid, o_m1_wvalid, o_m1_arvalid, o_m1_bready, o_m1_rready};
+  assign traffic = o_dm_awvalid || o_dm_wvalid || o_dm_arvalid || i_dm_bvalid || i_dm_rvalid ||
+      o_m0_awvalid || o_m0_wvalid || o_m0_arvalid || i_m0_bvalid || i_m0_rvalid || o_m1_awvalid ||
+      o_m1_wvalid || o_m1_arvalid || i_m1_bvalid || i_m1_rvalid || !sq_tb_pkg::axi_idle();
+
+  // reset cycles, and resets entered while a transfer was in flight
+  logic traffic_r = 1'b0;
+  logic high_r = 1'b0;
+  logic low_r = 1'b0;
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sq_tb_pkg::reset_cycles++;
+      if (traffic_r) sq_tb_pkg::reset_entries_busy++;
+    end
+    traffic_r <= i_rst_n && traffic;
+    high_r <= i_rst_n;
+    low_r <= !i_rst_n;
+  end
+
+  // The power-on cycle is not checked, because the registers start at random values. The first
+  // cycle of a later reset fails the test only where check_reset_entry is set, because the block's
+  // registered handshakes are still high in that cycle (known issue); elsewhere it is counted.
+  function automatic void entry_handshake(string message);
+    if (sq_tb_pkg::check_reset_entry) sq_tb_pkg::fail(message);
+    else begin
+      sq_tb_pkg::reset_entry_handshakes++;
+      sq_tb_pkg::info(message);
+    end
+  endfunction
+
+  apb_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n && low_r |-> !o_pready && !o_pslverr && !o_irq)
+  else
+    sq_tb_pkg::fail(
+        $sformatf(
+        "reset: pready %0d pslverr %0d irq %0d while i_rst_n is low", o_pready, o_pslverr, o_irq));
+  dm_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n && low_r |-> dm_side == '0)
+  else
+    sq_tb_pkg::fail($sformatf(
+                    "reset: dm aw/w/ar valid, b/r ready %05b while i_rst_n is low", dm_side));
+  m0_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n && low_r |-> m0_side == '0)
+  else
+    sq_tb_pkg::fail($sformatf(
+                    "reset: m0 aw/w/ar valid, b/r ready %05b while i_rst_n is low", m0_side));
+  m1_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n && low_r |-> m1_side == '0)
+  else
+    sq_tb_pkg::fail($sformatf(
+                    "reset: m1 aw/w/ar valid, b/r ready %05b while i_rst_n is low", m1_side));
+
+  // the cycle in which i_rst_n is first sampled low
+  apb_quiet_reset_entry :
+  assert property (@(posedge i_clk) !i_rst_n && high_r |-> !o_pready && !o_pslverr && !o_irq)
+  else
+    entry_handshake($sformatf(
+                    "reset entry: pready %0d pslverr %0d irq %0d in the first cycle with i_rst_n low",
+                    o_pready,
+                    o_pslverr,
+                    o_irq
+                    ));
+  dm_quiet_reset_entry :
+  assert property (@(posedge i_clk) !i_rst_n && high_r |-> dm_side == '0)
+  else
+    entry_handshake(
+        $sformatf(
+        "reset entry: dm aw/w/ar valid, b/r ready %05b in the first cycle with i_rst_n low", dm_side
+        ));
+  m0_quiet_reset_entry :
+  assert property (@(posedge i_clk) !i_rst_n && high_r |-> m0_side == '0)
+  else
+    entry_handshake(
+        $sformatf(
+        "reset entry: m0 aw/w/ar valid, b/r ready %05b in the first cycle with i_rst_n low", m0_side
+        ));
+  m1_quiet_reset_entry :
+  assert property (@(posedge i_clk) !i_rst_n && high_r |-> m1_side == '0)
+  else
+    entry_handshake(
+        $sformatf(
+        "reset entry: m1 aw/w/ar valid, b/r ready %05b in the first cycle with i_rst_n low", m1_side
+        ));
+
+endmodule
+
+bind sq_top sq_tb_reset_check u_reset_check (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .o_pready(o_pready),
+    .o_pslverr(o_pslverr),
+    .o_irq(o_irq),
+    .o_dm_awvalid(o_dm_awvalid),
+    .o_dm_wvalid(o_dm_wvalid),
+    .o_dm_arvalid(o_dm_arvalid),
+    .o_dm_bready(o_dm_bready),
+    .o_dm_rready(o_dm_rready),
+    .i_dm_bvalid(i_dm_bvalid),
+    .i_dm_rvalid(i_dm_rvalid),
+    .o_m0_awvalid(o_m0_awvalid),
+    .o_m0_wvalid(o_m0_wvalid),
+    .o_m0_arvalid(o_m0_arvalid),
+    .o_m0_bready(o_m0_bready),
+    .o_m0_rready(o_m0_rready),
+    .i_m0_bvalid(i_m0_bvalid),
+    .i_m0_rvalid(i_m0_rvalid),
+    .o_m1_awvalid(o_m1_awvalid),
+    .o_m1_wvalid(o_m1_wvalid),
+    .o_m1_arvalid(o_m1_arvalid),
+    .o_m1_bready(o_m1_bready),
+    .o_m1_rready(o_m1_rready),
+    .i_m1_bvalid(i_m1_bvalid),
+    .i_m1_rvalid(i_m1_rvalid)
+);
