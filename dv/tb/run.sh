@@ -20,19 +20,22 @@ ci_tests="ul_full ul_full_backpressure sinr_rtl smoke regs ul_antennas ul_layers
   ul_identical_zf ul_layers_one ul_square_8x8_zf ul_zero_group ul_weak_rayleigh ul_singular_batch abort_retry
   err_record_unmapped dl_smoke dl_zf dl_rzf dl_random dl_layers_one dl_square_8x8_zf dl_zero_group dl_identical_zf
   ul_dl_switch dl_abort dl_err_read ul_phase_counters dl_budget dl_reset_mid_job ul_retry_allowance
-  dl_retry_allowance retry_max_zero"
+  dl_retry_allowance retry_max_zero dl_coef_single_slot dl_record_wait dl_odd_first dl_single_symbol
+  dl_identical_power dl_phase_counters"
 long_tests="ul_full ul_full_backpressure"
 
 # tests listed in the known issues run in the full list only, so that the mutant runs, which use
 # the ci list, never count a known failure as a kill
-known_tests=""
+known_tests="reset_first_cycle"
 
 # the layout size folds every shape onto its 4 by 4 array
 d4_tests="smoke regs ul_symbols desc_invalid admission admission_slot reset_mid_job abort abort_prefetch disable_prefetch
   err_sample_read err_sample_write err_record_write err_desc_read err_status_write d4_ul_64x8 ul_antennas ul_layers
   ul_random case_ul_mmse_sigma2_zero case_ul_planes_partial_group case_ul_condition case_ul_square_8x8_zf
   d4_dl_64x16 d4_dl_shapes dl_smoke dl_zf dl_rzf dl_random dl_layers_one dl_square_8x8_zf dl_zero_group dl_identical_zf
-  ul_dl_switch dl_abort dl_err_read dl_reset_mid_job ul_retry_allowance retry_max_zero"
+  ul_dl_switch dl_abort dl_err_read dl_reset_mid_job ul_retry_allowance retry_max_zero dl_coef_single_slot
+  dl_record_wait dl_odd_first dl_single_symbol dl_identical_power dl_phase_counters reset_first_cycle
+  d4_dl_fold_abort d4_dl_fold_reset d4_dl_fold_retry"
 
 case_dir=$root/dv/tests/cases/top
 for file in "$case_dir"/*.txt; do
