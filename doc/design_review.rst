@@ -97,7 +97,9 @@ test exercises the case today; the case is then in the test plan of the verifica
        outstanding tag (assertion).
      - Top-level test ``reset_mid_job`` (memory models reset alongside, register access and ring
        enable in the first cycle after reset), assertions ``rid_outstanding`` and
-       ``bid_outstanding`` in the DMA.
+       ``bid_outstanding`` in the DMA, the handshake checker ``sq_tb_reset_check`` bound to
+       ``sq_top`` in every top-level test. The first cycle of a reset is checked by
+       ``reset_first_cycle``, which fails (known issue).
    * - R9
      - medium
      - The budget claimed that a 273-PRB DL 64 x 16 job is refused only from 12 symbols, while
@@ -202,8 +204,9 @@ test exercises the case today; the case is then in the test plan of the verifica
        group ``k + 1`` written while the write pass of group ``k`` runs corrupts its precoder.
      - For L > 8 the store is one slot, and ready stays low until the filter command using it
        drains its last plane.
-     - Not covered yet. Planned: back-to-back groups at L = 9 to 16, and the assertion
-       ``coef_single_slot``.
+     - Top-level test ``dl_coef_single_slot`` at D = 16 and D = 4 (L = 9 to 16, four
+       single-symbol groups per job back to back, then L = 9 and 16 under the default
+       backpressure), bit-exact against the model with the assertion ``coef_single_slot`` on.
    * - D5
      - medium
      - At L = 1 and N = 64 the norm beats of one layer arrive one cycle apart, faster than the
@@ -218,29 +221,36 @@ test exercises the case today; the case is then in the test plan of the verifica
      - The entry is claimed by the first read-out of the inverse, which can stall. The downlink
        uses eight entries of 16 layers.
      - Factor and output unit bench, 40 single-symbol groups with eight entries, 50% backpressure
-       and delayed write responses. Not run at the top level yet.
+       and delayed write responses. Top-level test ``dl_record_wait`` at D = 16 and D = 4 (48 and
+       40 single-symbol groups, write responses offered in 1% of cycles), in which eight groups
+       wait for their record at once, bit-exact against the model.
    * - D7
      - medium
      - With L = 1 or 2 and an odd first resource block the symbols of a group start in the middle
        of a line and a symbol run is not a whole number of beats.
      - The layer-symbol layout uses at least four layer slots per subcarrier, so every run is
        line-aligned and whole.
-     - Not covered yet. Planned: L = 1 and L = 2 with an odd first resource block.
+     - Top-level test ``dl_odd_first`` at D = 16 and D = 4 (L = 1 and 2, N = 8 to 64, first
+       resource blocks 3 to 271, G = 1, 2 and 4, S up to 14), bit-exact against the model.
    * - D8
      - low
      - The read-out port of the inversion engine waits for ``c_j`` between the two read-outs of a
        group. The chain of waits was checked for a cycle: read-out, norm pass, coefficient store,
        previous write pass, filter slot, precoding of an earlier group.
      - None. The chain ends at precoding, which needs no inversion, so it always drains.
-     - Not covered yet. Planned: single-symbol jobs at L = 16 and L = 4.
+     - Top-level test ``dl_single_symbol`` (six S = 1 jobs at L = 16 and L = 4, N = 8 to 64,
+       G = 1, 2 and 4, default backpressure), bit-exact against the model and within the
+       watchdog.
    * - D9
      - low
      - ``c_j`` is measured with the norm coefficients and applied with the write coefficients,
        which are rounded separately. For two identical users after a retry the stored column
        power can differ from 1 by about 0.2 dB.
      - None. The estimate is stated in the numerics chapter.
-     - Not covered yet. Planned: the identical-user test of D1, ``c_j`` within 0.1 dB of double
-       precision with the same inverse and the column power of ``W`` within 0.2 dB of 1.
+     - Top-level test ``dl_identical_power`` at D = 16 and D = 4 (ZF 32 x 4, 8 x 2 at a
+       channel rms of 2^-1 and 64 x 8, two identical users after the retry): ``c_j`` of every
+       layer within 0.1 dB of double precision with the record's loading, and the column power
+       of ``W``, read from ``z`` for a unit symbol on one layer, within 0.2 dB of 1.
    * - S6
      - medium
      - The downlink cost counted a filter pass as ``P * L`` cycles and a Gram pass as ``P * L``,
@@ -250,8 +260,10 @@ test exercises the case today; the case is then in the test plan of the verifica
      - The downlink cost table counts the wait: Gram ``max(P * L, 16)`` for ``L <= 8``, filter
        ``2 * ((P - 1) * L + 16)``. The reference configuration (L = 16) is unchanged at 768 cycles
        per group.
-     - Model self-check ``test_dl_jobs`` (cost at L = 1, 4, 8, 12 and 16 and N = 8). The
-       comparison with the per-phase counters on a stall-free downlink job is not run.
+     - Model self-check ``test_dl_jobs`` (cost at L = 1, 4, 8, 12 and 16 and N = 8), top-level
+       test ``dl_phase_counters`` at D = 16 and D = 4 (CNT_DL_GRAM, CNT_DL_FILTER and CNT_PRECODE
+       of six jobs with the latency-only setting against the Downlink cost table, the 64 x 4 and
+       64 x 1 groups of one resource block and one symbol among them).
    * - S7
      - high
      - With the norm pass added, a 273-block 64 x 16 job at G = 2 and S = 11 costs 170,464 array
@@ -367,4 +379,9 @@ test exercises the case today; the case is then in the test plan of the verifica
      - None yet. The top-level tests ``dl_identical_zf`` (retries), ``dl_abort`` and
        ``dl_reset_mid_job`` run at D = 4 with the assertions ``half_hold_pairs`` and
        ``stage_bank_free`` on, at the cycles that their jobs reach.
-     - Not covered yet at a chosen fold.
+     - Top-level tests ``d4_dl_fold_abort`` and ``d4_dl_fold_reset`` at L = 3 and L = 9, with an
+       abort in every cycle, or a reset in every second cycle, from ``L + 16`` cycles before the
+       first norm beat of group 1 to four cycles after it. By the fold timing of the array chapter
+       the window starts before the first fold of that norm word fills the drain hold.
+       ``d4_dl_fold_retry`` runs retries at L = 2, 3, 4 and 9 and prints the command before each
+       retry. All three are in the D = 4 list.
