@@ -42,7 +42,7 @@
       end
     endfunction
 
-    // D4: back-to-back groups at L = 9 to 16 share the coefficient store as one slot
+    // back-to-back groups at L = 9 to 16, which use the coefficient store as one slot
     task automatic test_dl_coef_single_slot();
       sq_tb_job jobs[$];
       int counts[3] = '{16, 32, 64};
@@ -98,7 +98,7 @@
       return most;
     endfunction
 
-    // D6: single-symbol groups with write responses offered in 1% of cycles
+    // single-symbol groups with write responses offered in 1% of cycles
     task automatic test_dl_record_wait();
       sq_tb_job jobs[$];
       int waiting;
@@ -122,7 +122,7 @@
       print_bus_stats();
     endtask
 
-    // D7: one and two layers with an odd first resource block
+    // one and two layers from an odd first resource block
     task automatic test_dl_odd_first();
       sq_tb_job jobs[$];
       set_watchdog(4000000);
@@ -140,7 +140,7 @@
       print_bus_stats();
     endtask
 
-    // D8: single-symbol jobs at L = 16 and L = 4
+    // single-symbol jobs at L = 16 and L = 4
     task automatic test_dl_single_symbol();
       sq_tb_job jobs[$];
       set_watchdog(6000000);
@@ -277,7 +277,7 @@
       end
     endfunction
 
-    // D9: identical users after the retry, column scale and written column power
+    // identical users after the retry, column scale and written column power
     task automatic test_dl_identical_power();
       sq_tb_job jobs[$];
       int identical[3] = '{2, 1, 0};
@@ -306,7 +306,7 @@
       end
     endtask
 
-    // S6: the per-phase counters of stall-free downlink jobs against the Downlink cost tables
+    // phase counters of downlink jobs without backpressure against the Downlink cost tables
     task automatic test_dl_phase_counters();
       sq_tb_job jobs[$];
       bit [11:0] counters[6] = '{REG_CNT_DL_GRAM, REG_CNT_DL_FILTER, REG_CNT_PRECODE, REG_CNT_STARVED,
@@ -516,7 +516,7 @@
       finish_posted(one, $sformatf("reference job at L = %0d", job.layers));
     endtask
 
-    // A7: aborts `delay` cycles after the norm command of group 1 is accepted
+    // aborts `delay` cycles after the norm command of group 1 is accepted
     task automatic abort_at_norm(input sq_tb_job job, input int delay, output int outcome);
       sq_tb_job one[$];
       int tail, new_tail;
@@ -579,7 +579,7 @@
       return job;
     endfunction
 
-    // abort swept from before the first fold of group 1's first norm word to after its beat
+    // abort swept from L + 16 cycles before group 1's first norm beat to four cycles after it
     task automatic test_d4_dl_fold_abort();
       sq_tb_job after[$];
       int layers[2] = '{3, 9};
@@ -663,7 +663,7 @@
       run_batch(after, "downlink job after the fold resets");
     endtask
 
-    // retries at L = 3 and L = 9 with the failing group moved, the command before each retry counted
+    // retries at L = 2, 3, 4 and 9 in groups 1 to 4, the command before each retry counted
     task automatic test_d4_dl_fold_retry();
       sq_tb_job jobs[$];
       int counted[CMD_KINDS];
