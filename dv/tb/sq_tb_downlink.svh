@@ -355,6 +355,7 @@
       if (!found) return;
       info($sformatf("reset with %0d of %0d records in memory", records_written(interrupted[0]),
                      interrupted[0].groups));
+      wait_traffic();
       busy_resets = reset_entries_busy;
       reset_then_write(5, REG_CTRL, CTRL_ENABLE, err);
       if (err) fail("CTRL write in the first cycle after reset: pslverr");
@@ -386,6 +387,7 @@
       if (!found) return;
       info($sformatf("second reset with %0d of %0d records in memory", records_written(second[0]),
                      second[0].groups));
+      wait_traffic();
       busy_resets = reset_entries_busy;
       reset_then_write(3, REG_RING_BASE_LO, ring_base[31:0], err);
       if (err) fail("RING_BASE_LO in the first cycle: pslverr");

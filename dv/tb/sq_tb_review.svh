@@ -363,6 +363,17 @@
       end
     endtask
 
+    // waits until transfers have been outstanding for two cycles, so that a reset meets traffic
+    task automatic wait_traffic();
+      int busy = 0;
+      longint unsigned start = cycle;
+      while (busy < 2 && cycle - start < 20000) begin
+        @(negedge sys.i_clk);
+        busy = axi_idle() ? 0 : busy + 1;
+      end
+      if (busy < 2) fail("no AXI traffic to reset into");
+    endtask
+
     // reset with APB driven into it, then the first cycle out of reset
     task automatic reset_with_access(input int cycles, input bit [11:0] first_addr, input bit [31:0] first_data,
                                      input bit first_write);
@@ -417,6 +428,7 @@
       if (!found) return;
 
       // an APB write held through the reset, an ID read in the first cycle
+      wait_traffic();
       busy_before = reset_entries_busy;
       reset_with_access(4, REG_ID, ID_VALUE, 1'b0);
       if (reset_entries_busy == busy_before) fail("reset entered with no AXI traffic in flight");
