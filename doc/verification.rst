@@ -596,6 +596,17 @@ Uplink groups are held to the bound of the Admission section and downlink groups
 ``sq_model_dl_group_cost``, at both sizes. A precoding window that straddles two groups counts for
 the first (interface chapter, Downlink cost).
 
+Array monitor
+~~~~~~~~~~~~~
+
+``sq_tb_array_mon.sv`` reads the array's command port (``i_cmd_valid``, ``o_cmd_ready``,
+``i_cmd``, ``i_dl_cmd``) and its norm drain (``o_norm_valid``, ``o_norm``), which the array
+chapter names, by hierarchical reference and without driving anything. It counts accepted
+commands by kind (downlink Gram, retry Gram, norm pass, write pass, precoding) and norm beats by
+group, and notes the kind of command that precedes each retry. The tests ``d4_dl_fold_abort``,
+``d4_dl_fold_reset`` and ``d4_dl_fold_retry`` use it to time their events to the folds of a
+norm pass.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -646,6 +657,16 @@ sets a cycle limit. When it expires the watchdog prints the test's verdict as a 
 the simulation, so a hang is reported as a failure. An assertion in the block also stops the
 simulation, and the test is then reported as failed with the cycle at which it stopped.
 
+``sq_tb_reset_check.sv`` is bound to ``sq_top`` in every top-level test. Its concurrent
+assertions hold ``o_pready``, ``o_pslverr``, ``o_irq``, the ``valid`` of every address and write
+channel and ``bready`` and ``rready`` of all three managers low in every cycle in which ``i_rst_n``
+is low, and fail the test otherwise. The power-on cycle is not checked, because the registers
+start at random values. The cycle in which ``i_rst_n`` is first sampled low after running fails
+only ``reset_first_cycle``, because the block still drives its registered handshakes in that
+cycle (known issue). The other tests print and count such cycles, so that ``reset_mid_job`` and
+``dl_reset_mid_job`` keep their verdicts. ``dl_reset_mid_job`` also checks that both of its
+resets were entered with AXI traffic in flight.
+
 Running
 ~~~~~~~
 
@@ -686,9 +707,12 @@ Layout size
 DUT_PARAMS=-GD=4`` (``BUILD`` in the environment selects another folder) and runs the list
 ``d4_tests`` of ``run.sh``. A build folder records its parameters and is verilated again when they
 change. The array folds every uplink and downlink shape onto its 4 x 4 cells, so the list holds the
-tests whose jobs finish within seconds at D = 4, and three tests of its own, ``d4_ul_64x8`` and
-``d4_dl_64x16`` for the largest shape of each direction and ``d4_dl_shapes`` for a random mix of
-downlink shapes.
+tests whose jobs finish within seconds at D = 4, and six tests of its own: ``d4_ul_64x8`` and
+``d4_dl_64x16`` for the largest shape of each direction, ``d4_dl_shapes`` for a random mix of
+downlink shapes, and ``d4_dl_fold_abort``, ``d4_dl_fold_reset`` and ``d4_dl_fold_retry``, which
+time an abort, a reset or a retry to the folds of a norm pass. ``reset_first_cycle`` is in the
+list and fails as a known issue (``tb4:reset_first_cycle``), because the project runner accepts a
+listed failure by name and the mutant runs do not use this list.
 
 The testbench passes D to the tests. The expected admission cost and the cost monitor's bound of
 every downlink group then come from the reference model at D = 4. Where a test uses N = 16 and
@@ -820,6 +844,36 @@ simulation, and the simulator build 2 to 8 minutes.
    * - ``dl_reset_mid_job``
      - 39,854
      - 5.1
+   * - ``dl_coef_single_slot``
+     - 79,907
+     - 9
+   * - ``dl_record_wait``
+     - 20,930
+     - 2
+   * - ``dl_odd_first``
+     - 10,480
+     - 1
+   * - ``dl_single_symbol``
+     - 84,717
+     - 8
+   * - ``dl_identical_power``
+     - 8,306
+     - 1
+   * - ``dl_phase_counters``
+     - 37,792
+     - 6
+   * - ``reset_first_cycle``
+     - 5,019 (fails, known issue)
+     - 1
+   * - ``d4_dl_fold_abort``
+     - 89,347
+     - 18
+   * - ``d4_dl_fold_reset``
+     - 46,037
+     - 10
+   * - ``d4_dl_fold_retry``
+     - 9,716
+     - 2
 
 Test plan
 ---------
@@ -1069,6 +1123,67 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
      - Scoreboard, every failing group denied at RETRY_MAX 0 and no retry counted, A with every
        failing group denied and B with three retried and the fourth denied (CNT_RETRY advanced by
        three), the job REFUSED at RETRY_MAX 1 and DONE at RETRY_MAX 0.
+   * - ``dl_coef_single_slot``
+     - DL jobs at L = 9 to 16 (N = 16, 32 and 64, or 16 and 32 at D = 4), four single-symbol
+       groups each, ZF and RZF, without stalls. Then L = 9 and 16 at N = 32 with S = 2 under the
+       default backpressure.
+     - Scoreboard, every job DONE, assertion ``coef_single_slot`` of the coefficient store.
+   * - ``dl_record_wait``
+     - DL ZF 16 x 4 over 48 groups and RZF 8 x 2 over 40 groups, G = 1 and S = 1, BVALID offered
+       in 1% of cycles and a latency up to 400 cycles.
+     - Scoreboard, every job DONE, at least eight groups at once with every output burst issued
+       and no record issued (from the write log of the memory models).
+   * - ``dl_odd_first``
+     - DL jobs with L = 1 and 2 whose first resource block is odd (7, 101, 33, 271, 3 and 45),
+       N = 8 to 64, G = 1, 2 and 4, S = 1 to 14.
+     - Scoreboard, every job DONE.
+   * - ``dl_single_symbol``
+     - DL jobs with S = 1 at L = 16 (64 x 16, 32 x 16 with G = 2, 16 x 16 with G = 4) and L = 4
+       (16 x 4, 64 x 4, 8 x 4), default backpressure.
+     - Scoreboard, every job DONE within the watchdog.
+   * - ``dl_identical_power``
+     - DL ZF 32 x 4, 8 x 2 (Rayleigh channel at rms 2^-1) and 64 x 8, with two identical user
+       columns in one group each. In that group layer ``j`` alone carries -1.0 on subcarrier ``j``
+       of symbol 0.
+     - Scoreboard, CNT_RETRY advanced by three, RETRIED on those groups only. For every layer of
+       those groups, ``c_j`` of the record within 0.1 dB of ``1 / |H B e_j|`` computed in double
+       precision from the channel in memory with the loading of the record, and the column power
+       ``sum |z|^2`` of the unit symbol (which equals ``|W e_j|^2``) within 0.2 dB of 1.
+   * - ``dl_phase_counters``
+     - RETRY_MAX 0 and the latency-only setting. Six DL jobs run one at a time: 64 x 4 and 64 x 1
+       with ten groups of one resource block and one symbol, RZF 64 x 16 with S = 2, ZF 8 x 2
+       with G = 2, RZF 32 x 12 with G = 4, RZF 16 x 8 with G = 2 and S = 3.
+     - Per job, the admitted cost of the model equals the sum of the terms of the Downlink cost
+       table for the build's D, no retry is counted, each of CNT_DL_GRAM, CNT_DL_FILTER and
+       CNT_PRECODE is at most the sum of its term over the groups plus the gate allowance of 20
+       cycles per group, and the three together are at most the admitted cost.
+   * - ``reset_first_cycle``
+     - DL RZF 16 x 4 over ten groups, reset after the third record for four cycles with an APB
+       write of CTRL driven into the reset, ID read in the first cycle after it. A second reset
+       with RING_HEAD written in the first cycle, then the ring set up and enabled. A third reset
+       with RING_BASE_LO written in the first cycle, then a DL job posted with RING_HEAD while the
+       ring runs.
+     - No valid and no bready or rready of any manager, no PREADY, PSLVERR or interrupt in any
+       reset cycle, the first one included (known issue). The reset was entered with AXI traffic
+       in flight, the write during reset had no effect, ID, RING_HEAD read back, the descriptor
+       read issued after ENABLE, both later jobs by scoreboard.
+   * - ``d4_dl_fold_abort``
+     - D = 4, DL RZF 16 x 3 and 16 x 9 over six groups without stalls. A first job measures the
+       cycles from the norm command of group 1 to its first norm beat. Each later job is aborted
+       ``d`` cycles after that command, for every ``d`` from ``L + 16`` cycles before the beat to
+       four cycles after it. Then a DL job.
+     - Termination invariants as for ``abort`` after every abort, aborts on both sides of the
+       first norm beat, the last job by scoreboard.
+   * - ``d4_dl_fold_reset``
+     - The sweep of ``d4_dl_fold_abort`` with a reset of two to four cycles in every second
+       cycle, RING_SIZE written in the first cycle after each. Then a DL job.
+     - Writes only inside the footprint of the interrupted job, STATUS at reset, the last job by
+       scoreboard.
+   * - ``d4_dl_fold_retry``
+     - D = 4, DL ZF 16 x 3, 16 x 9, 32 x 4 (S = 2) and 8 x 2 with two identical user columns in
+       groups 1, 2, 3 and 4, without stalls.
+     - Scoreboard, CNT_RETRY advanced by four, RETRIED on those groups only. The kind of the
+       array command before each retry Gram pass is printed.
 
 Planned tests
 ~~~~~~~~~~~~~
@@ -1085,8 +1200,6 @@ built or the check is not written.
    * - Downlink ZF and RZF with layers of unequal channel energy
      - Bit-exact against the model, and within tolerance of double precision, with one common
        output scale.
-   * - Downlink column scale after a retry with two nearly identical users
-     - The column scale within 0.1 dB of double precision with the same loading.
 
 Results
 ~~~~~~~
@@ -1107,6 +1220,25 @@ array cycles there, so it now sets SLOT_LEN to 2^20 at D = 4. The D = 4 ``ul_ran
 ``pass_fifo_order``: the last detection pass of a job was still running its empty folds when the
 next job started and reset the pass queue, which the scheduler now keeps across a job switch. In both prefetch tests
 the descriptor of B had been read before the abort or the disable at every seed.
+
+The tests of the open design-review rows pass at seeds 1 to 3 at both sizes (``make test``, suites
+tb and tb4, and ``SEEDS="2 3"`` with ``dv/tb/run.sh``). ``dl_identical_power``
+finds ``c_j`` within 0.026 dB of double precision and column powers within 0.032 dB of 1 at seed 1.
+In ``dl_record_wait`` eight groups wait for their record at once in both jobs, so every entry of
+the record table is held by a waiting group. For the ten 64 x 4 groups of one resource block and
+one symbol, ``dl_phase_counters`` reads 160 cycles of CNT_DL_GRAM, 428 of CNT_DL_FILTER and 412 of
+CNT_PRECODE at D = 16, against table terms of 160, 560 and 640 (1,560 admitted). CNT_PRECODE of the
+16 x 8 job with S = 3 exceeds its precoding term by 6 cycles at D = 16 and 10 at D = 4, within the
+gate allowance. In ``d4_dl_fold_abort`` the first norm beat of group 1 leaves 46 cycles after its
+command at L = 3 and 60 at L = 9, and 19 and 25 aborts were written before it. The retries of
+``d4_dl_fold_retry`` followed a norm pass three times and a Gram pass once, so no retry met a
+write pass or a precoding command at seed 1.
+
+``reset_first_cycle`` fails at both sizes. In the cycle in which ``i_rst_n`` is first sampled low
+after running, the sample managers drive ``bready`` and ``rready``, and in some resets at D = 16
+also ``wvalid`` of manager 0, while the interface chapter (Reset) has every ``valid``, ``bready``
+and ``rready`` low while ``i_rst_n`` is low. From the second cycle of a reset on, every handshake
+is low in every test.
 
 The reference uplink job gives the following cycle counts. JOB_CYCLES is read from the block, and
 the testbench counts from the end of the RING_HEAD write to the interrupt. The outputs, records and

@@ -126,6 +126,7 @@ the synthesized units are in the implementation chapter (`make synth`).
 | `make pnr` not completed | Even the D = 4 build is far over 40,000 cells because every buffer keeps its full size; the layout needs a split by unit that is not defined yet. |
 | Full-size timing known only per run | Every run but the drain meets setup at WC and BC. A unit's ports carry the port delays of the top. No path between two runs is timed. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
+| Handshakes in the first reset cycle | In the cycle in which `i_rst_n` is first sampled low, the sample managers still drive `bready` and `rready`, and in some resets `wvalid`, from registers that reset at that edge, while the interface chapter has every valid, `bready` and `rready` low while `i_rst_n` is low. The top-level test `reset_first_cycle` fails on it at both sizes (known issue). The checker bound to `sq_top` holds every later reset cycle in every test. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | Downlink symbol fetch at N = 8 | At N = 8 and G = 1 the 32 sample entries of the fetch table cover 200 cycles of read latency only at 0.48 (L <= 4) or 0.96 (L = 8) beats per cycle against the 0.5 or 1 needed. The figures are computed, not measured (DMA chapter). |
 | Coverage and formal proofs | The top-level cover groups are collected per run but not held to a figure, and no line or branch coverage is measured. The admission proof (`dv/jobq/prove.sh`) and the scheduler's ownership proof (`dv/array/prove_sched.sh`) exist but are not part of CI. Tag order in `sq_gj` has no proof. |
