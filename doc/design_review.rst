@@ -176,8 +176,8 @@ test exercises the case today; the case is then in the test plan of the verifica
        word, ``c_j`` is folded into a second conversion, and the write pass stores ``W`` with
        unit-norm columns in Q1.15.
      - Top-level tests ``dl_identical_zf`` and ``dl_rzf`` (with a small regularization),
-       bit-exact against the model, and model self-check ``test_dl`` (column power against double
-       precision with the same loaded inverse).
+       bit-exact against the model, model self-check ``test_dl`` (column power against double
+       precision with the same loaded inverse), top-level test ``dl_identical_power`` (D9).
    * - D2
      - medium
      - The norm pass adds ``P * L`` array cycles per group. At N = 64, L = 16 and 273 resource
