@@ -724,7 +724,7 @@ list, because it checks the D = 16 rows of the downlink cost table. Tests outsid
 D = 16 only.
 
 The table gives the simulated cycles of each test and its wall time at seed 1, measured with two
-simulations in parallel on a shared 8-core machine. The whole list takes about 81 seconds of
+simulations in parallel on a shared 8-core machine. The whole list takes about 98 seconds of
 simulation, and the simulator build 2 to 8 minutes.
 
 .. list-table::
@@ -842,35 +842,35 @@ simulation, and the simulator build 2 to 8 minutes.
      - 195,680
      - 18.7
    * - ``dl_reset_mid_job``
-     - 39,854
-     - 5.1
+     - 40,018
+     - 6
    * - ``dl_coef_single_slot``
      - 79,907
-     - 9
+     - 11
    * - ``dl_record_wait``
      - 20,930
-     - 2
+     - 3
    * - ``dl_odd_first``
      - 10,480
-     - 1
+     - 2
    * - ``dl_single_symbol``
      - 84,717
-     - 8
+     - 12
    * - ``dl_identical_power``
      - 8,306
      - 1
    * - ``dl_phase_counters``
      - 37,792
-     - 6
+     - 5
    * - ``reset_first_cycle``
-     - 5,019 (fails, known issue)
+     - 5,620 (fails, known issue)
      - 1
    * - ``d4_dl_fold_abort``
      - 89,347
-     - 18
+     - 14
    * - ``d4_dl_fold_reset``
      - 46,037
-     - 10
+     - 7
    * - ``d4_dl_fold_retry``
      - 9,716
      - 2
