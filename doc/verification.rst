@@ -1214,7 +1214,7 @@ cycles per resource element. ``ul_phase_counters`` first compared each counter w
 admission table that the uplink used before admission became an upper bound (CNT_FILTER 384
 against 400, CNT_DETECT 2,953 against 2,880). Once the Admission section stated the cost as an
 upper bound of the group's array cycles, the test was changed to that rule, and the counters sum
-to 3,657 cycles against 3,980 admitted. The D = 4 list (37 tests) passes at seed 1 (Layout size).
+to 3,657 cycles against 3,980 admitted. The D = 4 list (49 tests) passes at seed 1 except ``reset_first_cycle`` (Layout size).
 At D = 4 ``dl_err_read`` was first REFUSED, because its eight 64 x 16 groups cost about 369,000
 array cycles there, so it now sets SLOT_LEN to 2^20 at D = 4. The D = 4 ``ul_random`` first stopped on the scheduler's assertion
 ``pass_fifo_order``: the last detection pass of a job was still running its empty folds when the
