@@ -383,5 +383,5 @@ test exercises the case today; the case is then in the test plan of the verifica
        abort in every cycle, or a reset in every second cycle, from ``L + 16`` cycles before the
        first norm beat of group 1 to four cycles after it. By the fold timing of the array chapter
        the window starts before the first fold of that norm word fills the drain hold.
-       ``d4_dl_fold_retry`` runs retries at L = 2, 3, 4 and 9 and prints the command before each
-       retry. All three are in the D = 4 list.
+       ``d4_dl_fold_retry`` runs 16 retries at L = 2, 3, 4 and 9 and requires a retry after a
+       norm pass, a write pass and a precoding command. All three are in the D = 4 list.

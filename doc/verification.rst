@@ -1181,9 +1181,11 @@ upper address bits are exercised. Uplink jobs are MMSE unless stated otherwise.
        scoreboard.
    * - ``d4_dl_fold_retry``
      - D = 4, DL ZF 16 x 3, 16 x 9, 32 x 4 (S = 2) and 8 x 2 with two identical user columns in
-       groups 1, 2, 3 and 4, without stalls.
-     - Scoreboard, CNT_RETRY advanced by four, RETRIED on those groups only. The kind of the
-       array command before each retry Gram pass is printed.
+       groups 1, 2, 3 and 4, without stalls. Then DL ZF 16 x 9 and 16 x 3 over twelve groups with
+       S = 3 and identical columns in groups 2, 4, 5, 7, 9 and 11, default backpressure.
+     - Scoreboard, CNT_RETRY advanced by four and by twelve, RETRIED on those groups only. At
+       least one retry Gram pass follows a norm pass, one a write pass and one a precoding command
+       (array monitor).
 
 Planned tests
 ~~~~~~~~~~~~~
@@ -1230,9 +1232,9 @@ one symbol, ``dl_phase_counters`` reads 160 cycles of CNT_DL_GRAM, 428 of CNT_DL
 CNT_PRECODE at D = 16, against table terms of 160, 560 and 640 (1,560 admitted). CNT_PRECODE of the
 16 x 8 job with S = 3 exceeds its precoding term by 6 cycles at D = 16 and 10 at D = 4, within the
 gate allowance. In ``d4_dl_fold_abort`` the first norm beat of group 1 leaves 46 cycles after its
-command at L = 3 and 60 at L = 9, and 19 and 25 aborts were written before it. The retries of
-``d4_dl_fold_retry`` followed a norm pass three times and a Gram pass once, so no retry met a
-write pass or a precoding command at seed 1.
+command at L = 3 and 60 at L = 9, and 19 and 25 aborts were written before it. Of the 16 retries of
+``d4_dl_fold_retry``, 7 followed a norm pass, 1 a write pass, 4 a precoding command, 3 another
+retry and 1 a Gram pass, at seeds 1 to 3 alike.
 
 ``reset_first_cycle`` fails at both sizes. In the cycle in which ``i_rst_n`` is first sampled low
 after running, the sample managers drive ``bready`` and ``rready``, and in some resets at D = 16

@@ -675,12 +675,13 @@
       run_batch(after, "downlink job after the fold resets");
     endtask
 
-    // retries at L = 2, 3, 4 and 9 in groups 1 to 4, the command before each retry counted
+    // retries at L = 2, 3, 4 and 9, the command before each retry counted
     task automatic test_d4_dl_fold_retry();
       sq_tb_job jobs[$];
       int counted[CMD_KINDS];
       bit [31:0] retries_before, retries_after;
       string kinds[CMD_KINDS] = '{"gram", "retry", "norm", "write", "precode", "other"};
+      int failing[6] = '{2, 4, 5, 7, 9, 11};
       set_watchdog(6000000);
       bring_up(RING_LOG2);
       use_bus(BUS_STALL_FREE, 3);
@@ -698,10 +699,35 @@
       if (retries_after - retries_before != jobs.size())
         fail($sformatf("CNT_RETRY advanced by %0d, expected %0d", retries_after - retries_before, jobs.size()));
       foreach (jobs[i]) expect_flags(jobs[i], 1 + i, FLAG_RETRIED, $sformatf("retry job %0d", i));
-      foreach (kinds[k])
-      if (retry_after[k] != counted[k])
-        $display("d4_dl_fold_retry: %0d retry Gram commands after a %s command", retry_after[k] - counted[k],
-                 kinds[k]);
+
+      // six failing groups of twelve with S = 3 under the default backpressure
+      jobs.delete();
+      sb_clear();
+      use_bus(BUS_DEFAULT, 0);
+      jobs.push_back(dl_job(MODE_ZF, 16, 9, 40, 51, 1, 3));
+      jobs.push_back(dl_job(MODE_ZF, 16, 3, 60, 71, 1, 3));
+      foreach (jobs[i]) jobs[i].slot = 4 + i;
+      dl_layout(jobs);
+      foreach (jobs[i]) foreach (failing[g]) identical_columns(jobs[i], failing[g]);
+      read_retries(retries_before);
+      run_batch(jobs, "downlink retries in six groups of twelve at D = 4");
+      read_retries(retries_after);
+      if (retries_after - retries_before != 12)
+        fail($sformatf("CNT_RETRY advanced by %0d, expected 12", retries_after - retries_before));
+      foreach (jobs[i])
+      for (int g = 0; g < jobs[i].groups; g++) begin
+        bit [7:0] want = 8'h00;
+        foreach (failing[f]) if (failing[f] == g) want = FLAG_RETRIED;
+        if (record_flags(jobs[i], g) != want)
+          fail($sformatf("job %0d group %0d: flags 0x%02h, expected 0x%02h", i, g, record_flags(jobs[i], g), want));
+      end
+      foreach (kinds[k]) begin
+        if (retry_after[k] != counted[k])
+          $display("d4_dl_fold_retry: %0d retry Gram commands after a %s command", retry_after[k] - counted[k],
+                   kinds[k]);
+        if ((k == CMD_NORM || k == CMD_WRITE || k == CMD_PRECODE) && retry_after[k] == counted[k])
+          fail($sformatf("no retry Gram command followed a %s command", kinds[k]));
+      end
     endtask
 
     function automatic void list_review_tests();
