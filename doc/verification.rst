@@ -872,8 +872,8 @@ simulation, and the simulator build 2 to 8 minutes.
      - 46,037
      - 7
    * - ``d4_dl_fold_retry``
-     - 9,716
-     - 2
+     - 23,286
+     - 6
 
 Test plan
 ---------
