@@ -431,6 +431,38 @@ compares the cost of ``sq_jobq_cost`` with the reference model for every uplink 
 and 300 random uplink ranges. ``make -C dv/array`` runs these three and the downlink bench of
 section Downlink at D = 16 and D = 4.
 
+The benches of both directions share their setup and drivers through include files in
+``dv/array``, so that each piece is written once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - File
+     - Content
+     - Included by
+   * - ``sq_tb_array_cmd.svh``
+     - Clock, reset, job and the array command port
+     - ``tb_array``, ``tb_array_dl``, ``tb_core``, ``tb_sched_dl``
+   * - ``sq_tb_array_dut.svh``
+     - ``sq_array`` with buffer models of the buffer unit's read latency, and the uplink layouts
+       of the channel slots and the sample ring
+     - ``tb_array``, ``tb_array_dl``, ``tb_core``
+   * - ``sq_tb_array_shape.svh``
+     - Shape setup with the channel blocks, the Gram row and filter word checks, the coefficient
+       and command drivers, and the command order of the scheduler with windows straddling into
+       the next group
+     - ``tb_array``, ``tb_array_dl``
+   * - ``sq_tb_sched_dut.svh``
+     - ``sq_sched`` with its ports, the job shape and the job start
+     - ``tb_core``, ``tb_sched_dl``
+
+``sq_tb_array_shape.svh`` calls back into the bench that includes it for the coefficients,
+references and ring contents of a group (``setup_group``), the ring words of a run of elements
+(``elem_words``), one coefficient beat (``coef_beat``), the passes of one group (``send_group``)
+and one window (``send_window``). The drain checks, the command gates and the cycle checks stay in
+each bench.
+
 .. list-table::
    :header-rows: 1
    :widths: 50 50
@@ -814,6 +846,8 @@ of the symbols and random coefficient and command stalls. It then compares the c
 downlink phase owns with the downlink cost of the interface chapter (Downlink cost). It also
 counts every owned cycle for the group of its command and checks each group against its own cost
 at both sizes. The admitted precoding cycles include the gate allowance of every group. ``dv/array/run.sh`` runs the bench at both sizes (suites ``array`` and ``array4``).
+The setup, the Gram and filter word checks and the drivers are those of ``tb_array``
+(``sq_tb_array_shape.svh``, see the uplink Verification section).
 
 .. list-table::
    :header-rows: 1

@@ -406,8 +406,9 @@ after its end), of ``sq_cvt`` and ``sq_gj`` (300 cycles from the Gram to the inv
 port that holds a group from its norm load until its write load, the coefficient store of the
 array chapter), of the column scale (120 cycles after the norm pass) and of the output path (one
 credit returned 20 to 60 cycles after each completion, 400 to 900 under backpressure). It is run
-with ``dv/array/run_sched_dl.sh`` at D = 16 and D = 4. Every command and fetch is checked when it
-is accepted:
+with ``dv/array/run_sched_dl.sh`` at D = 16 and D = 4. The scheduler with its ports, the job shape
+and the job start come from ``dv/array/sq_tb_sched_dut.svh``, which ``tb_core`` includes as well.
+Every command and fetch is checked when it is accepted:
 
 * Stage order of every group (channel fetch, landing, DL Gram, norm load, norm pass, its
   completion, write load, write pass, first and last precoding command, completion), checked

@@ -34,7 +34,7 @@ for d in ${ARRAY_SIZES:-16 4}; do
     log="$build/${top}_d$d.log"
     if ! verilator --binary --timing --assert -j "${JOBS:-2}" "${build_options[@]}" \
         -Wno-fatal -Wno-lint -Wno-style \
-        --x-assign unique --x-initial unique -Irtl --top-module "$top" -GD=$d -Mdir "$obj" \
+        --x-assign unique --x-initial unique -Irtl -Idv/array --top-module "$top" -GD=$d -Mdir "$obj" \
         -o "$top" "${rtl[@]}" dv/tb/sq_tb_cost_mon.sv "dv/array/$top.sv" \
         "$build/model/libsq_model.a" > "$build/verilate_${top}_d$d.log" 2>&1; then
       tail -20 "$build/verilate_${top}_d$d.log"

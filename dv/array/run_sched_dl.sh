@@ -32,7 +32,7 @@ for run in tb_sched_dl:16 tb_sched_dl:4 tb_gj_rdout_dl:4; do
   fi
   if ! verilator --binary --timing --assert -j "${JOBS:-2}" "${build_options[@]}" \
       -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -Irtl --top-module "$top" "${params[@]}" -Mdir "$obj" \
+      --x-assign unique --x-initial unique -Irtl -Idv/array --top-module "$top" "${params[@]}" -Mdir "$obj" \
       -o "$top" "${sources[@]}" "dv/array/$top.sv" \
       > "$build/verilate_${top}_d$d.log" 2>&1; then
     tail -20 "$build/verilate_${top}_d$d.log"

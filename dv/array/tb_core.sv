@@ -15,152 +15,15 @@ module tb_core;
   localparam int unsigned BUDGET_CYCLES = 110592;
 
   typedef struct {
-    int re;
-    int im;
-  } cint_t;
-
-  typedef struct {
-    fetch_req_t req;
-    longint done_at;
-  } fetch_entry_t;
-
-  typedef struct {
     int group;
     int mat_slot;
     longint ready_at;
     bit retry_pending;
   } inv_entry_t;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #5 clk = ~clk;
-  longint now;
-
-  // scheduler and array
-  job_t job;
-  logic job_start;
-  logic job_active;
-  logic term;
-  logic flush_done;
-  logic fetch_valid;
-  fetch_req_t fetch;
-  logic fetch_ready;
-  logic fetch_done_valid;
-  fetch_kind_e fetch_done_kind;
-  logic cmd_valid;
-  array_cmd_t cmd;
-  logic cmd_ready;
-  pass_done_t pass_done;
-  logic retry_valid;
-  gj_retry_t retry;
-  logic retry_ready;
-  logic mat_free_valid;
-  logic [MAT_SLOT_W-1:0] mat_free_slot;
-  logic coef_done_valid;
-  logic [GROUP_W-1:0] coef_done_group;
-  logic out_free;
-  logic dma_idle;
-  logic array_idle;
-  logic cvt_idle;
-  logic gj_idle;
-  logic post_idle;
-  phase_e array_phase;
-  logic sched_idle;
-  logic ch_rd_en;
-  logic [CH_SLOT_W-1:0] ch_rd_slot;
-  logic [CH_WORD_W-1:0] ch_rd_word;
-  logic [SMP_DATA_W-1:0] ch_rd_data;
-  logic [1:0] smp_rd_en;
-  logic [1:0][SMP_ADDR_W-1:0] smp_rd_addr;
-  logic [1:0][SMP_DATA_W-1:0] smp_rd_data;
-  logic flt_wr_en;
-  logic flt_wr_slot;
-  logic [FLT_WORD_W-1:0] flt_wr_word;
-  logic [SMP_DATA_W-1:0] flt_wr_data;
-  logic [1:0] flt_rd_en;
-  logic [1:0] flt_rd_slot;
-  logic [1:0][FLT_WORD_W-1:0] flt_rd_word;
-  logic [1:0][SMP_DATA_W-1:0] flt_rd_data;
-  logic coef_valid;
-  coef_t coef;
-  logic coef_ready;
-  logic gram_valid;
-  gram_row_t gram;
-  logic det_valid;
-  det_drain_t det;
-
-  sq_sched #(
-      .D(D)
-  ) u_sched (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .i_job(job),
-      .i_job_start(job_start),
-      .i_job_active(job_active),
-      .i_term(term),
-      .o_flush_done(flush_done),
-      .o_fetch_valid(fetch_valid),
-      .o_fetch(fetch),
-      .i_fetch_ready(fetch_ready),
-      .i_fetch_done_valid(fetch_done_valid),
-      .i_fetch_done_kind(fetch_done_kind),
-      .o_cmd_valid(cmd_valid),
-      .o_cmd(cmd),
-      .i_cmd_ready(cmd_ready),
-      .i_pass_done(pass_done),
-      .i_retry_valid(retry_valid),
-      .i_retry(retry),
-      .o_retry_ready(retry_ready),
-      .i_mat_free_valid(mat_free_valid),
-      .i_mat_free_slot(mat_free_slot),
-      .i_coef_done_valid(coef_done_valid),
-      .i_coef_done_group(coef_done_group),
-      .i_out_free(out_free),
-      .i_dma_idle(dma_idle),
-      .i_array_idle(array_idle),
-      .i_cvt_idle(cvt_idle),
-      .i_gj_idle(gj_idle),
-      .i_post_idle(post_idle),
-      .o_array_phase(array_phase),
-      .o_idle(sched_idle)
-  );
-
-  sq_array #(
-      .D(D)
-  ) u_array (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .i_job(job),
-      .i_term(term),
-      .i_cmd_valid(cmd_valid),
-      .i_cmd(cmd),
-      .i_dl_cmd('0),
-      .o_cmd_ready(cmd_ready),
-      .o_pass_done(pass_done),
-      .o_ch_rd_en(ch_rd_en),
-      .o_ch_rd_slot(ch_rd_slot),
-      .o_ch_rd_word(ch_rd_word),
-      .i_ch_rd_data(ch_rd_data),
-      .o_smp_rd_en(smp_rd_en),
-      .o_smp_rd_addr(smp_rd_addr),
-      .i_smp_rd_data(smp_rd_data),
-      .o_flt_wr_en(flt_wr_en),
-      .o_flt_wr_slot(flt_wr_slot),
-      .o_flt_wr_word(flt_wr_word),
-      .o_flt_wr_data(flt_wr_data),
-      .o_flt_rd_en(flt_rd_en),
-      .o_flt_rd_slot(flt_rd_slot),
-      .o_flt_rd_word(flt_rd_word),
-      .i_flt_rd_data(flt_rd_data),
-      .i_coef_valid(coef_valid),
-      .i_coef(coef),
-      .o_coef_ready(coef_ready),
-      .o_gram_valid(gram_valid),
-      .o_gram(gram),
-      .o_det_valid(det_valid),
-      .o_det(det),
-      .o_idle(array_idle)
-  );
+  `include "sq_tb_array_cmd.svh"
+  `include "sq_tb_sched_dut.svh"
+  `include "sq_tb_array_dut.svh"
 
   // admitted cost of each job and the array cycles of each group against it
   logic cost_valid;
@@ -198,45 +61,7 @@ module tb_core;
       .i_retry_max(32'(job.retry_max))
   );
 
-  // buffers with the fixed read latency
-  logic [SMP_DATA_W-1:0] ch_mem[CH_SLOTS][CH_SLOT_WORDS];
-  logic [SMP_DATA_W-1:0] smp_mem[SMP_WORDS];
-  logic [SMP_DATA_W-1:0] flt_mem[FLT_SLOTS][FLT_SLOT_WORDS];
-  logic [HBUF_RD_LAT-1:0][SMP_DATA_W-1:0] ch_pipe;
-  logic [HBUF_RD_LAT-1:0][1:0][SMP_DATA_W-1:0] smp_pipe;
-  logic [HBUF_RD_LAT-1:0][1:0][SMP_DATA_W-1:0] flt_pipe;
-
-  always_ff @(posedge clk) begin
-    ch_pipe[0] <= ch_rd_en ? ch_mem[ch_rd_slot][ch_rd_word] : 'x;
-    for (int p = 0; p < 2; p++) begin
-      smp_pipe[0][p] <= smp_rd_en[p] ? smp_mem[smp_rd_addr[p]] : 'x;
-      flt_pipe[0][p] <= flt_rd_en[p] ? flt_mem[flt_rd_slot[p]][flt_rd_word[p]] : 'x;
-    end
-    for (int i = 1; i < HBUF_RD_LAT; i++) begin
-      ch_pipe[i]  <= ch_pipe[i-1];
-      smp_pipe[i] <= smp_pipe[i-1];
-      flt_pipe[i] <= flt_pipe[i-1];
-    end
-    if (flt_wr_en) begin
-      flt_mem[flt_wr_slot][flt_wr_word] <= flt_wr_data;
-    end
-  end
-
-  assign ch_rd_data  = ch_pipe[HBUF_RD_LAT-1];
-  assign smp_rd_data = smp_pipe[HBUF_RD_LAT-1];
-  assign flt_rd_data = flt_pipe[HBUF_RD_LAT-1];
-
-  // job shape and generated data
-  int ants;
-  int layers;
-  int planes;
-  int gsize;
-  int symbols;
-  int groups;
-  int prbs;
-  int retry_group;
-  int passed;
-  int failed;
+  // generated data
   string msg;
 
   function automatic int mix(int a, int b, int c, int d);
@@ -274,18 +99,6 @@ module tb_core;
 
   function automatic int shift_val(int g, int k);
     return 18 + ((mix(7, g, k, 0) & 32'h7fff) % 6);
-  endfunction
-
-  function automatic int group_prbs(int g);
-    return (g == groups - 1) ? prbs - (groups - 1) * gsize : gsize;
-  endfunction
-
-  function automatic int group_elems(int g);
-    return 12 * group_prbs(g) * symbols;
-  endfunction
-
-  function automatic logic [CPLX16_W-1:0] pack16(cint_t v);
-    return {v.im[15:0], v.re[15:0]};
   endfunction
 
   function automatic int round_ref(longint value, int shift);
@@ -341,16 +154,7 @@ module tb_core;
       for (int w = 0; w < int'(CH_SLOT_WORDS); w++) ch_mem[req.ch_slot][w] = '0;
       for (int a = 0; a < ants; a++) begin
         for (int l = 0; l < layers; l++) begin
-          int word;
-          int lane;
-          if (ants == 8) begin
-            word = l / 2;
-            lane = 8 * (l % 2) + a;
-          end else begin
-            word = (a / 16) * layers + l;
-            lane = a % 16;
-          end
-          ch_mem[req.ch_slot][word][lane*CPLX16_W+:CPLX16_W] = pack16(h_val(req.group, a, l));
+          put_chan(int'(req.ch_slot), ants, layers, a, l, h_val(req.group, a, l));
         end
       end
     end else begin
@@ -360,16 +164,7 @@ module tb_core;
         int e;
         e = int'(req.symbol) * sub + c;
         for (int a = 0; a < ants; a++) begin
-          int word;
-          int lane;
-          if (ants == 8) begin
-            word = (int'(req.smp_base) + c / 2) % int'(SMP_WORDS);
-            lane = 8 * (c % 2) + a;
-          end else begin
-            word = (int'(req.smp_base) + c * planes + a / 16) % int'(SMP_WORDS);
-            lane = a % 16;
-          end
-          smp_mem[word][lane*CPLX16_W+:CPLX16_W] = pack16(y_val(req.group, e, a));
+          put_sample(int'(req.smp_base), ants, planes, c, a, y_val(req.group, e, a));
         end
       end
     end
@@ -663,14 +458,7 @@ module tb_core;
   end
 
   task automatic start_job(int n, int l, int g, int s, int first, int last, int retry_at);
-    ants = n;
-    layers = l;
-    planes = (n >= 16) ? n / 16 : 1;
-    gsize = g;
-    symbols = s;
-    prbs = last - first + 1;
-    groups = (prbs + g - 1) / g;
-    retry_group = retry_at;
+    set_shape(n, l, g, s, first, last, retry_at);
     retried = 1'b0;
     gram_rows = 0;
     coef_groups = 0;
@@ -685,22 +473,8 @@ module tb_core;
     inv_free_at = 0;
     @(negedge clk);
     job = '0;
-    job.epoch = job.epoch + 1;
-    job.dir = DIR_UL;
-    job.mode = MODE_MMSE;
-    job.antennas = ANT_W'(n);
-    job.planes = (PLANE_W + 1)'(planes);
-    job.layers = LAYER_W'(l);
-    job.prb_first = PRB_W'(first);
-    job.prb_last = PRB_W'(last);
-    job.group_prb = GSIZE_W'(g);
-    job.groups = GROUP_W'(groups);
-    job.symbols = SYM_W'(s);
     job.retry_max = RETRY_MAX_RESET;
-    job_start = 1'b1;
-    job_active = 1'b1;
-    @(negedge clk);
-    job_start = 1'b0;
+    launch_job(DIR_UL, MODE_MMSE, first, last);
   endtask
 
   task automatic run_job(string name, int n, int l, int g, int s, int first, int last, int retry_at,
@@ -751,14 +525,16 @@ module tb_core;
               l, g, s, first, first + prbs_run - 1, ($urandom % 3 == 0) ? 0 : -1, 2000000);
       check(u_cost_mon.over == over_before, $sformatf(
             "random job %0d: every group within its admitted array cycles", j));
-      check(u_cost_mon.rtl_seen &&
-            u_cost_mon.rtl_total == u_cost_mon.job_total + u_cost_mon.retry_allowance, $sformatf(
-            "random job %0d: admitted cost %0d equals the group bounds %0d and retries %0d",
-            j,
-            u_cost_mon.rtl_total,
-            u_cost_mon.job_total,
-            u_cost_mon.retry_allowance
-            ));
+      check(
+          u_cost_mon.rtl_seen &&
+            u_cost_mon.rtl_total == u_cost_mon.job_total + u_cost_mon.retry_allowance,
+          $sformatf(
+          "random job %0d: admitted cost %0d equals the group bounds %0d and retries %0d",
+          j,
+          u_cost_mon.rtl_total,
+          u_cost_mon.job_total,
+          u_cost_mon.retry_allowance
+          ));
     end
   endtask
 
@@ -800,19 +576,8 @@ module tb_core;
   endtask
 
   initial begin
-    void'($urandom(SEED));
-    now = 0;
-    passed = 0;
-    failed = 0;
     flush_pulses = 0;
-    job = '0;
-    job_start = 1'b0;
-    job_active = 1'b0;
-    term = 1'b0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    repeat (2) @(posedge clk);
+    start_bench();
 
     if (D >= 16) begin
       run_job("reference 64x8 273 prb g1 s12", 64, 8, 1, 12, 0, 272, 20, BUDGET_CYCLES);

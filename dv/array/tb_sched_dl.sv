@@ -19,11 +19,6 @@ module tb_sched_dl;
   localparam int unsigned ARRAY_QUEUE = 2;
 
   typedef struct {
-    fetch_req_t req;
-    longint done_at;
-  } fetch_entry_t;
-
-  typedef struct {
     array_cmd_t cmd;
     array_dl_cmd_t dl;
     int cycles;
@@ -50,103 +45,15 @@ module tb_sched_dl;
     int group;
   } event_t;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #5 clk = ~clk;
-  longint now;
+  `include "sq_tb_array_cmd.svh"
+  `include "sq_tb_sched_dut.svh"
 
-  job_t job;
-  logic job_start;
-  logic job_active;
-  logic term;
-  logic flush_done;
-  logic fetch_valid;
-  fetch_req_t fetch;
-  logic fetch_ready;
-  logic fetch_done_valid;
-  fetch_kind_e fetch_done_kind;
-  logic cmd_valid;
-  array_cmd_t cmd;
-  array_dl_cmd_t cmd_dl;
-  logic cmd_ready;
-  pass_done_t pass_done;
-  logic retry_valid;
-  gj_retry_t retry;
-  logic retry_ready;
-  logic mat_free_valid;
-  logic [MAT_SLOT_W-1:0] mat_free_slot;
-  logic coef_done_valid;
-  logic [GROUP_W-1:0] coef_done_group;
-  logic out_free;
-  logic dma_idle;
-  logic array_idle;
-  logic cvt_idle;
-  logic gj_idle;
-  logic post_idle;
-  phase_e array_phase;
-  logic sched_idle;
-
-  sq_sched #(
-      .D(D)
-  ) u_sched (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .i_job(job),
-      .i_job_start(job_start),
-      .i_job_active(job_active),
-      .i_term(term),
-      .o_flush_done(flush_done),
-      .o_fetch_valid(fetch_valid),
-      .o_fetch(fetch),
-      .i_fetch_ready(fetch_ready),
-      .i_fetch_done_valid(fetch_done_valid),
-      .i_fetch_done_kind(fetch_done_kind),
-      .o_cmd_valid(cmd_valid),
-      .o_cmd(cmd),
-      .o_cmd_dl(cmd_dl),
-      .i_cmd_ready(cmd_ready),
-      .i_pass_done(pass_done),
-      .i_retry_valid(retry_valid),
-      .i_retry(retry),
-      .o_retry_ready(retry_ready),
-      .i_mat_free_valid(mat_free_valid),
-      .i_mat_free_slot(mat_free_slot),
-      .i_coef_done_valid(coef_done_valid),
-      .i_coef_done_group(coef_done_group),
-      .i_out_free(out_free),
-      .i_dma_idle(dma_idle),
-      .i_array_idle(array_idle),
-      .i_cvt_idle(cvt_idle),
-      .i_gj_idle(gj_idle),
-      .i_post_idle(post_idle),
-      .o_array_phase(array_phase),
-      .o_idle(sched_idle)
-  );
-
-  // job shape
+  // direction and bench settings of the job
   bit dl;
-  int ants;
-  int layers;
   int layer_slots;
-  int planes;
-  int gsize;
-  int symbols;
-  int groups;
-  int prbs;
-  int retry_group;
   int out_lat_min;
   int out_lat_max;
   bit array_stall;
-  int passed;
-  int failed;
-
-  function automatic int group_prbs(int g);
-    return (g == groups - 1) ? prbs - (groups - 1) * gsize : gsize;
-  endfunction
-
-  function automatic int group_elems(int g);
-    return 12 * group_prbs(g) * symbols;
-  endfunction
 
   function automatic int window_elems();
     return (dl && ants > 8) ? D : 2 * D;
@@ -787,37 +694,16 @@ module tb_sched_dl;
                            int lat_min, int lat_max);
     int lp;
     dl = down;
-    ants = n;
-    layers = l;
+    set_shape(n, l, g, s, first, last, retry_at);
     lp = 1;
     while (lp < l) lp = lp * 2;
     layer_slots = (lp < 4) ? 4 : lp;
-    planes = (n > 16) ? n / 16 : 1;
-    gsize = g;
-    symbols = s;
-    prbs = last - first + 1;
-    groups = (prbs + g - 1) / g;
-    retry_group = retry_at;
     out_lat_min = lat_min;
     out_lat_max = lat_max;
     @(negedge clk);
     clear_job_state();
-    job.epoch = job.epoch + 1;
-    job.dir = down ? DIR_DL : DIR_UL;
-    job.mode = down ? MODE_RZF : MODE_MMSE;
-    job.antennas = ANT_W'(n);
-    job.planes = (PLANE_W + 1)'(planes);
-    job.layers = LAYER_W'(l);
     job.layers_pad = (LAYER_W + 1)'(lp);
-    job.prb_first = PRB_W'(first);
-    job.prb_last = PRB_W'(last);
-    job.group_prb = GSIZE_W'(g);
-    job.groups = GROUP_W'(groups);
-    job.symbols = SYM_W'(s);
-    job_start = 1'b1;
-    job_active = 1'b1;
-    @(negedge clk);
-    job_start = 1'b0;
+    launch_job(down ? DIR_DL : DIR_UL, down ? MODE_RZF : MODE_MMSE, first, last);
   endtask
 
   task automatic check_stages(string name);
@@ -928,21 +814,10 @@ module tb_sched_dl;
   endtask
 
   initial begin
-    void'($urandom(SEED));
-    now = 0;
-    passed = 0;
-    failed = 0;
     flush_pulses = 0;
-    job = '0;
-    job_start = 1'b0;
-    job_active = 1'b0;
-    term = 1'b0;
     dl = 1'b1;
     array_stall = 1'b0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    repeat (2) @(posedge clk);
+    start_bench();
 
     if (D >= 16) begin
       array_stall = 1'b1;
