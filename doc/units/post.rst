@@ -544,7 +544,10 @@ straddle two groups as the array does. Expected values come from the model: ``c_
 image (``sq_model_dl_record``), and ``z`` from ``sq_model_dl_precode``. The exact sums that the
 drain carries are formed from the model's ``Wq`` and checked to round to the model's ``z``. Every
 written byte of ``z`` and every record word is compared, no byte may be written twice or outside
-the expected samples, and every output credit must return.
+the expected samples, and every output credit must return. The downlink jobs use the job setup,
+the read-out driver, the factor sink (which takes the column scales), the write port model, the
+window planning of the drain and the termination sequence of the uplink jobs, and differ from
+them only in their drains and expected outputs.
 
 .. list-table::
    :header-rows: 1

@@ -261,10 +261,10 @@ module tb_post;
   int prb_last;
   int antennas;
   int stall;
-  int factors_done;
   int fac_first_cycle[512];
   int fac_last_cycle[512];
   int fac_groups_done;
+  int shift_groups;
   int credits;
   int passes_sent;
   int frees;
@@ -292,15 +292,22 @@ module tb_post;
     return 12 * group_blocks(g) * symbols;
   endfunction
 
-  function automatic longint elem_addr(input int g, input int e, input int l);
+  // word i of element e of group g, in a layout of width words per element and stride bytes per
+  // symbol
+  function automatic longint layout_addr(input int g, input int e, input longint stride,
+                                         input int width, input int i);
     int run;
     int s;
     int c;
     run = 12 * group_blocks(g);
     s   = e / run;
     c   = e % run;
-    return longint'(job.out_addr) + longint'(s) * longint'(job.lay_sym_stride)
-        + 4 * (lp * (12 * (prb_first + g * group_prb) + c) + l);
+    return longint'(job.out_addr) + longint'(s) * stride
+        + 4 * (width * (12 * (prb_first + g * group_prb) + c) + i);
+  endfunction
+
+  function automatic longint elem_addr(input int g, input int e, input int l);
+    return layout_addr(g, e, longint'(job.lay_sym_stride), lp, l);
   endfunction
 
   function automatic longint random_value(input int shift);
@@ -319,7 +326,49 @@ module tb_post;
   // wait: for the factors of the group and for its 64-beat second read-out
   bit gj_bus;
 
+  // the inverse of one group, stopped by a termination of an aborted job
+  task automatic send_readout(input int g, input bit dl, output bit stopped);
+    stopped = 1'b0;
+    for (int k = 0; k < n_layers; k++) begin
+      for (int j = 0; j < n_layers; j++) begin
+        @(negedge clk);
+        while ($urandom_range(
+            0, 99
+        ) < stall) begin
+          rd_valid = 1'b0;
+          @(negedge clk);
+        end
+        if (abort_run && term) begin
+          rd_valid = 1'b0;
+          stopped  = 1'b1;
+          return;
+        end
+        rd_valid = 1'b1;
+        if (k == 0 && j == 0) fac_first_cycle[g] = cycle;
+        rd = '0;
+        rd.epoch = job.epoch;
+        rd.tag = GTAG_W'(g);
+        rd.group = GROUP_W'(g);
+        if (dl) rd.mat_slot = MAT_SLOT_W'(g % MAT_SLOTS);
+        rd.dim = MAT_DIM_W'(n_layers);
+        rd.row = MAT_IDX_W'(k);
+        rd.col = MAT_IDX_W'(j);
+        rd.value = dl ?
+            {tbd_b(g, k, j, 1), tbd_b(g, k, j, 0)} : {tbp_b(g, k, j, 1), tbp_b(g, k, j, 0)};
+        rd.row_last = j == n_layers - 1;
+        rd.last = k == n_layers - 1 && j == n_layers - 1;
+        rd.retried = (dl ? tbd_retried(g) : tbp_retried(g)) != 0;
+        rd.singular = (dl ? tbd_singular(g) : tbp_singular(g)) != 0;
+        rd.ref_floor = (dl ? tbd_ref_floor(g) : tbp_ref_floor(g)) != 0;
+        rd.lambda = dl ? tbd_lambda(g, tbd_attempts(g) - 1) : tbp_lambda(g);
+        @(posedge clk);
+        while (!rd_ready && !term) @(posedge clk);
+      end
+    end
+  endtask
+
   task automatic drive_readout();
+    bit stopped;
     for (int g = 0; g < groups; g++) begin
       if (gj_bus && g > 0) begin
         @(negedge clk);
@@ -327,45 +376,15 @@ module tb_post;
         while (fac_groups_done < g) @(posedge clk);
         repeat (n_layers * n_layers) @(posedge clk);
       end
-      for (int k = 0; k < n_layers; k++) begin
-        for (int j = 0; j < n_layers; j++) begin
-          @(negedge clk);
-          while ($urandom_range(
-              0, 99
-          ) < stall) begin
-            rd_valid = 1'b0;
-            @(negedge clk);
-          end
-          if (abort_run && term) begin
-            rd_valid = 1'b0;
-            return;
-          end
-          rd_valid = 1'b1;
-          if (k == 0 && j == 0) fac_first_cycle[g] = cycle;
-          rd = '0;
-          rd.epoch = job.epoch;
-          rd.tag = GTAG_W'(g);
-          rd.group = GROUP_W'(g);
-          rd.dim = MAT_DIM_W'(n_layers);
-          rd.row = MAT_IDX_W'(k);
-          rd.col = MAT_IDX_W'(j);
-          rd.value = {tbp_b(g, k, j, 1), tbp_b(g, k, j, 0)};
-          rd.row_last = j == n_layers - 1;
-          rd.last = k == n_layers - 1 && j == n_layers - 1;
-          rd.retried = tbp_retried(g) != 0;
-          rd.singular = tbp_singular(g) != 0;
-          rd.ref_floor = tbp_ref_floor(g) != 0;
-          rd.lambda = tbp_lambda(g);
-          @(posedge clk);
-          while (!rd_ready && !term) @(posedge clk);
-        end
-      end
+      send_readout(g, 1'b0, stopped);
+      if (stopped) return;
     end
     @(negedge clk);
     rd_valid = 1'b0;
   endtask
 
-  task automatic sink_factors();
+  // factors of an uplink group, column scales of a downlink group
+  task automatic sink_factors(input bit dl);
     int g;
     int k;
     factor_t want;
@@ -380,10 +399,11 @@ module tb_post;
             group: GROUP_W'(g),
             row: MAT_IDX_W'(k),
             last: k == n_layers - 1,
-            scale: tbp_scale(g, k),
-            filter_exp: SHIFT_W'(tbp_filter_exp(g, k))
+            scale: dl ? tbd_scale(g, k) : tbp_scale(g, k),
+            filter_exp: dl ? '0 : SHIFT_W'(tbp_filter_exp(g, k))
         };
-        check(fac === want, $sformatf("factor %0d,%0d got %h want %h", g, k, fac, want));
+        check(fac === want, $sformatf(
+              "%s %0d,%0d got %h want %h", dl ? "column scale" : "factor", g, k, fac, want));
         k++;
         if (k == n_layers) begin
           fac_last_cycle[g] = cycle;
@@ -412,6 +432,36 @@ module tb_post;
     end
   endfunction
 
+  // the last beat is one of another job, which is dropped
+  task automatic end_drain(input bit dl);
+    @(negedge clk);
+    det_valid = 1'b0;
+    pre_valid = 1'b0;
+    if (dl) begin
+      pre_valid = 1'b1;
+      pre.epoch = job.epoch + 1'b1;
+    end else begin
+      det_valid = 1'b1;
+      det.epoch = job.epoch + 1'b1;
+    end
+    @(negedge clk);
+    det_valid   = 1'b0;
+    pre_valid   = 1'b0;
+    det_stopped = 1'b1;
+  endtask
+
+  // a gap of up to six cycles, then a pass that takes an output credit
+  task automatic start_pass();
+    repeat ($urandom_range(
+        0, 6
+    )) begin
+      @(negedge clk);
+      det_valid = 1'b0;
+    end
+    credits--;
+    passes_sent++;
+  endtask
+
   // detection drain: passes of up to sixteen beats, one output credit each
   task automatic drive_detection();
     int g;
@@ -429,14 +479,7 @@ module tb_post;
           if (abort_run && term) break;
         end
         if (abort_run && term) break;
-        repeat ($urandom_range(
-            0, 6
-        )) begin
-          @(negedge clk);
-          det_valid = 1'b0;
-        end
-        credits--;
-        passes_sent++;
+        start_pass();
       end
       while (fac_groups_done <= g) begin
         @(negedge clk);
@@ -475,14 +518,7 @@ module tb_post;
         term = 1'b1;
       end
     end
-    @(negedge clk);
-    det_valid = 1'b0;
-    // a beat of another job is dropped
-    det_valid = 1'b1;
-    det.epoch = job.epoch + 1'b1;
-    @(negedge clk);
-    det_valid   = 1'b0;
-    det_stopped = 1'b1;
+    end_drain(1'b0);
   endtask
 
   // detection drain as the array shapes it: sixteen beats per pass in four quadrants of eight
@@ -492,13 +528,41 @@ module tb_post;
   int markers_in_record;
   int markers_before;
 
+  // up to window elements from element e of group g, and the first elements of group g + 1 in the
+  // slices of eight left over once that group's own drain may start (ready above g + 1)
+  function automatic void plan_window(input int g, input int e, input int window, input int ready,
+                                      output int count, output int slices, output int next_count);
+    count = group_elems(g) - e > window ? window : group_elems(g) - e;
+    slices = (count + QUAD_ELEMS - 1) / QUAD_ELEMS;
+    next_count = 0;
+    if ($urandom_range(
+            0, 3
+        ) != 0 && e + count == group_elems(
+            g
+        ) && slices * QUAD_ELEMS < window && g + 1 < groups && ready > g + 1) begin
+      next_count = window - slices * QUAD_ELEMS;
+      if (next_count > group_elems(g + 1)) next_count = group_elems(g + 1);
+    end
+  endfunction
+
+  function automatic void next_window(inout int g, inout int e, input int count,
+                                      input int next_count);
+    e += count;
+    if (e == group_elems(g)) begin
+      g++;
+      e = next_count;
+      if (next_count > 0 && e == group_elems(g)) begin
+        g++;
+        e = 0;
+      end
+    end
+  endfunction
+
   task automatic drive_passes();
     int g;
     int e;
-    int elems;
     int count;
     int quads;
-    bit straddle;
     int next_count;
     g = 0;
     e = 0;
@@ -508,24 +572,8 @@ module tb_post;
         det_valid = 1'b0;
       end
       if (abort_run && term) break;
-      repeat ($urandom_range(
-          0, 6
-      )) begin
-        @(negedge clk);
-        det_valid = 1'b0;
-      end
-      credits--;
-      passes_sent++;
-      elems = group_elems(g);
-      count = elems - e > 4 * QUAD_ELEMS ? 4 * QUAD_ELEMS : elems - e;
-      quads = (count + QUAD_ELEMS - 1) / QUAD_ELEMS;
-      straddle = $urandom_range(0, 3) != 0 && e + count == elems && quads < 4 && g + 1 < groups &&
-          fac_groups_done > g + 1;
-      next_count = 0;
-      if (straddle) begin
-        next_count = (4 - quads) * QUAD_ELEMS;
-        if (next_count > group_elems(g + 1)) next_count = group_elems(g + 1);
-      end
+      start_pass();
+      plan_window(g, e, 4 * QUAD_ELEMS, fac_groups_done, count, quads, next_count);
       for (int beat = 0; beat < PASS_BEATS; beat++) begin
         int quad;
         int first;
@@ -551,15 +599,7 @@ module tb_post;
           term = 1'b1;
         end
       end
-      e += count;
-      if (e == group_elems(g)) begin
-        g++;
-        e = next_count;
-        if (next_count > 0 && e == group_elems(g)) begin
-          g++;
-          e = 0;
-        end
-      end
+      next_window(g, e, count, next_count);
     end
     @(negedge clk);
     det_valid   = 1'b0;
@@ -808,11 +848,12 @@ module tb_post;
     rst_n = 1'b1;
   endtask
 
-  task automatic run_job(input int layers, input mode_e mode, input int unsigned noise,
-                         input int first, input int last, input int gsize, input int syms,
-                         input int ants, input int stall_pct, input int special, input bit abort);
+  // job fields and shape common to both directions, before the strides of the output layout
+  task automatic set_shape(input int layers, input mode_e mode, input int unsigned noise,
+                           input int first, input int last, input int gsize, input int syms,
+                           input int ants, input int stall_pct);
     n_layers = layers;
-    lp = layers <= 1 ? 1 : layers <= 2 ? 2 : layers <= 4 ? 4 : 8;
+    lp = layers <= 1 ? 1 : layers <= 2 ? 2 : layers <= 4 ? 4 : layers <= 8 ? 8 : 16;
     prb_first = first;
     prb_last = last;
     group_prb = gsize;
@@ -834,6 +875,106 @@ module tb_post;
     job.tag = $urandom;
     job.out_addr = 64'h0000_0012_3400_0000 + 64'(64 * $urandom_range(0, 200));
     job.rec_addr = 64'h0000_0040_0000_0000 + 64'(64 * $urandom_range(0, 200));
+  endtask
+
+  // bench state of a new job, after the block reset
+  task automatic clear_job(input bit abort, input int abort_min, input int abort_max);
+    mem.delete();
+    records_seen = 0;
+    sample_groups_acked = 0;
+    job_end_seen = 0;
+    flags_expected = '0;
+    fac_groups_done = 0;
+    shift_groups = 0;
+    credits = OUT_CREDITS;
+    passes_sent = 0;
+    frees = 0;
+    burst_q.delete();
+    ack_q.delete();
+    ack_delay_q.delete();
+    abort_run   = abort;
+    abort_after = cycle + $urandom_range(abort_min, abort_max);
+    term_status = $urandom_range(0, 1) ? ST_ABORTED : ST_BUS_ERROR;
+    term_from   = -1;
+    det_stopped = 0;
+  endtask
+
+  // start, drive and end one job; a termination is flushed once the unit is idle
+  task automatic run_traffic(input bit dl, input bit abort);
+    @(negedge clk);
+    job_start = 1'b1;
+    @(negedge clk);
+    job_start = 1'b0;
+    fork
+      begin
+        fork
+          serve_writes();
+          send_acks();
+        join_none
+        if (dl) begin
+          fork
+            drive_dl_groups();
+            sink_factors(1'b1);
+            drive_shifts();
+            drive_precode();
+          join
+        end else begin
+          fork
+            drive_readout();
+            sink_factors(1'b0);
+            if (array_passes) drive_passes();
+            else drive_detection();
+            if (abort && abort_after < 0) begin
+              repeat (30) @(posedge clk);
+              @(negedge clk);
+              term = 1'b1;
+            end
+          join
+        end
+        if (abort) begin
+          if (!term) begin
+            @(negedge clk);
+            term = 1'b1;
+          end
+          rd_valid = 1'b0;
+          det_valid = 1'b0;
+          norm_valid = 1'b0;
+          shift_valid = 1'b0;
+          pre_valid = 1'b0;
+          fac_ready = 1'b1;
+          while (!(idle && burst_q.size() == 0)) @(posedge clk);
+          repeat ($urandom_range(1, 20)) @(posedge clk);
+          @(negedge clk);
+          flush_done = 1'b1;
+          @(negedge clk);
+          flush_done = 1'b0;
+        end
+        while (!job_end_seen && cycle < TIMEOUT) @(posedge clk);
+        repeat (10) @(posedge clk);
+        disable fork;
+      end
+    join
+  endtask
+
+  task automatic check_job_end(input string what, input bit abort);
+    check(job_end_seen, what);
+    check(records_seen == groups, $sformatf("records %0d of %0d", records_seen, groups));
+    check(job_end_flags == flags_expected, $sformatf(
+          "job end flags got %h want %h", job_end_flags, flags_expected));
+    if (!abort) begin
+      check(frees == passes_sent, $sformatf("credits returned %0d of %0d", frees, passes_sent));
+    end
+  endtask
+
+  task automatic check_term_records();
+    check(term_from >= 0, "termination records written");
+    $display("terminated: done records 0 to %0d, then status %0d", term_from - 1, term_status);
+  endtask
+
+  task automatic run_job(input int layers, input mode_e mode, input int unsigned noise,
+                         input int first, input int last, input int gsize, input int syms,
+                         input int ants, input int stall_pct, input int special, input bit abort);
+    set_shape(layers, mode, noise, first, last, gsize, syms, ants, stall_pct);
     job.lay_sym_stride = 32'(64 * ((lp * 4 * 12 * (last + 1) + 63) / 64 + $urandom_range(0, 3)));
     for (int g = 0; g < groups; g++) begin
       int kind;
@@ -854,75 +995,12 @@ module tb_post;
       end
     end
     reset_dut();
-    mem.delete();
     acc_store.delete();
-    records_seen = 0;
-    sample_groups_acked = 0;
-    job_end_seen = 0;
-    flags_expected = '0;
-    factors_done = 0;
-    fac_groups_done = 0;
-    credits = OUT_CREDITS;
-    passes_sent = 0;
-    frees = 0;
-    burst_q.delete();
-    ack_q.delete();
-    ack_delay_q.delete();
-    abort_run   = abort;
-    abort_after = cycle + $urandom_range(200, 2000);
+    clear_job(abort, 200, 2000);
     if (special < 0) abort_after = -1;
-    term_status = $urandom_range(0, 1) ? ST_ABORTED : ST_BUS_ERROR;
-    term_from   = -1;
-    det_stopped = 0;
-    @(negedge clk);
-    job_start = 1'b1;
-    @(negedge clk);
-    job_start = 1'b0;
-    fork
-      begin
-        fork
-          serve_writes();
-          send_acks();
-        join_none
-        fork
-          drive_readout();
-          sink_factors();
-          if (array_passes) drive_passes();
-          else drive_detection();
-          if (abort && abort_after < 0) begin
-            repeat (30) @(posedge clk);
-            @(negedge clk);
-            term = 1'b1;
-          end
-        join
-        if (abort) begin
-          if (!term) begin
-            @(negedge clk);
-            term = 1'b1;
-          end
-          rd_valid  = 1'b0;
-          det_valid = 1'b0;
-          fac_ready = 1'b1;
-          while (!(idle && burst_q.size() == 0)) @(posedge clk);
-          repeat ($urandom_range(1, 20)) @(posedge clk);
-          @(negedge clk);
-          flush_done = 1'b1;
-          @(negedge clk);
-          flush_done = 1'b0;
-        end
-        while (!job_end_seen && cycle < TIMEOUT) @(posedge clk);
-        repeat (10) @(posedge clk);
-        disable fork;
-      end
-    join
-    check(job_end_seen, "job end seen");
-    check(records_seen == groups, $sformatf("records %0d of %0d", records_seen, groups));
-    check(job_end_flags == flags_expected, $sformatf(
-          "job end flags got %h want %h", job_end_flags, flags_expected));
-    if (!abort) begin
-      check(frees == passes_sent, $sformatf("credits returned %0d of %0d", frees, passes_sent));
-      check_outputs(groups);
-    end
+    run_traffic(1'b0, abort);
+    check_job_end("job end seen", abort);
+    if (!abort) check_outputs(groups);
     check(idle, "idle at the end");
     if (stall_pct == 0 && !abort) begin
       int worst;
@@ -935,10 +1013,7 @@ module tb_post;
                groups, fac_last_cycle[groups-1] - fac_first_cycle[0],
                (fac_last_cycle[groups-1] - fac_first_cycle[0]) / groups, worst);
     end
-    if (abort) begin
-      check(term_from >= 0, "termination records written");
-      $display("terminated: done records 0 to %0d, then status %0d", term_from - 1, term_status);
-    end
+    if (abort) check_term_records();
     @(negedge clk);
     term = 1'b0;
     $display(
@@ -950,28 +1025,20 @@ module tb_post;
   int planes;
   int plane_ant;
   int dl_kind[64];
-  int scaled_groups;
-  int shift_groups;
   int dl_floored;
   int dl_singular;
   int unsigned z_expected[longint];
   int edge_cases[3];
 
   function automatic longint z_addr(input int g, input int e, input int p, input int a);
-    int run;
-    int s;
-    int c;
-    run = 12 * group_blocks(g);
-    s   = e / run;
-    c   = e % run;
-    return longint'(job.out_addr) + longint'(s) * longint'(job.ant_sym_stride)
-        + longint'(p) * longint'(job.ant_plane_stride)
-        + 4 * (plane_ant * (12 * (prb_first + g * group_prb) + c) + a);
+    return layout_addr(g, e, longint'(job.ant_sym_stride), plane_ant, a) +
+        longint'(p) * longint'(job.ant_plane_stride);
   endfunction
 
   task automatic drive_dl_groups();
+    bit stopped;
     for (int g = 0; g < groups; g++) begin
-      while (scaled_groups < g && !(abort_run && term)) @(posedge clk);
+      while (fac_groups_done < g && !(abort_run && term)) @(posedge clk);
       if (abort_run && term) break;
       repeat ($urandom_range(0, 12)) @(negedge clk);
       @(negedge clk);
@@ -979,39 +1046,8 @@ module tb_post;
       dmax = '{mat_slot: MAT_SLOT_W'(g % MAT_SLOTS), group: GROUP_W'(g), dmax: tbd_dmax(g)};
       @(negedge clk);
       dmax_valid = 1'b0;
-      for (int k = 0; k < n_layers; k++) begin
-        for (int j = 0; j < n_layers; j++) begin
-          @(negedge clk);
-          while ($urandom_range(
-              0, 99
-          ) < stall) begin
-            rd_valid = 1'b0;
-            @(negedge clk);
-          end
-          if (abort_run && term) begin
-            rd_valid = 1'b0;
-            return;
-          end
-          rd_valid = 1'b1;
-          rd = '0;
-          rd.epoch = job.epoch;
-          rd.tag = GTAG_W'(g);
-          rd.group = GROUP_W'(g);
-          rd.mat_slot = MAT_SLOT_W'(g % MAT_SLOTS);
-          rd.dim = MAT_DIM_W'(n_layers);
-          rd.row = MAT_IDX_W'(k);
-          rd.col = MAT_IDX_W'(j);
-          rd.value = {tbd_b(g, k, j, 1), tbd_b(g, k, j, 0)};
-          rd.row_last = j == n_layers - 1;
-          rd.last = k == n_layers - 1 && j == n_layers - 1;
-          rd.retried = tbd_retried(g) != 0;
-          rd.singular = tbd_singular(g) != 0;
-          rd.ref_floor = tbd_ref_floor(g) != 0;
-          rd.lambda = tbd_lambda(g, tbd_attempts(g) - 1);
-          @(posedge clk);
-          while (!rd_ready && !term) @(posedge clk);
-        end
-      end
+      send_readout(g, 1'b1, stopped);
+      if (stopped) return;
       @(negedge clk);
       rd_valid = 1'b0;
       // the norm drain has no ready; planes follow each other with short or no gaps
@@ -1039,39 +1075,10 @@ module tb_post;
     end
   endtask
 
-  task automatic sink_scales();
-    int g;
-    int k;
-    factor_t want;
-    g = 0;
-    k = 0;
-    while (g < groups && !(abort_run && term)) begin
-      @(negedge clk);
-      fac_ready = $urandom_range(0, 99) >= stall;
-      @(posedge clk);
-      if (fac_valid && fac_ready) begin
-        want = '{
-            group: GROUP_W'(g),
-            row: MAT_IDX_W'(k),
-            last: k == n_layers - 1,
-            scale: tbd_scale(g, k),
-            filter_exp: '0
-        };
-        check(fac === want, $sformatf("column scale %0d,%0d got %h want %h", g, k, fac, want));
-        k++;
-        if (k == n_layers) begin
-          k = 0;
-          g++;
-          scaled_groups = g;
-        end
-      end
-    end
-  endtask
-
   // the write load of a group follows its column scale and sends the filter shifts
   task automatic drive_shifts();
     for (int g = 0; g < groups; g++) begin
-      while (scaled_groups <= g && !(abort_run && term)) @(posedge clk);
+      while (fac_groups_done <= g && !(abort_run && term)) @(posedge clk);
       if (abort_run && term) break;
       repeat ($urandom_range(3, 30)) @(negedge clk);
       for (int j = 0; j < n_layers; j++) begin
@@ -1118,27 +1125,16 @@ module tb_post;
     int g;
     int e;
     int count;
-    int slice;
     int window;
     int slices;
     int next_count;
-    bit straddle;
     g = 0;
     e = 0;
     window = plane_ant == 16 ? 16 : 32;
-    slice = 8;
     while (g < groups) begin
       while (shift_groups <= g && !(abort_run && term)) @(posedge clk);
       if (abort_run && term) break;
-      count = group_elems(g) - e > window ? window : group_elems(g) - e;
-      slices = (count + slice - 1) / slice;
-      straddle = $urandom_range(0, 3) != 0 && e + count == group_elems(g) &&
-          slices * slice < window && g + 1 < groups && shift_groups > g + 1;
-      next_count = 0;
-      if (straddle) begin
-        next_count = window - slices * slice;
-        if (next_count > group_elems(g + 1)) next_count = group_elems(g + 1);
-      end
+      plan_window(g, e, window, shift_groups, count, slices, next_count);
       for (int p = 0; p < planes; p++) begin
         while (credits == 0 && !(abort_run && term)) @(posedge clk);
         if (abort_run && term) break;
@@ -1152,9 +1148,9 @@ module tb_post;
           int left;
           bit [1:0] valid;
           slot = plane_ant == 16 ? beat : 2 * beat;
-          if (slot >= slices * slice && next_count > 0) begin
+          if (slot >= slices * QUAD_ELEMS && next_count > 0) begin
             bg   = g + 1;
-            be   = slot - slices * slice;
+            be   = slot - slices * QUAD_ELEMS;
             left = next_count - be;
           end else begin
             bg   = g;
@@ -1177,24 +1173,9 @@ module tb_post;
         @(negedge clk);
         pre_valid = 1'b0;
       end
-      e += count;
-      if (e == group_elems(g)) begin
-        g++;
-        e = next_count;
-        if (next_count > 0 && e == group_elems(g)) begin
-          g++;
-          e = 0;
-        end
-      end
+      next_window(g, e, count, next_count);
     end
-    @(negedge clk);
-    pre_valid = 1'b0;
-    // a beat of another job is dropped
-    pre_valid = 1'b1;
-    pre.epoch = job.epoch + 1'b1;
-    @(negedge clk);
-    pre_valid   = 1'b0;
-    det_stopped = 1'b1;
+    end_drain(1'b1);
   endtask
 
   task automatic check_z();
@@ -1224,34 +1205,12 @@ module tb_post;
                             input int first, input int last, input int gsize, input int syms,
                             input int ants, input int stall_pct, input bit abort,
                             input bit floor_edges = 0);
-    n_layers = layers;
-    lp = layers <= 1 ? 1 : layers <= 2 ? 2 : layers <= 4 ? 4 : layers <= 8 ? 8 : 16;
-    prb_first = first;
-    prb_last = last;
-    group_prb = gsize;
-    symbols = syms;
-    antennas = ants;
     plane_ant = ants < 16 ? ants : 16;
     planes = ants / plane_ant;
-    stall = stall_pct;
-    groups = (last - first + gsize) / gsize;
-    job = '0;
-    job.epoch = EPOCH_W'($urandom_range(0, 15));
+    set_shape(layers, mode, rho, first, last, gsize, syms, ants, stall_pct);
     job.dir = DIR_DL;
-    job.mode = mode;
     job.antennas = ANT_W'(ants);
     job.planes = (PLANE_W + 1)'(planes);
-    job.layers = LAYER_W'(layers);
-    job.layers_pad = (LAYER_W + 1)'(lp);
-    job.prb_first = PRB_W'(first);
-    job.prb_last = PRB_W'(last);
-    job.group_prb = GSIZE_W'(gsize);
-    job.groups = GROUP_W'(groups);
-    job.symbols = SYM_W'(syms);
-    job.noise = rho;
-    job.tag = $urandom;
-    job.out_addr = 64'h0000_0012_3400_0000 + 64'(64 * $urandom_range(0, 200));
-    job.rec_addr = 64'h0000_0040_0000_0000 + 64'(64 * $urandom_range(0, 200));
     job.ant_plane_stride =
         32'(64 * ((plane_ant * 4 * 12 * (last + 1) + 63) / 64 + $urandom_range(0, 3)));
     job.ant_sym_stride = job.ant_plane_stride * planes + 32'(64 * $urandom_range(0, 5));
@@ -1271,74 +1230,12 @@ module tb_post;
       dl_singular += tbd_singular(g) != 0;
     end
     reset_dut();
-    mem.delete();
     z_expected.delete();
-    records_seen = 0;
-    sample_groups_acked = 0;
-    job_end_seen = 0;
-    flags_expected = '0;
-    scaled_groups = 0;
-    shift_groups = 0;
-    credits = OUT_CREDITS;
-    passes_sent = 0;
-    frees = 0;
-    burst_q.delete();
-    ack_q.delete();
-    ack_delay_q.delete();
-    abort_run   = abort;
-    abort_after = cycle + $urandom_range(300, 3000);
-    term_status = $urandom_range(0, 1) ? ST_ABORTED : ST_BUS_ERROR;
-    term_from   = -1;
-    det_stopped = 0;
-    @(negedge clk);
-    job_start = 1'b1;
-    @(negedge clk);
-    job_start = 1'b0;
-    fork
-      begin
-        fork
-          serve_writes();
-          send_acks();
-        join_none
-        fork
-          drive_dl_groups();
-          sink_scales();
-          drive_shifts();
-          drive_precode();
-        join
-        if (abort) begin
-          if (!term) begin
-            @(negedge clk);
-            term = 1'b1;
-          end
-          rd_valid = 1'b0;
-          norm_valid = 1'b0;
-          shift_valid = 1'b0;
-          pre_valid = 1'b0;
-          fac_ready = 1'b1;
-          while (!(idle && burst_q.size() == 0)) @(posedge clk);
-          repeat ($urandom_range(1, 20)) @(posedge clk);
-          @(negedge clk);
-          flush_done = 1'b1;
-          @(negedge clk);
-          flush_done = 1'b0;
-        end
-        while (!job_end_seen && cycle < TIMEOUT) @(posedge clk);
-        repeat (10) @(posedge clk);
-        disable fork;
-      end
-    join
-    check(job_end_seen, "downlink job end seen");
-    check(records_seen == groups, $sformatf("records %0d of %0d", records_seen, groups));
-    check(job_end_flags == flags_expected, $sformatf(
-          "job end flags got %h want %h", job_end_flags, flags_expected));
-    if (!abort) begin
-      check(frees == passes_sent, $sformatf("credits returned %0d of %0d", frees, passes_sent));
-      check_z();
-    end else begin
-      check(term_from >= 0, "termination records written");
-      $display("terminated: done records 0 to %0d, then status %0d", term_from - 1, term_status);
-    end
+    clear_job(abort, 300, 3000);
+    run_traffic(1'b1, abort);
+    check_job_end("downlink job end seen", abort);
+    if (!abort) check_z();
+    else check_term_records();
     check(idle, "idle at the end");
     @(negedge clk);
     term = 1'b0;
