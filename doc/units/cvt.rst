@@ -354,7 +354,9 @@ The unit testbench builds each downlink group from a random channel with the hel
 operators, and it fails the group unless ``e0_j``, the word exponents, ``en_j``, ``c_j``, ``sh_j``,
 the flags, ``lambda`` and ``Wq`` equal those of ``sq_model_dl_filter``. The testbench then drives
 the group's Gram rows (twice after a retry), both read-outs and ``c_j``, and checks every header,
-element, ``dmax``, coefficient, row shift, done pulse and filter shift.
+element, ``dmax``, coefficient, row shift, done pulse and filter shift. The downlink runs use the
+Gram, factor and read-out drivers, the sinks, the run setup and the termination sequence of the
+uplink runs.
 
 .. list-table::
    :header-rows: 1

@@ -715,24 +715,51 @@ module tb_cvt;
     rst_n = 1'b1;
   endtask
 
-  task automatic run_config(input int n, input mode_e mode, input int unsigned noise,
-                            input int count, input int stall, input int burst);
+  task automatic start_run(input logic [EPOCH_W-1:0] epoch, input dir_e dir, input mode_e mode,
+                           input int n, input int antennas, input int unsigned noise);
     job = '0;
-    job.epoch = EPOCH_W'($urandom_range(0, 15));
+    job.epoch = epoch;
+    job.dir = dir;
     job.mode = mode;
     job.layers = LAYER_W'(n);
+    job.antennas = ANT_W'(antennas);
     job.noise = noise;
     reset_dut();
+  endtask
+
+  task automatic clear_counts();
     mats_out = 0;
     mats_done = 0;
     mats_started = 0;
-    idle_watch = 1'b1;
     header_min = 1 << 30;
     header_max = 0;
     tail_min = 1 << 30;
     tail_max = 0;
     expect_q.delete();
     coef_cases.delete();
+    dmax_q.delete();
+    shift_q.delete();
+  endtask
+
+  // termination after the drivers have run for a while; the caller stops them
+  task automatic raise_term();
+    @(negedge clk);
+    term = 1'b1;
+    repeat (40) @(posedge clk);
+  endtask
+
+  task automatic drop_inputs();
+    @(negedge clk);
+    gram_valid = 1'b0;
+    rd_valid   = 1'b0;
+    fac_valid  = 1'b0;
+  endtask
+
+  task automatic run_config(input int n, input mode_e mode, input int unsigned noise,
+                            input int count, input int stall, input int burst);
+    start_run(EPOCH_W'($urandom_range(0, 15)), DIR_UL, mode, n, 0, noise);
+    clear_counts();
+    idle_watch = 1'b1;
     for (int g = 0; g < count; g++) begin
       coef_case_t cc;
       build_coef(n, g, cc);
@@ -766,31 +793,14 @@ module tb_cvt;
     int mats;
     int kind;
     if (fresh) begin
-      job = '0;
-      job.epoch = EPOCH_W'($urandom_range(0, 15));
-      job.dir = DIR_DL;
-      job.mode = mode;
-      job.layers = LAYER_W'(n);
-      job.antennas = ANT_W'(antennas);
-      job.noise = rho;
-      reset_dut();
+      start_run(EPOCH_W'($urandom_range(0, 15)), DIR_DL, mode, n, antennas, rho);
       @(negedge clk);
       job_start = 1'b1;
       @(negedge clk);
       job_start = 1'b0;
     end
-    mats_out = 0;
-    mats_done = 0;
-    mats_started = 0;
+    clear_counts();
     idle_watch = 1'b1;
-    header_min = 1 << 30;
-    header_max = 0;
-    tail_min = 1 << 30;
-    tail_max = 0;
-    expect_q.delete();
-    coef_cases.delete();
-    dmax_q.delete();
-    shift_q.delete();
     mats = 0;
     for (int g = 0; g < count; g++) begin
       kind = g % 7 == 3 ? 1 : g % 7 == 5 ? 4 : g % 7 == 6 ? 2 : g % 11 == 9 ? 5 : 0;
@@ -845,15 +855,11 @@ module tb_cvt;
         coef_ready = 1'b1;
         while (!(rd_valid && rd_ready && rd.last)) @(posedge clk);
         repeat ($urandom_range(0, 3 * n)) @(posedge clk);
-        @(negedge clk);
-        term = 1'b1;
-        repeat (40) @(posedge clk);
+        raise_term();
         disable fork;
       end
     join
-    @(negedge clk);
-    rd_valid   = 1'b0;
-    fac_valid  = 1'b0;
+    drop_inputs();
     coef_ready = 1'b1;
     repeat (40) @(posedge clk);
     check(idle && !coef_valid, "idle after a downlink termination");
@@ -865,17 +871,9 @@ module tb_cvt;
 
   // isolated matrices without coefficient traffic, so the idle flag is seen between them
   task automatic run_grams_alone(input int n, input int count);
-    job = '0;
-    job.epoch = 4'd9;
-    job.mode = MODE_MMSE;
-    job.layers = LAYER_W'(n);
-    job.noise = 32'h3a83_126f;
-    reset_dut();
-    mats_out = 0;
-    mats_done = 0;
-    mats_started = 0;
+    start_run(4'd9, DIR_UL, MODE_MMSE, n, 0, 32'h3a83_126f);
+    clear_counts();
     idle_watch = 1'b1;
-    expect_q.delete();
     fork
       drive_grams(count, n, 0);
       sink_grams(count, 0);
@@ -887,16 +885,8 @@ module tb_cvt;
 
   // termination in mid-run empties the unit
   task automatic run_term(input int n);
-    job = '0;
-    job.epoch = 4'd3;
-    job.mode = MODE_MMSE;
-    job.layers = LAYER_W'(n);
-    job.noise = 32'h3c00_0000;
-    reset_dut();
-    mats_out  = 0;
-    mats_done = 0;
-    expect_q.delete();
-    coef_cases.delete();
+    start_run(4'd3, DIR_UL, MODE_MMSE, n, 0, 32'h3c00_0000);
+    clear_counts();
     for (int g = 0; g < 4; g++) begin
       coef_case_t cc;
       build_coef(n, g, cc);
@@ -910,16 +900,11 @@ module tb_cvt;
           drive_readout(4);
         join_none
         repeat (n + 6) @(posedge clk);
-        @(negedge clk);
-        term = 1'b1;
-        repeat (40) @(posedge clk);
+        raise_term();
         disable fork;
       end
     join
-    @(negedge clk);
-    gram_valid = 1'b0;
-    rd_valid   = 1'b0;
-    fac_valid  = 1'b0;
+    drop_inputs();
     repeat (40) @(posedge clk);
     check(idle, "idle after a termination");
     check(!mat_valid && !elem_valid && !coef_valid, "no output after a termination");
@@ -939,10 +924,7 @@ module tb_cvt;
       end
     join_any
     disable fork;
-    @(negedge clk);
-    gram_valid = 1'b0;
-    rd_valid   = 1'b0;
-    fac_valid  = 1'b0;
+    drop_inputs();
     $display("reset in traffic after %0d cycles, cycle %0d", reset_after, cycle);
   endtask
 
