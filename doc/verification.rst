@@ -2068,7 +2068,7 @@ one make:
 
 .. code-block:: sh
 
-   make -j 4 --output-sync=target lint test elab mutants
+   make -j 4 --output-sync=target lint test elab coverage formal mutants
 
 Nearly all of the run time is spent compiling testbenches and in one Yosys pass, not in
 simulation. The D = 16 elaboration takes about 700 CPU seconds of one core, 621 of them in the

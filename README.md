@@ -46,7 +46,7 @@ to memory. The block runs on one clock at 368.64 MHz (ASAP7 reference flow).
 The test command is
 
 ```
-make -j 4 --output-sync=target lint test elab mutants
+make -j 4 --output-sync=target lint test elab coverage formal mutants
 ```
 
 `.ci/run` installs the packages it uses (apt and pip) and runs this command, so that elab runs
