@@ -1,18 +1,35 @@
 #!/usr/bin/env bash
-# usage: scripts/elab.sh FILELIST LOGFILE
+# usage: scripts/elab.sh FILELIST LOGFILE [TOP]
 set -euo pipefail
 flist=$1
 log=$2
+top=${3:-sq_top}
 mkdir -p "$(dirname "$log")"
 export TMPDIR=/tmp
+
+cuts=$(dirname "$0")/elab_cuts.v
+
+# Yosys's check pass copies a cell's whole port for every bit-to-bit edge it records, so its time
+# grows with the square of a cell's width. Register arrays of 1,024 bits or more per word are
+# therefore mapped to registers and multiplexers before the check, and every bitwise cell wider
+# than 64 bits is cut into pieces (elab_cuts.v). Both steps keep the driver, the users and the
+# combinational paths of every bit.
 yosys -q -l "$log" -p "
-  read_slang -D SYNTHESIS -f $flist --top sq_top;
-  hierarchy -check -top sq_top;
+  read_slang -D SYNTHESIS -f $flist --top $top;
+  hierarchy -check -top $top;
   proc;
   opt_clean;
   select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr;
-  check -assert;
-  tee -o $log.stat stat -top sq_top
+  tee -o $log.stat stat -top $top;
+
+  memory_collect;
+  memory_map t:\$mem_v2 r:WIDTH>=1024 %i;
+  memory_unpack;
+  bwmuxmap;
+  demuxmap;
+  techmap -map $cuts r:WIDTH>64 r:Y_WIDTH>64 %u;
+  tee -o $log.cut stat -width;
+  check -assert
 "
 grep -Eq "^ +[0-9]+ +cells$" "$log.stat" || { echo "elab: no statistics in $log.stat" >&2; exit 1; }
 echo "elab: $flist clean"
