@@ -7,7 +7,7 @@ RTL_F := rtl/sq_top.f
 RTL_D4_F := rtl/sq_top_d4.f
 VLT_WAIVERS := rtl/sq_lint.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab elab-d16 elab-d4 test mutants sinr sinr-rtl gj-sweep fpu-sweep synth synth-unit synth-units pnr clean
+.PHONY: all lint lint-verilator lint-slang elab elab-d16 elab-d4 elab-faults test mutants sinr sinr-rtl gj-sweep fpu-sweep synth synth-unit synth-units pnr clean
 
 # suites or mutants run at once, and the compile jobs and simulations of each
 TEST_PARALLEL ?= 4
@@ -33,7 +33,6 @@ lint-slang:
 	slang --top sq_top -f $(RTL_F)
 	slang --top sq_top -f $(RTL_D4_F)
 
-# The D = 16 check takes about ten minutes on one core, so CI runs it beside the tests (make -j).
 elab: elab-d16 elab-d4
 
 elab-d16:
@@ -41,6 +40,10 @@ elab-d16:
 
 elab-d4:
 	scripts/elab.sh $(RTL_D4_F) $(BUILD)/elab/d4.log
+
+# planted faults that elab must catch, at both sizes; not part of CI
+elab-faults:
+	python3 scripts/elab_faults.py --build $(BUILD)/elab/faults
 
 test:
 	python3 scripts/run_tests.py --build $(BUILD) --parallel $(TEST_PARALLEL)
