@@ -11,20 +11,20 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 
-# longest first, so that they start early
+# longest first, so that they start early; the array suite builds its benches one after another
 SUITES = {
-    "tb4": "BUILD={build}/tb4 bash dv/tb/run.sh d4",
-    "tb": "make -s -C dv/tb BUILD={build}/tb && BUILD={build}/tb bash dv/tb/run.sh all",
     "array": "ARRAY_SIZES=16 bash dv/array/run.sh --build {build}/array",
+    "tb": "make -s -C dv/tb BUILD={build}/tb && BUILD={build}/tb bash dv/tb/run.sh all",
     "post": "BUILD={build} bash dv/post/run.sh",
+    "tb4": "BUILD={build}/tb4 bash dv/tb/run.sh d4",
     "array4": "ARRAY_SIZES=4 bash dv/array/run.sh --build {build}/array4",
-    "jobq": "BUILD={build} bash dv/jobq/run.sh",
+    "cvt": "BUILD={build} bash dv/cvt/run.sh",
     "dma": "BUILD={build} bash dv/dma/run.sh",
     "sched_dl": "bash dv/array/run_sched_dl.sh --build {build}/sched_dl",
-    "cvt": "BUILD={build} bash dv/cvt/run.sh",
     "gj": "bash dv/gj/run.sh --build {build}/gj",
-    "fpu": "FPU_BUILD_DIR={build}/fpu bash dv/fpu/run.sh",
     "model": "make -s -C dv/model test BUILD={build}/model",
+    "fpu": "FPU_BUILD_DIR={build}/fpu bash dv/fpu/run.sh",
+    "jobq": "BUILD={build} bash dv/jobq/run.sh",
     "sinr": "make -s -C dv/model lib BUILD={build}/sinr_model && "
             "SQ_MODEL_LIB={build}/sinr_model/libsq_model.so python3 dv/scripts/sinr_accuracy.py --draws 1000",
 }
