@@ -69,12 +69,16 @@ def run(row, size, build):
         ok = result.returncode == 0
         note = "clean" if ok else "elab failed on a clean case"
     else:
+        # a run that was killed has no error line of its own and proves nothing
         found = re.search(re.escape(row["expect"]), text) is not None
-        ok = result.returncode != 0 and found
+        stopped = re.search(r"^ERROR: ", text, re.M) is not None
+        ok = result.returncode != 0 and found and stopped
         if ok:
             note = "caught: " + row["expect"]
         elif result.returncode == 0:
             note = "missed: elab passed"
+        elif not stopped:
+            note = "stopped without an error line (exit %d)" % result.returncode
         else:
             note = "failed without the expected message"
     return name, ok, note, seconds
