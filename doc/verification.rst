@@ -1377,13 +1377,19 @@ one make:
 
    make -j 4 --output-sync=target lint test elab mutants
 
-Nearly all of the run time is spent compiling testbenches and in one Yosys pass, not in
-simulation. The D = 16 elaboration takes about 700 CPU seconds of one core, 621 of them in the
-``check`` pass, so ``elab`` is split into ``elab-d16`` and ``elab-d4``, and ``make -j`` starts them beside
-``lint`` and ``test``. When ``test`` and ``mutants`` are given together, ``mutants`` waits for
-``test``, so that every mutant copy finds the compiled testbenches of the tree in the compiler
-cache. Both scripts start their longest suites or rows first. The parallelism is set by three
-make variables.
+Nearly all of the run time is spent compiling testbenches, not in simulation. With ``-j 4``
+make runs four targets at once. ``lint``, ``test``, ``elab-d16`` and ``elab-d4`` start together, a
+later target takes the slot that ``lint`` or an elaboration frees, and a target that reads what
+``test`` writes waits for ``test``. When ``test`` and ``mutants`` are given together, ``mutants``
+waits for ``test``, so that every mutant copy finds the compiled testbenches of the tree in the
+compiler cache. The run is therefore bounded by ``test`` followed by ``mutants``.
+
+Both scripts start their longest suites or rows first. The array suite at D = 16 goes first,
+because it builds its five benches one after another and takes longer than any other suite (505
+seconds in the last clean-clone run). The other suites, timed one at a time, add up to 1,346
+seconds of wall-clock time, about 450 seconds for each of the three remaining places. During the
+first minutes up to twelve compile jobs of ``test`` share the eight cores with the two elaborations
+and ``lint``. The parallelism is set by three make variables.
 
 .. list-table::
    :header-rows: 1
@@ -1401,6 +1407,138 @@ make variables.
    * - ``JOBS``
      - 3
      - compile jobs of each testbench build, and simulations at once in each top-level run
+
+Elaboration check
+~~~~~~~~~~~~~~~~~
+
+``scripts/elab.sh`` runs Yosys with ``read_slang`` on ``rtl/sq_top.f`` (``elab-d16``) or
+``rtl/sq_top_d4.f`` (``elab-d4``). ``read_slang`` flattens the design into the one module
+``sq_top``, so the loop search of the ``check`` pass follows paths across module boundaries. After
+``hierarchy -check``, ``proc`` and ``opt_clean`` the script fails on any latch cell (``$dlatch``,
+``$adlatch``, ``$dlatchsr``) and writes the statistics of the design. It then prepares the netlist
+and runs ``check -assert``, which fails on a combinational loop, on a net with more than one
+driver and on a used net without a driver. A variable that is never assigned is not an undriven
+net for Yosys, because ``read_slang`` gives it the value X. Verilator's UNDRIVEN warning in
+``make lint`` reports it instead.
+
+The ``check`` pass records one edge for every pair of connected input and output bits of a cell,
+and it copies the cell's whole port for each edge. The time spent on a cell therefore grows with
+the square of its width, and for an asynchronous memory read also with the address width.
+``read_slang`` turns the staging arrays of ``sq_array_stage`` into memories whose word is a whole
+bank (``smp_r`` of 16,384 bits, ``flt_r`` of 8,192 bits and ``gram_r`` of 4,096 bits at D = 16).
+Every read of a fixed bank becomes a read port of the whole word with a 32-bit constant address.
+Since the stage selects the bank once per row, it reads ``smp_r[1]`` and ``smp_r[0]`` where it read
+``smp_r[i_op.bank]``, and it has 113 such ports (64, 33 and 16). A profile of the pass (``perf``)
+put 85 % of the samples in the copying of port signals. Counted in copied bits, these read ports
+made 89 % of the work and the 6,144-bit multiplexers of ``sq_array_drain`` made 8 %.
+
+Before ``check`` the netlist is therefore changed in three steps. None of them changes the driver,
+the users or the combinational paths of any bit. The latch check and the statistics are taken
+before them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Step
+     - Yosys commands
+     - Result
+   * - Wide arrays
+     - ``memory_collect``, ``memory_map`` of the memories of 1,024 bits or more per word,
+       ``memory_unpack``
+     - each word becomes a register and each read port a multiplexer tree on its address
+   * - Bitwise selects
+     - ``bwmuxmap``, ``demuxmap``
+     - ``$bwmux`` and ``$demux`` cells become AND, OR, NOT and comparison cells
+   * - Cuts
+     - ``techmap`` with ``scripts/elab_cuts.v``
+     - ``$mux``, ``$and``, ``$or``, ``$xor``, ``$xnor`` and ``$not`` cells wider than 64 bits
+       are halved until no piece is wider
+
+``make elab-faults`` (``scripts/elab_faults.py``) shows that the check still fails where it must.
+It runs the script on the rows of ``dv/tests/cases/elab/faults.tsv``. A product row edits one
+line of a copy of ``rtl/`` and runs at both sizes. A case row elaborates a small design of that
+folder whose arrays and multiplexers are wide enough to go through the steps above. A row passes
+only when the script fails with the expected message, or passes where the row expects a clean
+design.
+
+.. list-table:: ``make elab-faults``
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - Row
+     - Fault
+     - Result
+   * - E01
+     - latch: ``o_irq`` of ``sq_csr`` assigned in an ``always_latch`` block
+     - caught at D = 16 and D = 4
+   * - E02
+     - loop across ``sq_top`` and ``sq_csr``: the reset input of ``u_csr`` is ANDed with
+       ``o_pready``, which ``sq_csr`` forms from that input
+     - caught at D = 16 and D = 4
+   * - E03
+     - undriven: ``i_read_starved`` of ``u_csr`` left open
+     - caught at D = 16 and D = 4
+   * - E04
+     - multiply driven: ``o_idle`` of ``u_post`` connected to ``dma_idle``, which ``u_dma``
+       drives
+     - caught at D = 16 and D = 4
+   * - E05
+     - loop through a register array of two 2,048-bit words, read at an index taken from its
+       own read word
+     - caught
+   * - E06
+     - loop through a 2,048-bit multiplexer whose select is one of its output bits
+     - caught
+   * - E07
+     - undriven input bit of a 2,048-bit multiplexer
+     - caught
+   * - E08
+     - second driver on an output bit of a 2,048-bit multiplexer
+     - caught
+   * - E09
+     - none (wide arrays read at fixed and registered indices, wide multiplexers)
+     - passes
+
+Each product row reported exactly its one problem. The case rows take a few seconds each, and a
+product row takes as long as the elaboration of its size.
+
+The elaboration was timed with ``/usr/bin/time`` on the same tree with the previous and the present
+script, while other synthesis runs and builds shared the 8-core machine (load average 19 to 25).
+The "after" columns are ``make elab-d16`` and ``make elab-d4``, run side by side. The "before"
+columns ran the previous script, at D = 16 with one more ``write_rtlil`` and ``stat`` ahead of the
+``check`` pass. That run was stopped after 70 minutes, still in the ``check`` pass.
+
+.. list-table:: Elaboration (seconds, peak memory in GB)
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Target
+     - Before, wall
+     - Before, CPU
+     - Before, memory
+     - After, wall
+     - After, CPU
+     - After, memory
+   * - ``elab-d16``
+     - more than 4,190
+     - more than 1,966
+     - 3.6
+     - 512
+     - 548
+     - 7.3
+   * - ``elab-d4``
+     - 876
+     - 379
+     - 1.3
+     - 135
+     - 143
+     - 2.7
+
+The mapped arrays add about four million wire bits at D = 16, which doubles the peak memory.
+``elab-d16`` and ``elab-d4`` together need about 10 GB while they run beside ``test``. One
+``elab-faults`` row at D = 16 (E03) was stopped by the kernel for lack of memory while three other
+D = 16 elaborations ran on the machine, and it passed when run again.
 
 Builds
 ~~~~~~
@@ -1612,7 +1750,8 @@ the "after" columns the present one, with ``make test`` starting from an empty c
      - 2,102
      - 1,711
 
-The ``lint`` and ``elab`` commands did not change. The second ``lint`` figure was taken while
+The ``lint`` and ``elab`` commands did not change between these columns, and the present
+elaboration times are given under Elaboration check. The second ``lint`` figure was taken while
 a full CI run shared the machine. M20 and M21 were timed before CPU time was recorded, so the
 CPU sums of the top-level rows and of all rows leave them out (they took 294 and 316 seconds
 wall-clock). The top-level rows now compile one or two units of the testbench and stop on their
@@ -1653,4 +1792,6 @@ or proved and M09 waived) took 1,007 seconds while two synthesis runs and unit b
 machine. After the operand-build change of ``sq_array_stage`` a run on a clean clone took
 1,928 seconds: ``test`` and ``mutants`` passed as before within about 16 minutes, and the D = 16
 elaboration, whose ``check`` pass takes about twice as long with the new stage, bounded the run. In ``test`` the array suite at D = 16
-took longest (505 seconds), because its five benches are built one after another.
+took longest (505 seconds), because its five benches are built one after another. The cause of
+the longer ``check`` pass and the change that shortens it are described under Elaboration check.
+No clean-clone run has been made since that change.

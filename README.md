@@ -58,7 +58,7 @@ machine image, and fails if one is missing.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the D = 16 and the D = 4 build; waivers in `rtl/sq_lint.vlt` and next to the code, each with its reason |
 | `make test` | every suite through `scripts/run_tests.py`: reference model self-checks, unit testbenches (operators, Gauss-Jordan engine, DMA and buffers, job queue and registers, array and scheduler, conversion, factor and output unit), the SINR measurement, and the top-level testbench at D = 16 and its D = 4 list |
-| `make elab` | Yosys with `read_slang` on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make elab` | Yosys with `read_slang` on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net. `make elab-faults` runs it on planted faults, each of which must fail it (not part of CI) |
 | `make mutants` | the 30 one-line mutants of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies), each against its unit's test, or proved equivalent with eqy where the table's `proof` column names a module; needs eqy, sby and Yices |
 | `make sinr`, `make sinr-rtl` | post-detection SINR against double-precision MMSE on the model and on the RTL, 1,000 draws per level |
 | `make synth`, `make synth-unit`, `make pnr` | the OpenROAD flow (implementation chapter). The whole top at D = 16 does not fit one synthesis run, so `make synth` runs the D = 16 split (every unit, the array as its sub-units and one quad counted four times) from the same config and SDC and writes one summary; `make synth-unit UNIT=<unit>` runs one unit; `make pnr` runs the array at 4 by 4 from the same config. None is part of CI |
