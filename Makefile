@@ -67,7 +67,7 @@ gj-sweep:
 fpu-sweep:
 	FPU_SWEEP=1 bash dv/fpu/run.sh
 
-synth synth-unit synth-units pnr:
+synth synth-unit synth-units synth-top pnr:
 	$(MAKE) -f syn/Makefile $@
 
 clean:

@@ -19,7 +19,7 @@ MEASURE = /usr/bin/time -v
 FLOW = env TMPDIR=/tmp TERM=$(FLOW_TERM) $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
        DESIGN_CONFIG=$(SYN_DIR)/config.mk SQ_RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth synth-unit synth-units pnr check-flow clean
+.PHONY: synth synth-unit synth-units unit-timing synth-glue synth-top top-timing pnr check-flow clean
 
 # The flow keeps its elaborated design when only the configuration has changed, so a copy older
 # than config.mk is removed first.
@@ -39,17 +39,27 @@ synth-unit: check-flow
 	mkdir -p $(UNIT_TIMING)
 	$(MEASURE) -o $(UNIT_TIMING)/time_synth.txt $(FLOW) SQ_TOP=$(UNIT) SQ_PARAMS= \
 	  WORK_HOME=$(BUILD)/units synth
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile unit-timing UNIT=$(UNIT)
+
+# timing and models of a unit that is already synthesized
+unit-timing: check-flow
+	mkdir -p $(UNIT_TIMING)
+	rm -f $(UNIT_TIMING)/*.rpt $(UNIT_TIMING)/model_*
 	$(MEASURE) -o $(UNIT_TIMING)/time_sta.txt $(FLOW) SQ_TOP=$(UNIT) SQ_PARAMS= \
 	  WORK_HOME=$(BUILD)/units run RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=sta_synth \
 	  SQ_STAGE=synth SQ_TIMING_DIR=$(UNIT_TIMING)
 	$(SYN_DIR)/report.sh unit $(BUILD)/units $(UNIT)
 
-# The whole top at D = 16 (about three million cells) does not fit one synthesis run, so make synth
+# The whole top at D = 16 (about four million cells) does not fit one synthesis run, so make synth
 # takes it as a split from the same config and SDC: every unit but the array, and the array as its
-# sub-units and one quad, which stands for all four in the totals.
+# sub-units and one quad, which stands for all four in the totals. The logic between the runs is
+# synthesized apart, with every run as a black box, and timed with the runs' models.
 UNITS ?= sq_array_stage sq_gj sq_array_quad sq_array_drain sq_hbuf sq_post sq_cvt sq_dma sq_fpu \
          sq_array_coef sq_jobq sq_sched sq_array_seq sq_csr
+TOP_TIMING = $(BUILD)/units/timing/sq_top
+GLUE_NETLIST = $(BUILD)/units/results/asap7/sq_top_glue_d16/base/1_2_yosys.v
 synth: synth-units
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile top-timing
 	$(SYN_DIR)/report.sh synth $(BUILD)/units $(subst sq_array_quad,sq_array_quad:4,$(UNITS))
 
 synth-units: $(addprefix synth-unit-,$(UNITS))
@@ -58,6 +68,24 @@ synth-unit-%:
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile synth-unit UNIT=$*
 
 synth-unit-sq_array_quad: synth-unit-sq_array_cell
+
+synth-glue: $(GLUE_NETLIST)
+
+$(GLUE_NETLIST): $(wildcard $(RTL_DIR)/*.sv) $(SYN_DIR)/config.mk $(SYN_DIR)/constraint.sdc | check-flow
+	$(call drop_stale,$(dir $(GLUE_NETLIST)))
+	mkdir -p $(TOP_TIMING)
+	$(MEASURE) -o $(TOP_TIMING)/time_synth.txt $(FLOW) SQ_BLACKBOXES="$(UNITS)" \
+	  WORK_HOME=$(BUILD)/units $(GLUE_NETLIST)
+
+# whole design at WC and BC in OpenSTA, which links the models to the black boxes by name
+synth-top: top-timing
+	$(SYN_DIR)/report.sh top $(BUILD)/units
+
+top-timing: synth-glue
+	rm -f $(TOP_TIMING)/*.rpt
+	$(MEASURE) -o $(TOP_TIMING)/time_sta.txt $(FLOW) SQ_BLACKBOXES="$(UNITS)" \
+	  WORK_HOME=$(BUILD)/units OPENROAD_EXE=$$(command -v sta) run RUN_SCRIPT=$(SYN_DIR)/top.tcl \
+	  RUN_LOG_NAME_STEM=sta_top SQ_MODEL_DIR=$(BUILD)/units/timing SQ_TIMING_DIR=$(TOP_TIMING)
 
 # 4 by 4 array, layout to detailed route
 pnr: check-flow

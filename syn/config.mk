@@ -16,6 +16,14 @@ SQ_RTL_DIR ?= $(abspath $(SQ_SYN_DIR)/../rtl)
 export VERILOG_FILES = $(addprefix $(SQ_RTL_DIR)/,$(notdir $(shell grep -v '^-' $(SQ_RTL_DIR)/sq_top.f)))
 export SDC_FILE = $(SQ_SYN_DIR)/constraint.sdc
 
+# Units named here are black boxes in a run of the top, which then holds only the logic between
+# them. The whole-design timing links their models to these instances.
+SQ_BLACKBOXES ?=
+ifneq ($(SQ_BLACKBOXES),)
+export SYNTH_BLACKBOXES = $(SQ_BLACKBOXES)
+export DESIGN_NICKNAME = $(SQ_TOP)_glue_d$(D)
+endif
+
 # RAM wrappers map to the platform's macros
 export VERILOG_DEFINES = -D SQ_ASAP7_MACROS
 

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# usage: syn/report.sh unit WORK_HOME UNIT | synth WORK_HOME UNIT[:COPIES]... | pnr WORK_HOME
+# usage: syn/report.sh unit WORK_HOME UNIT | top WORK_HOME | synth WORK_HOME UNIT[:COPIES]... |
+#        pnr WORK_HOME
 set -euo pipefail
 
 mode=$1
@@ -70,6 +71,32 @@ list_paths() {
   done <<< "$rows"
 }
 
+# a model of the run for the whole-design timing
+models() {
+  need "$1/model_$3.lib"
+  grep -q "cell (\"$2\")" "$1/model_$3.lib" || { echo "report: no cell $2 in $1/model_$3.lib" >&2; exit 1; }
+}
+
+# slack, start unit, end unit, startpoint and endpoint of the path table of top.tcl
+unit_paths() {
+  local rows
+  rows=$(awk -v check="$2" '$1 == check { printf "%10s  %-16s %-16s %s -> %s\n", $2, $3, $4, $5, $6 }' "$1")
+  [[ -n $rows ]] || { echo "report: no $2 paths in $1" >&2; exit 1; }
+  echo "$rows"
+}
+
+# A unit without a model fails the whole design, whatever the slack of the paths that remain.
+top_checks() {
+  local slack unit
+  for unit in $(awk '$1 == "missing" { print $2 }' "$1/design.rpt"); do
+    fail "no model of $unit in the whole-design timing"
+  done
+  for corner in WC BC; do
+    slack=$(field "$1/slack_$corner.rpt" setup_wns)
+    awk -v s="$slack" 'BEGIN { exit !(s < 0) }' && fail "whole design setup_wns $slack at $corner"
+  done
+}
+
 # A figure is taken into a variable before it is printed, so that a missing one stops the script.
 slack_row() {
   local file corner check value row
@@ -83,6 +110,20 @@ slack_row() {
       value=$(field "$file" ${check}_tns)
       row+=$(printf ' %11s' "$value")
     done
+  done
+  echo "$row"
+}
+
+internal_row() {
+  local file corner value row
+  row=$(printf '%-16s' "$1")
+  for corner in WC BC; do
+    file=$2/internal_$corner.rpt
+    need "$file"
+    value=$(field "$file" setup_wns)
+    row+=$(printf ' %10s' "$value")
+    value=$(field "$file" setup_tns)
+    row+=$(printf ' %11s' "$value")
   done
   echo "$row"
 }
@@ -116,6 +157,52 @@ report_run() {
   done
 }
 
+# whole design, with the start and end unit of its worst paths
+report_top() {
+  local timing=$1 cells um2 row wns tns corner check synth_use sta_use
+  need "$timing/design.rpt"
+  echo "glue of sq_top and sq_array, timed with a model of every run"
+  cells=$(field "$timing/design.rpt" instances)
+  um2=$(field "$timing/design.rpt" area)
+  echo "instances $cells"
+  echo "area $um2 um2"
+  awk '$1 == "model" { print "model", $2, $3; n++ }
+    $1 == "missing" { print "no model of", $2, "(its paths are not timed)"; n++ }
+    END { if (!n) exit 1 }' "$timing/design.rpt" ||
+    { echo "report: no units in $timing/design.rpt" >&2; exit 1; }
+  echo
+  echo "whole design, ports of sq_top with the port delays of the SDC"
+  slack_head
+  slack_row sq_top "$timing"
+  echo
+  echo "paths between units, without the ports of sq_top"
+  printf '%-16s %10s %11s %10s %11s\n' '' setup_wns setup_tns setup_wns setup_tns
+  printf '%-16s %22s %22s\n' '' 'WC (ps)' 'BC (ps)'
+  row=$(printf '%-16s' sq_top)
+  for corner in WC BC; do
+    need "$timing/inter_$corner.rpt"
+    wns=$(field "$timing/inter_$corner.rpt" setup_wns)
+    tns=$(field "$timing/inter_$corner.rpt" setup_tns)
+    row+=$(printf ' %10s %11s' "$wns" "$tns")
+  done
+  echo "$row"
+  for corner in WC BC; do
+    for check in setup hold; do
+      need "$timing/paths_$corner.rpt"
+      echo
+      echo "worst $check paths at $corner (slack ps, start unit, end unit, startpoint, endpoint)"
+      unit_paths "$timing/paths_$corner.rpt" $check
+    done
+    echo
+    echo "worst setup paths between units at $corner"
+    unit_paths "$timing/inter_$corner.rpt" setup
+  done
+  synth_use=$(usage "$timing/time_synth.txt")
+  sta_use=$(usage "$timing/time_sta.txt")
+  echo
+  echo "synthesis $synth_use, timing $sta_use"
+}
+
 case $mode in
   unit)
     top_name=${1:?unit name}
@@ -123,10 +210,16 @@ case $mode in
     timing=$work/timing/$top_name
     {
       report_run "$timing"
-      need "$timing/setup_paths_internal_WC.rpt"
-      echo
-      echo "worst register-to-register setup paths at WC"
-      list_paths "$timing/setup_paths_internal_WC.rpt"
+      for corner in WC BC; do
+        file=$timing/internal_$corner.rpt
+        need "$file"
+        wns=$(field "$file" setup_wns)
+        tns=$(field "$file" setup_tns)
+        echo
+        echo "worst register-to-register setup paths at $corner, wns $wns tns $tns"
+        list_paths "$file"
+        models "$timing" "$top_name" "$corner"
+      done
       synth_use=$(usage "$timing/time_synth.txt")
       sta_use=$(usage "$timing/time_sta.txt")
       echo
@@ -134,15 +227,35 @@ case $mode in
     } | tee "$timing/summary.txt"
     ;;
 
+  top)
+    timing=$work/timing/sq_top
+    report_top "$timing" | tee "$timing/summary.txt"
+    top_checks "$timing"
+    ;;
+
   synth)
     (($# > 0)) || { echo "report: no units" >&2; exit 1; }
     summary=$work/summary.txt
     {
-      echo "slack per run"
+      echo "slack per run, ports with the port delays of the SDC"
       slack_head
       for entry in "$@"; do
         slack_row "${entry%%:*}" "$work/timing/${entry%%:*}"
       done
+
+      echo
+      echo "register-to-register setup slack per run"
+      printf '%-16s %10s %11s %10s %11s\n' run setup_wns setup_tns setup_wns setup_tns
+      printf '%-16s %22s %22s\n' '' 'WC (ps)' 'BC (ps)'
+      for entry in "$@"; do
+        internal_row "${entry%%:*}" "$work/timing/${entry%%:*}"
+        for corner in WC BC; do
+          models "$work/timing/${entry%%:*}" "${entry%%:*}" $corner
+        done
+      done
+
+      echo
+      report_top "$work/timing/sq_top"
 
       echo
       echo "cells and area per unit, with peak memory and wall time of synthesis and timing"
@@ -165,6 +278,16 @@ case $mode in
         printf '%-16s %6d %9d %10.0f %9d %10d  %s, %s\n' "$unit" "$copies" "$cells" "$um2" \
           $((cells * copies)) "$all_um2" "$synth_use" "$sta_use"
       done
+      timing=$work/timing/sq_top
+      need "$timing/design.rpt"
+      cells=$(field "$timing/design.rpt" instances)
+      um2=$(field "$timing/design.rpt" area)
+      total_cells=$((total_cells + cells))
+      total_area=$(awk -v a="$total_area" -v b="$um2" 'BEGIN { printf "%.0f", a + b }')
+      synth_use=$(usage "$timing/time_synth.txt")
+      sta_use=$(usage "$timing/time_sta.txt")
+      printf '%-16s %6d %9d %10.0f %9d %10.0f  %s, %s\n' glue 1 "$cells" "$um2" "$cells" "$um2" \
+        "$synth_use" "$sta_use"
       printf '%-16s %6s %9s %10s %9d %10d\n' total '' '' '' "$total_cells" "$total_area"
 
       echo
@@ -175,12 +298,14 @@ case $mode in
       done
     } | tee "$summary"
 
+    # A run's own ports are timed in the whole design, so a run is judged on its internal paths.
     for entry in "$@"; do
       for corner in WC BC; do
-        slack=$(field "$work/timing/${entry%%:*}/slack_$corner.rpt" setup_wns)
+        slack=$(field "$work/timing/${entry%%:*}/internal_$corner.rpt" setup_wns)
         awk -v s="$slack" 'BEGIN { exit !(s < 0) }' && fail "${entry%%:*} setup_wns $slack at $corner"
       done
     done
+    top_checks "$work/timing/sq_top"
     ;;
 
   pnr)

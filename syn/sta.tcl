@@ -66,11 +66,29 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# reset fanout is unbuffered until placement, so register-to-register paths are reported apart
 if { $stage == "synth" } {
-  to_file setup_paths_internal_WC.rpt {
-    report_checks -path_delay max -scenes WC -from [all_registers] -to [all_registers] \
-      -group_path_count 10 -endpoint_path_count 1 -fields {fanout cap slew} -digits 1
+  # The whole-design timing reads one model of the run per corner. The model is written before
+  # the port paths are cut below, and with the port delays of the SDC set aside by the command.
+  foreach corner $::env(CORNERS) {
+    to_file model_$corner.log {
+      write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
+        -cell_name $::env(DESIGN_NAME) $out_dir/model_$corner.lib
+    }
+  }
+
+  # Paths from and to the ports are timed in the whole design, so the run itself is judged on the
+  # paths between its own registers and macros.
+  set_false_path -from [all_inputs -no_clocks]
+  set_false_path -to [all_outputs]
+  foreach corner $::env(CORNERS) {
+    to_file internal_$corner.rpt {
+      set scene [sta::find_scene $corner]
+      puts "corner $corner"
+      puts "setup_wns [sta::format_time [sta::worst_slack_scene $scene max] 1]"
+      puts "setup_tns [sta::format_time [sta::total_negative_slack_scene_cmd $scene max] 1]"
+      report_checks -path_delay max -scenes $corner -group_path_count 10 \
+        -endpoint_path_count 1 -fields {fanout cap slew} -digits 1
+    }
   }
 }
 
