@@ -85,6 +85,16 @@ unit_paths() {
   echo "$rows"
 }
 
+# endpoints, worst slack and the largest delay in the start unit, the glue and the end unit
+pairs() {
+  local rows
+  rows=$(awk '$1 == "pair" { printf "%-16s %-16s %9s %10s %10s %10s %10s\n", $2, $3, $4, $5, $6, $7, $8 }' "$1" |
+    sort -k4,4g)
+  [[ -n $rows ]] || { echo "report: no unit pairs in $1" >&2; exit 1; }
+  printf '%-16s %-16s %9s %10s %10s %10s %10s\n' start end endpoints slack launch glue capture
+  echo "$rows"
+}
+
 # A unit without a model fails the whole design, whatever the slack of the paths that remain.
 top_checks() {
   local slack unit
@@ -196,6 +206,9 @@ report_top() {
     echo
     echo "worst setup paths between units at $corner"
     unit_paths "$timing/inter_$corner.rpt" setup
+    echo
+    echo "pairs of units at $corner, over the worst path of every endpoint (ps)"
+    pairs "$timing/inter_$corner.rpt"
   done
   synth_use=$(usage "$timing/time_synth.txt")
   sta_use=$(usage "$timing/time_sta.txt")

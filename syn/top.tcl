@@ -137,6 +137,38 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# The worst setup path of every endpoint is split into the delay inside the start unit (clock to
+# the unit's output), the glue between the units and the setup requirement inside the end unit,
+# and the largest of each is kept for every pair of units.
+proc unit_pairs { corner } {
+  set period [get_property [get_clocks i_clk] period]
+  set pairs [dict create]
+  foreach path_end [find_timing_paths -path_delay max -scenes $corner -group_path_count 1000000 \
+                      -endpoint_path_count 1] {
+    set points [get_property $path_end points]
+    if { [llength $points] < 2 } {
+      continue
+    }
+    set key "[unit_of [get_property $path_end startpoint]] [unit_of [get_property $path_end endpoint]]"
+    set launch [get_property [lindex $points 1] arrival]
+    set glue [expr {[get_property [lindex $points end] arrival] - $launch}]
+    set capture [expr {$period - [get_property [lindex $points end] required]}]
+    set slack [get_property $path_end slack]
+    if { [dict exists $pairs $key] } {
+      lassign [dict get $pairs $key] count worst most_launch most_glue most_capture
+      dict set pairs $key [list [incr count] [expr {min($worst, $slack)}] \
+        [expr {max($most_launch, $launch)}] [expr {max($most_glue, $glue)}] \
+        [expr {max($most_capture, $capture)}]]
+    } else {
+      dict set pairs $key [list 1 $slack $launch $glue $capture]
+    }
+  }
+  dict for {key value} $pairs {
+    lassign $value count worst launch glue capture
+    puts [format "pair %s %d %.1f %.1f %.1f %.1f" $key $count $worst $launch $glue $capture]
+  }
+}
+
 # the same without the ports of the top, which leaves the paths between units
 set_false_path -from [all_inputs -no_clocks]
 set_false_path -to [all_outputs]
@@ -144,5 +176,6 @@ foreach corner $::env(CORNERS) {
   to_file inter_$corner.rpt {
     slack_figures $corner
     path_table $corner setup
+    unit_pairs $corner
   }
 }
