@@ -41,13 +41,19 @@ synth-unit: check-flow
 	  WORK_HOME=$(BUILD)/units synth
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile unit-timing UNIT=$(UNIT)
 
+# OpenSTA's write_timing_model searches the whole unit once for every input bit, which takes
+# hours for the drain (24,844 input bits) and most of an hour for the operand staging (3,303).
+# The whole-design timing reads these units as netlists instead of models.
+NETLIST_UNITS ?= sq_array_drain sq_array_stage
+export SQ_NETLIST_UNITS = $(NETLIST_UNITS)
+
 # timing and models of a unit that is already synthesized
 unit-timing: check-flow
 	mkdir -p $(UNIT_TIMING)
 	rm -f $(UNIT_TIMING)/*.rpt $(UNIT_TIMING)/model_*
 	$(MEASURE) -o $(UNIT_TIMING)/time_sta.txt $(FLOW) SQ_TOP=$(UNIT) SQ_PARAMS= \
 	  WORK_HOME=$(BUILD)/units run RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=sta_synth \
-	  SQ_STAGE=synth SQ_TIMING_DIR=$(UNIT_TIMING)
+	  SQ_STAGE=synth SQ_TIMING_DIR=$(UNIT_TIMING) SQ_MODEL=$(if $(filter $(UNIT),$(NETLIST_UNITS)),0,1)
 	$(SYN_DIR)/report.sh unit $(BUILD)/units $(UNIT)
 
 # The whole top at D = 16 (about four million cells) does not fit one synthesis run, so make synth
@@ -85,14 +91,15 @@ top-timing: synth-glue
 	rm -f $(TOP_TIMING)/*.rpt
 	$(MEASURE) -o $(TOP_TIMING)/time_sta.txt $(FLOW) SQ_BLACKBOXES="$(UNITS)" \
 	  WORK_HOME=$(BUILD)/units OPENROAD_EXE=$$(command -v sta) run RUN_SCRIPT=$(SYN_DIR)/top.tcl \
-	  RUN_LOG_NAME_STEM=sta_top SQ_MODEL_DIR=$(BUILD)/units/timing SQ_TIMING_DIR=$(TOP_TIMING)
+	  RUN_LOG_NAME_STEM=sta_top SQ_MODEL_DIR=$(BUILD)/units/timing SQ_TIMING_DIR=$(TOP_TIMING) \
+	  SQ_UNIT_RESULTS=$(BUILD)/units/results/asap7
 
 # 4 by 4 array, layout to detailed route
 pnr: check-flow
 	$(call drop_stale,$(BUILD)/d4/results)
 	$(FLOW) D=4 WORK_HOME=$(BUILD)/d4 route
 	$(FLOW) D=4 WORK_HOME=$(BUILD)/d4 run RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=sta_route \
-	  SQ_STAGE=route SQ_TIMING_DIR=$(BUILD)/d4/timing
+	  SQ_STAGE=route SQ_TIMING_DIR=$(BUILD)/d4/timing SQ_MODEL=0
 	$(SYN_DIR)/report.sh pnr $(BUILD)/d4
 
 clean:

@@ -71,8 +71,9 @@ list_paths() {
   done <<< "$rows"
 }
 
-# a model of the run for the whole-design timing
+# a model of the run for the whole-design timing, unless the run is read there as a netlist
 models() {
+  [[ " ${SQ_NETLIST_UNITS-} " == *" $2 "* ]] && return 0
   need "$1/model_$3.lib"
   grep -q "cell (\"$2\")" "$1/model_$3.lib" || { echo "report: no cell $2 in $1/model_$3.lib" >&2; exit 1; }
 }
@@ -91,7 +92,7 @@ pairs() {
   rows=$(awk '$1 == "pair" { printf "%-16s %-16s %9s %10s %10s %10s %10s\n", $2, $3, $4, $5, $6, $7, $8 }' "$1" |
     sort -k4,4g)
   [[ -n $rows ]] || { echo "report: no unit pairs in $1" >&2; exit 1; }
-  printf '%-16s %-16s %9s %10s %10s %10s %10s\n' start end endpoints slack launch glue capture
+  printf '%-16s %-16s %9s %10s %10s %10s %10s\n' start end paths slack launch glue capture
   echo "$rows"
 }
 
@@ -99,7 +100,7 @@ pairs() {
 top_checks() {
   local slack unit
   for unit in $(awk '$1 == "missing" { print $2 }' "$1/design.rpt"); do
-    fail "no model of $unit in the whole-design timing"
+    fail "no model or netlist of $unit in the whole-design timing"
   done
   for corner in WC BC; do
     slack=$(field "$1/slack_$corner.rpt" setup_wns)
@@ -176,8 +177,8 @@ report_top() {
   um2=$(field "$timing/design.rpt" area)
   echo "instances $cells"
   echo "area $um2 um2"
-  awk '$1 == "model" { print "model", $2, $3; n++ }
-    $1 == "missing" { print "no model of", $2, "(its paths are not timed)"; n++ }
+  awk '$1 == "model" || $1 == "netlist" { print $1, $2, $3; n++ }
+    $1 == "missing" { print "no model or netlist of", $2, "(its paths are not timed)"; n++ }
     END { if (!n) exit 1 }' "$timing/design.rpt" ||
     { echo "report: no units in $timing/design.rpt" >&2; exit 1; }
   echo
@@ -207,7 +208,7 @@ report_top() {
     echo "worst setup paths between units at $corner"
     unit_paths "$timing/inter_$corner.rpt" setup
     echo
-    echo "pairs of units at $corner, over the worst path of every endpoint (ps)"
+    echo "pairs of units at $corner from the worst path of every endpoint (ps)"
     pairs "$timing/inter_$corner.rpt"
   done
   synth_use=$(usage "$timing/time_synth.txt")

@@ -69,10 +69,12 @@ foreach corner $::env(CORNERS) {
 if { $stage == "synth" } {
   # The whole-design timing reads one model of the run per corner. The model is written before
   # the port paths are cut below, and with the port delays of the SDC set aside by the command.
-  foreach corner $::env(CORNERS) {
-    to_file model_$corner.log {
-      write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
-        -cell_name $::env(DESIGN_NAME) $out_dir/model_$corner.lib
+  if { $::env(SQ_MODEL) } {
+    foreach corner $::env(CORNERS) {
+      to_file model_$corner.log {
+        write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
+          -cell_name $::env(DESIGN_NAME) $out_dir/model_$corner.lib
+      }
     }
   }
 

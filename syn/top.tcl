@@ -1,12 +1,23 @@
 set out_dir $::env(SQ_TIMING_DIR)
 set model_dir $::env(SQ_MODEL_DIR)
 set units $::env(SQ_BLACKBOXES)
+set netlist_units $::env(SQ_NETLIST_UNITS)
 file mkdir $out_dir
 
-# A unit without a model at every corner is timed as an empty box. Its paths are then missing,
-# which design.rpt lists and report.sh fails on.
+proc netlist_of { unit } {
+  return $::env(SQ_UNIT_RESULTS)/${unit}_d16/base/1_2_yosys.v
+}
+
+# A unit without its model at every corner, or without its netlist, is timed as an empty box. Its
+# paths are then missing, which design.rpt lists and report.sh fails on.
 set missing {}
 foreach unit $units {
+  if { [lsearch -exact $netlist_units $unit] >= 0 } {
+    if { ![file exists [netlist_of $unit]] } {
+      lappend missing $unit
+    }
+    continue
+  }
   foreach corner $::env(CORNERS) {
     if { ![file exists $model_dir/$unit/model_$corner.lib] && [lsearch $missing $unit] < 0 } {
       lappend missing $unit
@@ -21,14 +32,14 @@ foreach corner $::env(CORNERS) {
     read_liberty -corner $corner $lib
   }
   foreach unit $units {
-    if { [lsearch $missing $unit] < 0 } {
+    if { [lsearch $missing $unit] < 0 && [lsearch -exact $netlist_units $unit] < 0 } {
       read_liberty -corner $corner $model_dir/$unit/model_$corner.lib
     }
   }
 }
 
 # Yosys writes the parameters of a black box on its instance, which OpenSTA does not read, and
-# the models were made at the same values, so the parameter lists are dropped.
+# the runs were synthesized at the same values, so the parameter lists are dropped.
 set netlist [open $::env(RESULTS_DIR)/1_2_yosys.v]
 set text [read $netlist]
 close $netlist
@@ -38,6 +49,11 @@ puts -nonewline $netlist $text
 close $netlist
 puts "top: parameters dropped on $dropped instances"
 read_verilog $out_dir/glue.v
+foreach unit $netlist_units {
+  if { [lsearch $missing $unit] < 0 } {
+    read_verilog [netlist_of $unit]
+  }
+}
 
 if { $missing == {} } {
   link_design -no_black_boxes $::env(DESIGN_NAME)
@@ -59,21 +75,35 @@ proc to_file { name body } {
   puts "top: $name written after [expr {[clock seconds] - $start}] s"
 }
 
-# unit of a path end, from the model it belongs to or from the module of the glue logic
+# unit of every instance at the top of the netlist, glue cells by the module they came from
+set unit_of_instance [dict create]
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  set ref [get_property $cell ref_name]
+  if { [lsearch -exact $units $ref] >= 0 } {
+    dict set unit_of_instance $name $ref
+  } elseif { [string match {u_array.*} $name] } {
+    dict set unit_of_instance $name sq_array
+  } else {
+    dict set unit_of_instance $name sq_top
+  }
+}
+
+proc instance_of { pin } {
+  set name [get_full_name $pin]
+  set slash [string first / $name]
+  if { $slash < 0 } {
+    return $name
+  }
+  return [string range $name 0 [expr {$slash - 1}]]
+}
+
 proc unit_of { pin } {
-  global units
+  global unit_of_instance
   if { [get_property $pin is_port] } {
     return port
   }
-  set cell [get_cells -of_objects $pin]
-  set ref [get_property $cell ref_name]
-  if { [lsearch -exact $units $ref] >= 0 } {
-    return $ref
-  }
-  if { [string match {u_array.*} [get_full_name $cell]] } {
-    return sq_array
-  }
-  return sq_top
+  return [dict get $unit_of_instance [instance_of $pin]]
 }
 
 proc slack_figures { corner } {
@@ -96,7 +126,72 @@ proc path_table { corner check } {
   }
 }
 
-# glue cells and the instances that the models stand for
+# A path that leaves one instance for another is split into the delay inside the start instance
+# (up to its last pin there), the glue, and the rest inside the end instance with its setup time.
+# The largest of each is kept for every pair of units.
+set pairs [dict create]
+proc add_pairs { path_ends } {
+  global pairs
+  set period [get_property [get_clocks i_clk] period]
+  foreach path_end $path_ends {
+    set from [instance_of [get_property $path_end startpoint]]
+    set to [instance_of [get_property $path_end endpoint]]
+    if { $from == $to } {
+      continue
+    }
+    set points [get_property $path_end points]
+    set last [expr {[llength $points] - 1}]
+    set exit 0
+    while { $exit < $last && [instance_of [get_property [lindex $points $exit+1] pin]] == $from } {
+      incr exit
+    }
+    set entry $last
+    while { $entry > $exit + 1 && [instance_of [get_property [lindex $points $entry-1] pin]] == $to } {
+      incr entry -1
+    }
+    set launch [get_property [lindex $points $exit] arrival]
+    set arrival [get_property [lindex $points end] arrival]
+    set glue [expr {[get_property [lindex $points $entry] arrival] - $launch}]
+    set capture [expr {$arrival - $launch - $glue + $period \
+                         - [get_property [lindex $points end] required]}]
+    set slack [get_property $path_end slack]
+    set key "[unit_of [get_property $path_end startpoint]] [unit_of [get_property $path_end endpoint]]"
+    if { [dict exists $pairs $key] } {
+      lassign [dict get $pairs $key] count worst most_launch most_glue most_capture
+      dict set pairs $key [list [incr count] [expr {min($worst, $slack)}] \
+        [expr {max($most_launch, $launch)}] [expr {max($most_glue, $glue)}] \
+        [expr {max($most_capture, $capture)}]]
+    } else {
+      dict set pairs $key [list 1 $slack $launch $glue $capture]
+    }
+  }
+}
+
+# The worst path of every endpoint, and for a unit read as a netlist also the worst paths into
+# and out of it, which the paths inside it would otherwise hide.
+proc unit_pairs { corner } {
+  global pairs netlist_units missing
+  set pairs [dict create]
+  add_pairs [find_timing_paths -path_delay max -scenes $corner -group_path_count 1000000 \
+               -endpoint_path_count 1]
+  foreach cell [get_cells *] {
+    set ref [get_property $cell ref_name]
+    if { [lsearch -exact $netlist_units $ref] < 0 || [lsearch -exact $missing $ref] >= 0 } {
+      continue
+    }
+    foreach direction {input output} {
+      set pins [get_pins -of_objects $cell -filter "direction == $direction"]
+      add_pairs [find_timing_paths -path_delay max -scenes $corner -through $pins \
+                   -group_path_count 100000 -endpoint_path_count 1]
+    }
+  }
+  dict for {key value} $pairs {
+    lassign $value count worst launch glue capture
+    puts [format "pair %s %d %.1f %.1f %.1f %.1f" $key $count $worst $launch $glue $capture]
+  }
+}
+
+# glue cells and the instances of the units
 to_file design.rpt {
   set glue 0
   set area 0.0
@@ -107,6 +202,8 @@ to_file design.rpt {
     set ref [get_property $cell ref_name]
     if { [lsearch -exact $missing $ref] >= 0 } {
       puts "empty [get_full_name $cell] $ref"
+    } elseif { [lsearch -exact $netlist_units $ref] >= 0 } {
+      puts "netlist [get_full_name $cell] $ref"
     } elseif { [lsearch -exact $units $ref] >= 0 } {
       puts "model [get_full_name $cell] $ref"
     } else {
@@ -137,39 +234,7 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# The worst setup path of every endpoint is split into the delay inside the start unit (clock to
-# the unit's output), the glue between the units and the setup requirement inside the end unit,
-# and the largest of each is kept for every pair of units.
-proc unit_pairs { corner } {
-  set period [get_property [get_clocks i_clk] period]
-  set pairs [dict create]
-  foreach path_end [find_timing_paths -path_delay max -scenes $corner -group_path_count 1000000 \
-                      -endpoint_path_count 1] {
-    set points [get_property $path_end points]
-    if { [llength $points] < 2 } {
-      continue
-    }
-    set key "[unit_of [get_property $path_end startpoint]] [unit_of [get_property $path_end endpoint]]"
-    set launch [get_property [lindex $points 1] arrival]
-    set glue [expr {[get_property [lindex $points end] arrival] - $launch}]
-    set capture [expr {$period - [get_property [lindex $points end] required]}]
-    set slack [get_property $path_end slack]
-    if { [dict exists $pairs $key] } {
-      lassign [dict get $pairs $key] count worst most_launch most_glue most_capture
-      dict set pairs $key [list [incr count] [expr {min($worst, $slack)}] \
-        [expr {max($most_launch, $launch)}] [expr {max($most_glue, $glue)}] \
-        [expr {max($most_capture, $capture)}]]
-    } else {
-      dict set pairs $key [list 1 $slack $launch $glue $capture]
-    }
-  }
-  dict for {key value} $pairs {
-    lassign $value count worst launch glue capture
-    puts [format "pair %s %d %.1f %.1f %.1f %.1f" $key $count $worst $launch $glue $capture]
-  }
-}
-
-# the same without the ports of the top, which leaves the paths between units
+# the same without the ports of the top, which leaves the paths inside the block
 set_false_path -from [all_inputs -no_clocks]
 set_false_path -to [all_outputs]
 foreach corner $::env(CORNERS) {
