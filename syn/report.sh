@@ -96,9 +96,13 @@ pairs() {
   echo "$rows"
 }
 
-# A unit without a model fails the whole design, whatever the slack of the paths that remain.
+# A unit without a model fails the whole design, whatever the slack of the paths that remain, and
+# so does a warning on a netlist, which can mean a port that was left unconnected at the link.
 top_checks() {
-  local slack unit
+  local slack unit log=$work/logs/asap7/sq_top_glue_d16/base/sta_top.log
+  need "$log"
+  grep -E '^Warning [0-9]+: .*\.v line' "$log" | grep -v '^Warning 198:' | head -n 5 >&2 &&
+    fail "warnings on the netlists in $log"
   for unit in $(awk '$1 == "missing" { print $2 }' "$1/design.rpt"); do
     fail "no model or netlist of $unit in the whole-design timing"
   done
