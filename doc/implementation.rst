@@ -5,10 +5,11 @@ The block is implemented with the stock OpenROAD flow (OpenROAD-flow-scripts, fo
 ``$FLOW_HOME``) on the ASAP7 platform. One configuration and one SDC file in ``syn/`` serve both
 builds: the full-size design (D = 16) is synthesized and timed, and a 4 by 4 array (D = 4) is taken
 through layout. The array size is selected by the make variable ``D``, which the configuration
-passes to ``sq_top`` as a top-level parameter. The full-size top (about three million cells) is
-too large for one synthesis run, so ``make synth`` synthesizes and times it as a split from the
-same configuration and SDC: every unit of ``sq_top`` except the array on its own, and the array at
-D = 16 as its sub-units and one quad (see Results).
+passes to ``sq_top`` as a top-level parameter. The full-size top (about four million cells) is
+too large for one synthesis run, so ``make synth`` synthesizes it as a split from the same
+configuration and SDC (every unit of ``sq_top`` except the array on its own, and the array at
+D = 16 as its sub-units and one quad). The whole design is then timed from a timing model of every
+run and a netlist of the logic between the runs (see Results).
 
 Flow
 ----
@@ -28,7 +29,13 @@ Flow
    * - ``syn/sta.tcl``
      - Static timing of the synthesized or routed database at both corners, run by the flow's
        OpenROAD with the flow's own variables. Writes its reports to ``timing/`` in the work
-       folder.
+       folder. For a synthesized unit it also writes a timing model per corner
+       (``model_WC.lib``, ``model_BC.lib``) and the slack between the unit's own registers and
+       macros.
+   * - ``syn/top.tcl``
+     - Static timing of the whole design at both corners, run by OpenSTA (``sta``) through the
+       flow's ``run`` target. Reads the netlist of the logic between the runs, links the model
+       of each run to its instances and writes its reports to ``timing/sq_top``.
    * - ``syn/report.sh``
      - Collects the figures into ``summary.txt`` in the work folder. It fails when a report, a
        section of one or a figure in it is missing, and when a check below fails.
@@ -42,23 +49,39 @@ Flow
    * - Command
      - Steps
    * - ``make synth``
-     - D = 16: ``synth-units``, then one summary of every run of the split (slack at WC and BC,
-       cells and area by unit with the quad counted four times, macros by unit, peak memory and
-       wall time of each step). Summary ``build/syn/units/summary.txt``.
+     - D = 16: ``synth-units``, the glue synthesis and the whole-design timing of ``synth-top``,
+       then one summary of every run and of the whole design (slack at WC and BC, cells and area
+       by unit with the quad counted four times, macros by unit, peak memory and wall time of each
+       step, worst paths between units). Summary ``build/syn/units/summary.txt``.
    * - ``make synth-units``
      - ``synth-unit`` for every unit of the split (``UNITS``), several at a time under ``make -j``.
    * - ``make synth-unit UNIT=<unit>``
      - One module as the top, at its own parameter defaults, which are those of the D = 16 build:
-       flow synthesis, timing of the synthesized netlist at WC and BC, and a summary with the
-       worst paths. Work folder ``build/syn/units``, reports and summary in ``timing/<unit>``.
+       flow synthesis, then ``unit-timing``. Work folder ``build/syn/units``.
        Every flow step runs under ``/usr/bin/time -v``, whose output is kept next to the reports.
+   * - ``make -f syn/Makefile unit-timing UNIT=<unit>``
+     - Timing of a synthesized unit at WC and BC, its two models, and a summary with the worst
+       paths. Reports and summary in ``build/syn/units/timing/<unit>``.
+   * - ``make synth-top``
+     - The glue synthesis, which is the flow's synthesis of ``sq_top`` with every unit of
+       ``UNITS`` as a black box (results in ``results/asap7/sq_top_glue_d16``), and the timing of
+       the whole design at WC and BC with the models of the runs and the netlists of the runs in
+       ``NETLIST_UNITS``. Reports and summary in ``build/syn/units/timing/sq_top``. Every run must
+       have been synthesized and timed before.
+   * - ``make -f syn/Makefile synth-report``
+     - The last step of ``make synth``: ``synth-top`` and the summary of every run, without a new
+       synthesis of the units.
    * - ``make pnr``
      - D = 4: flow from synthesis to detailed route, timing of the routed database with extracted
        parasitics at WC and BC, summary and layout checks. Work folder ``build/syn/d4``.
 
-``make synth`` fails when a run has negative setup slack at WC or at BC. Hold slack before
-clock-tree synthesis is reported but does not fail the target, because the flow repairs hold only
-after the clock tree is built. ``make pnr`` passes when every signal net is routed, the detailed
+``make synth`` fails when a run has negative setup slack between its own registers and macros at
+WC or at BC, when a run has no model, when the whole design has negative setup slack at WC or at
+BC, and when a report, a section of one or a figure in it is missing. The paths from and to the
+ports of a run do not decide the run, because the whole design times them against the logic that
+drives and receives them. ``make synth-top`` applies the checks of the whole design. Hold slack
+before clock-tree synthesis is reported but does not fail the target, because the flow repairs
+hold only after the clock tree is built. ``make pnr`` passes when every signal net is routed, the detailed
 router reports no DRC violation, and the worst setup and hold slacks are both non-negative at WC
 and at BC. The targets
 take ``NUM_CORES`` (default ``nproc``) and ``RTL_DIR``, and they run the flow with
@@ -116,6 +139,11 @@ One clock, ``i_clk``, is defined at 368.64 MHz (period 2,712.7 ps). Every other 
 the synchronous reset ``i_rst_n``, has input delays relative to ``i_clk``, and every output has
 output delays. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs load 2 fF.
 
+The port delays below are a budget for the ports of the block, and in the whole-design timing they
+stand only at the ports of ``sq_top``. Every unit run reads the same SDC, so its own ports carry
+them too. That slack is reported for each run but does not decide it, because in the whole design
+the ports of a unit are driven and received by the actual logic of its neighbours.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
@@ -130,11 +158,17 @@ output delays. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs load 2 fF.
      - 813.8 ps (30 % of the period)
      - 0 ps
 
-The SDC contains no timing exception. ``sta.tcl`` sets one, a false path from ``i_rst_n``, and
-only when it times a synthesized netlist. Before placement the reset net drives every control
-register of a unit with no buffer, so its transition time would set the worst slack of every
-unit without saying anything about the logic. The routed netlist is timed with the reset paths.
-The clock period is never changed.
+The SDC contains no timing exception. ``sta.tcl`` and ``top.tcl`` set one, a false path from
+``i_rst_n``, and only when they time a synthesized netlist. Before placement the reset net drives
+every control register of a unit with no buffer, so its transition time would set the worst slack
+of every unit without saying anything about the logic. The routed netlist is timed with the reset
+paths. The timing models are written with the same false path, so they have no arcs at
+``i_rst_n``.
+
+Two more cuts are made after the figures above have been taken. ``sta.tcl`` cuts the paths from
+and to the ports of a run once its models are written, which leaves the paths between the run's
+own registers and macros, on which the run is judged. ``top.tcl`` cuts the ports of ``sq_top`` to
+report the paths between units on their own. The clock period is never changed.
 
 Memory mapping
 --------------
@@ -397,9 +431,9 @@ Results
 Full size
 ^^^^^^^^^
 
-The whole top at D = 16 (about three million cells) does not fit one synthesis run, so
-``make synth`` synthesizes and times it as a split, with the configuration and SDC of the top.
-Every unit of ``sq_top`` except ``sq_array`` is one run. The array is taken as its sub-units
+The whole top at D = 16 (about four million cells) does not fit one synthesis run, so
+``make synth`` synthesizes it as a split, with the configuration and SDC of the top. Every unit of
+``sq_top`` except ``sq_array`` is one run. The array is taken as its sub-units
 (``sq_array_stage``, ``sq_array_drain``, ``sq_array_coef``, ``sq_array_seq``) and one quad
 (``sq_array_quad``: 64 cells with their operand registers and pre-adds), which is counted four
 times in the totals. The quad reads the multiply-accumulate cell as the netlist of the
@@ -409,16 +443,39 @@ times in the totals. The quad reads the multiply-accumulate cell as the netlist 
 the 256 cells are mapped one by one. A quad read that way had mapped 36 of its 64 cells after
 about 90 minutes on the shared machine, which puts the array at over ten hours. Read as the cell
 netlist, the synthesis of one quad peaks at 4.1 GB, so the whole array would need about four
-times that, above the memory that one run may take on the shared machine. The logic of the module
-``sq_array`` itself (the tap lines of the read, landing and operand words, the read-port
-multiplexers and the pass completion) is in no run.
+times that, above the memory that one run may take on the shared machine.
 
-A unit's ports carry the port delays of the top, so a path from or to a port is budgeted as if
-the unit sat at the chip boundary, and no path between two runs is timed whole. The netlists have
-no wire parasitics and are timed with ideal clocks. ABC buffers high-fanout nets while it maps
-them, and the flow's own buffering and sizing follow only at floorplan. Cells are the instances of
-the OpenROAD database, and area is its design area, including macros. Peak memory and wall time
-are those of ``/usr/bin/time -v`` on the shared machine, whose load varied between runs.
+The whole design is timed in one OpenSTA run (``top.tcl``, ``make synth-top``). Its netlist is the
+glue run, which is the flow's synthesis of ``sq_top`` with every unit of the split as a black box
+(``SYNTH_BLACKBOXES``). It contains the logic of ``sq_top`` and of ``sq_array`` itself: the tap
+lines of the read, landing and operand words, the read-port multiplexers, the pass completion and
+the line counter. Each black box is linked either to a timing model of its run or to the run's
+netlist. A model is written for each corner by ``write_timing_model`` from the synthesized netlist
+of the run, with the port delays and the output load of the SDC set aside. It holds a setup and a
+hold check from every input to the clock, a clock-to-output delay of every output as a table over
+its load, and the delay of every path from an input to an output. The paths between two registers
+of a run are not in its model and are judged in the run itself.
+
+``write_timing_model`` searches the whole unit once for every input bit. The sample and channel
+buffer (1,619 input bits, 155,141 cells) took four minutes per corner, so the drain
+(24,844 input bits) would take hours and the operand staging (3,303) most of an hour. These two
+are listed in ``NETLIST_UNITS`` and enter the whole-design timing as their netlists, which times
+their internal paths a second time.
+
+The front end keeps the module name of a black box and writes its parameter values on the
+instance, and a black box takes its ports from the first instance that is elaborated. Every run is
+synthesized at its parameter defaults, which are the values that ``sq_top`` and ``sq_array``
+pass, so the names, the ports and the models match, and the model of one quad serves all four.
+OpenSTA reads no parameter values on an instance, so ``top.tcl`` removes them from a copy of the
+glue netlist before it reads it.
+
+In the whole-design timing the port delays of the SDC stand only at the ports of ``sq_top``. The
+unit runs still read the same SDC, so their slack with port delays is listed below, but a run is
+judged on the paths between its own registers and macros. The netlists have no wire parasitics and
+are timed with ideal clocks. ABC buffers high-fanout nets while it maps them, and the flow's own
+buffering and sizing follow only at floorplan. Cells are the instances of the OpenROAD database,
+and area is its design area, including macros. Peak memory and wall time are those of
+``/usr/bin/time -v`` on the shared machine, whose load varied between runs.
 
 .. list-table:: Slack per run in ps, WNS / TNS (``make synth``)
    :header-rows: 1
@@ -677,8 +734,9 @@ on the routed database and ``report.sh pnr``) have never run.
 Known limitations
 -----------------
 
-* The whole top at D = 16 does not fit one synthesis run, so no path between two runs of the split
-  is timed, and the logic of the module ``sq_array`` itself is in no run.
+* The whole top at D = 16 does not fit one synthesis run, so it is timed from the runs of the
+  split. A timing model has one setup and one hold value for each input and clock edge, the worst
+  over every register that the input reaches, with no dependence on the input transition.
 * With ``--no-implicit-memories`` the memory limit of the flow no longer catches a large register
   array outside the wrappers. Such an array shows up as flops in the unit's area instead.
 * Even at D = 4 the block is far beyond the 40,000 cells at which layout must go unit by unit, so

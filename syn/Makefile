@@ -19,7 +19,7 @@ MEASURE = /usr/bin/time -v
 FLOW = env TMPDIR=/tmp TERM=$(FLOW_TERM) $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
        DESIGN_CONFIG=$(SYN_DIR)/config.mk SQ_RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth synth-unit synth-units unit-timing synth-glue synth-top top-timing pnr check-flow clean
+.PHONY: synth synth-report synth-unit synth-units unit-timing synth-glue synth-top top-timing pnr check-flow clean
 
 # The flow keeps its elaborated design when only the configuration has changed, so a copy older
 # than config.mk is removed first.
@@ -65,7 +65,10 @@ UNITS ?= sq_array_stage sq_gj sq_array_quad sq_array_drain sq_hbuf sq_post sq_cv
 TOP_TIMING = $(BUILD)/units/timing/sq_top
 GLUE_NETLIST = $(BUILD)/units/results/asap7/sq_top_glue_d16/base/1_2_yosys.v
 synth: synth-units
-	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile top-timing
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile synth-report
+
+# whole-design timing and the summary, from the runs that are there
+synth-report: top-timing
 	$(SYN_DIR)/report.sh synth $(BUILD)/units $(subst sq_array_quad,sq_array_quad:4,$(UNITS))
 
 synth-units: $(addprefix synth-unit-,$(UNITS))
