@@ -477,7 +477,12 @@ buffering and sizing follow only at floorplan. Cells are the instances of the Op
 and area is its design area, including macros. Peak memory and wall time are those of
 ``/usr/bin/time -v`` on the shared machine, whose load varied between runs.
 
-.. list-table:: Slack per run in ps, WNS / TNS (``make synth``)
+The first table gives the slack of each run with the port delays of the SDC, the second the slack
+between the run's own registers and macros, which decides the run. The rows of ``sq_array_stage``,
+``sq_array_quad`` and ``sq_array_drain`` in the first and third table come from an earlier
+``make synth``, because their runs on the current RTL had not finished.
+
+.. list-table:: Slack per run with port delays in ps, WNS / TNS (``make synth``)
    :header-rows: 1
    :widths: 24 19 19 19 19
 
@@ -487,13 +492,13 @@ and area is its design area, including macros. Peak memory and wall time are tho
      - Hold at WC
      - Hold at BC
    * - ``sq_csr``
-     - +1,414.8 / 0.0
-     - +1,670.6 / 0.0
-     - +49.7 / 0.0
+     - +1,390.9 / 0.0
+     - +1,658.4 / 0.0
+     - +51.7 / 0.0
      - +45.2 / 0.0
    * - ``sq_jobq``
-     - +1,091.9 / 0.0
-     - +1,514.8 / 0.0
+     - +932.0 / 0.0
+     - +1,431.5 / 0.0
      - +33.1 / 0.0
      - +36.4 / 0.0
    * - ``sq_dma``
@@ -532,8 +537,8 @@ and area is its design area, including macros. Peak memory and wall time are tho
      - +65.9 / 0.0
      - +50.9 / 0.0
    * - ``sq_array_seq``
-     - +684.2 / 0.0
-     - +1,320.9 / 0.0
+     - +676.5 / 0.0
+     - +1,315.7 / 0.0
      - +80.4 / 0.0
      - +45.2 / 0.0
    * - ``sq_cvt``
@@ -542,8 +547,8 @@ and area is its design area, including macros. Peak memory and wall time are tho
      - +5.1 / 0.0
      - -2.8 / -53.2
    * - ``sq_gj``
-     - +810.9 / 0.0
-     - +951.8 / 0.0
+     - +832.5 / 0.0
+     - +966.6 / 0.0
      - +28.1 / 0.0
      - +19.7 / 0.0
    * - ``sq_fpu``
@@ -552,10 +557,60 @@ and area is its design area, including macros. Peak memory and wall time are tho
      - +49.9 / 0.0
      - +36.7 / 0.0
    * - ``sq_post``
-     - +461.1 / 0.0
-     - +789.0 / 0.0
+     - +378.8 / 0.0
+     - +779.8 / 0.0
      - +25.9 / 0.0
-     - -1.7 / -16.3
+     - -1.7 / -16.4
+
+.. list-table:: Setup slack between registers per run in ps, WNS / TNS (``make synth``)
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Run
+     - At WC
+     - At BC
+   * - ``sq_csr``
+     - +2,105.7 / 0.0
+     - +2,421.8 / 0.0
+   * - ``sq_jobq``
+     - +1,624.9 / 0.0
+     - +2,198.6 / 0.0
+   * - ``sq_dma``
+     - +1,404.1 / 0.0
+     - +2,079.9 / 0.0
+   * - ``sq_hbuf``
+     - +1,847.1 / 0.0
+     - +2,274.2 / 0.0
+   * - ``sq_sched``
+     - +1,428.6 / 0.0
+     - +2,097.0 / 0.0
+   * - ``sq_array_stage``
+     - not run
+     - not run
+   * - ``sq_array_quad``
+     - not run
+     - not run
+   * - ``sq_array_drain``
+     - not run
+     - not run
+   * - ``sq_array_coef``
+     - +2,159.0 / 0.0
+     - +2,447.5 / 0.0
+   * - ``sq_array_seq``
+     - +1,450.1 / 0.0
+     - +2,104.5 / 0.0
+   * - ``sq_cvt``
+     - +1,372.7 / 0.0
+     - +1,950.7 / 0.0
+   * - ``sq_gj``
+     - +1,157.9 / 0.0
+     - +1,964.9 / 0.0
+   * - ``sq_fpu``
+     - +1,444.4 / 0.0
+     - +2,101.2 / 0.0
+   * - ``sq_post``
+     - +1,119.8 / 0.0
+     - +1,962.2 / 0.0
 
 .. list-table:: Cells and area by unit (``make synth``)
    :header-rows: 1
@@ -569,34 +624,34 @@ and area is its design area, including macros. Peak memory and wall time are tho
      - Wall time, synthesis / timing (h:mm:ss)
    * - ``sq_csr``
      - 1
-     - 5,248
-     - 735
+     - 5,139
+     - 728
      - 0.3 / 0.3
-     - 0:01:15 / 0:00:17
+     - 0:03:13 / 0:00:24
    * - ``sq_jobq``
      - 1
-     - 14,437
-     - 2,164
+     - 15,782
+     - 2,344
      - 0.3 / 0.4
-     - 0:02:43 / 0:00:33
+     - 0:04:48 / 0:00:46
    * - ``sq_dma``
      - 1
      - 61,704
      - 8,769
      - 0.4 / 0.6
-     - 0:09:08 / 0:00:39
+     - 0:14:48 / 0:03:57
    * - ``sq_hbuf``
      - 1
      - 155,141
      - 111,169
      - 0.7 / 1.0
-     - 0:17:22 / 0:01:07
+     - 0:18:42 / 0:10:12
    * - ``sq_sched``
      - 1
      - 5,652
      - 753
      - 0.3 / 0.3
-     - 0:01:52 / 0:00:17
+     - 0:02:46 / 0:00:35
    * - ``sq_array_stage``
      - 1
      - 440,776
@@ -619,41 +674,49 @@ and area is its design area, including macros. Peak memory and wall time are tho
      - 1
      - 45,453
      - 6,038
-     - 0.4 / 0.5
-     - 0:07:07 / 0:00:22
+     - 0.4 / 0.6
+     - 0:13:10 / 0:03:31
    * - ``sq_array_seq``
      - 1
-     - 4,590
-     - 592
+     - 4,482
+     - 576
      - 0.3 / 0.3
-     - 0:01:30 / 0:00:19
+     - 0:03:49 / 0:00:25
    * - ``sq_cvt``
      - 1
      - 65,507
      - 14,816
      - 0.4 / 0.6
-     - 0:09:30 / 0:01:07
+     - 0:15:08 / 0:02:47
    * - ``sq_gj``
      - 1
-     - 254,984
-     - 40,391
-     - 1.1 / 1.4
-     - 0:39:32 / 0:03:25
+     - 255,485
+     - 40,430
+     - 1.1 / 1.3
+     - 1:28:55 / 0:02:51
    * - ``sq_fpu``
      - 1
      - 52,516
      - 7,076
      - 0.4 / 0.5
-     - 0:17:45 / 0:00:39
+     - 0:27:37 / 0:01:01
    * - ``sq_post``
      - 1
-     - 180,453
-     - 25,398
+     - 180,945
+     - 25,308
      - 1.8 / 1.1
-     - 0:49:32 / 0:02:31
+     - 1:04:02 / 0:11:24
+   * - glue (``sq_top``, ``sq_array``)
+     - 1
+     - 7,025
+     - 1,518
+     - 0.2 / 0.5
+     - 0:00:26 / 0:00:34
 
-The split comes to 3,864,840 cells and 580,912 um2, of which the four quads take 2,167,092 cells
-and 263,164 um2. The quad's figures leave out the ``sq_array_cell`` run that it reads (8,401
+The split and the glue come to 3,873,986 cells and 582,536 um2, of which the four quads take
+2,167,092 cells and 263,164 um2. The timing of a run now includes its two models, which took most
+of the timing time of the larger runs (``sq_post`` 4,291 input bits, ``sq_hbuf`` 1,619). The glue
+row gives the synthesis of the glue and the whole-design timing. The quad's figures leave out the ``sq_array_cell`` run that it reads (8,401
 cells, 1,015 um2, 0.3 GB, 4 minutes 46 seconds). The timing of ``sq_array_drain`` (411,287 cells)
 took 23 minutes, against 1 minute
 37 seconds for the quad at 541,773 cells. OpenSTA keeps the input delay in the tag of a path that
@@ -662,8 +725,9 @@ ports (the shadow accumulators of all 256 cells) in front of wide multiplexers a
 against 518 for the quad, and a stack sample of the run showed every thread creating tags for
 input arrivals. With the paths from ``i_shadow`` cut (a diagnostic run, which gives no figure),
 the timing at WC finished in 61 seconds, so the port count is the cause. A single path-delay
-exception on those ports in place of their input delays was tried and was not faster. Timing the
-drain together with the quads that drive it would avoid the problem, but has not been run.
+exception on those ports in place of their input delays was tried and was not faster. The
+whole-design timing reads the drain as a netlist driven by the quads, which avoids the problem,
+but it has not yet run with the drain.
 
 .. list-table:: Macros by unit (``make synth``)
    :header-rows: 1
@@ -685,12 +749,13 @@ drain together with the quads that drive it would avoid the problem, but has not
 
 The 141 macros take 108,350 um2. No array run contains a macro.
 
-One run fails setup. In ``sq_array_drain`` at WC (-39.5 ps, TNS -96.2 ps) the path runs from the
+One run fails setup with the port delays. In ``sq_array_drain`` at WC (-39.5 ps, TNS -96.2 ps) the path runs from the
 port ``i_shadow`` through the row selection of a quadrant's shadow values and the 48-bit addition
 of two quadrants (``cadd``, mapped as a ripple of ``MAJx2`` cells) into ``pair01_r``. The port
 carries the input delay of the top (813.8 ps), whereas in the assembled design it is driven
-straight from the shadow registers of the cells, but that path has not been timed. The tightest
-register-to-register path of the run keeps 590.8 ps, from the beat counter (``beat_r``) through the
+straight from the shadow registers of the cells. The run is judged on its register-to-register
+paths, and the path from the shadow registers belongs to the whole design, where it has not been
+timed yet. The tightest register-to-register path of the run keeps 590.8 ps, from the beat counter (``beat_r``) through the
 same selection and addition. A second attempt wrote the first quadrant sum as a Kogge-Stone
 network in the RTL, with the same values and cycles. It timed worse (-86.2 ps, TNS -277.2 ps at
 WC, 409,513 cells), so the plain addition was kept and the miss stands at -39.5 ps.
@@ -699,10 +764,11 @@ Every other run meets setup at both corners. The tightest of them is ``sq_cvt`` 
 (+100.9 ps), from the row field of the port ``i_gram`` to the write address of the Gram-store
 banks. The address is decoded from the port and one ``AO21x1`` drives it into 24 macro pins
 (120 fF, 785 ps), because nothing sizes or buffers a net before floorplan. Outside the array the
-tightest path is in the lanes of ``sq_gj`` (1,151.8 ps, multiplier partial products).
+tightest register-to-register path is in the lanes of ``sq_gj`` (+1,157.9 ps at WC, multiplier
+partial products).
 
 Hold before clock-tree synthesis fails at BC in ``sq_cvt`` (-2.8 ps, TNS -53.2 ps) and
-``sq_post`` (-1.7 ps, TNS -16.3 ps). Every failing endpoint is an address pin of a register-file
+``sq_post`` (-1.7 ps, TNS -16.4 ps). Every failing endpoint is an address pin of a register-file
 macro driven straight from a flop, with no logic between: the tag bits of ``i_fpu_rsp`` into the
 write address of the loaded-diagonal store of ``sq_cvt`` (the response register of ``sq_fpu`` in
 the assembled design, modelled here by the 40 ps minimum input delay), the output register of
@@ -712,6 +778,142 @@ reaches its output after about 48 ps at BC, and both clock pins are ideal. The p
 whether they hold depends on the clock tree, and the flow repairs hold after clock-tree synthesis
 by adding delay cells, which the RTL cannot express. The RTL is therefore not changed. Every other
 hold slack is positive.
+
+The whole design was timed by ``make -f syn/Makefile synth-report`` with the models of eleven
+runs. The runs of ``sq_array_stage`` and ``sq_array_quad`` on the current RTL had not finished and
+the drain was not run, so these three units were empty boxes. Every path into, out of or through
+them is missing, and the target fails on that alone. The figures below cover the paths between
+the other units, the glue and the ports of ``sq_top``.
+
+.. list-table:: Whole design in ps, WNS / TNS (``make synth-top``, three units missing)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Paths
+     - Setup at WC
+     - Setup at BC
+     - Hold at WC
+     - Hold at BC
+   * - All, with the port delays at the ports of ``sq_top``
+     - +899.7 / 0.0
+     - +1,382.5 / 0.0
+     - +57.2 / 0.0
+     - +48.3 / 0.0
+   * - Inside the block, ports of ``sq_top`` cut
+     - +1,073.9 / 0.0
+     - +1,408.6 / 0.0
+     - +62.4 / 0.0
+     - +48.9 / 0.0
+
+No timed path fails. With the port delays the worst setup path at WC runs from the input port
+``i_m1_awready`` into ``sq_dma`` (+899.7 ps). Inside the block it runs from the job word of
+``sq_jobq`` (``o_job``) straight into the job input of ``sq_post`` (+1,073.9 ps). The launch is a
+register of the job queue (125.5 ps), and the model of ``sq_post`` asks for 1,513.3 ps of setup at
+``i_job``, which is the depth of the post unit's logic from that port to its first register. At
+BC the worst path inside the block runs from the same job bit through ``sq_fpu``, whose request
+ready depends on the job, into ``i_fpu_req_ready`` of ``sq_post`` (+1,408.6 ps).
+
+The table lists the pairs of units with the least setup slack at WC. Each is taken over the worst
+path of every endpoint. Launch is the delay inside the start unit up to its output (the clock to
+output of its model), between is the delay from there to the input of the end unit (glue and any
+unit that the path passes through), and capture is the setup that the end unit asks for at its
+input. Each column is the largest over the pair's paths, so the three need not belong to one
+path.
+
+.. list-table:: Worst pairs of units in ps (``make synth-top``)
+   :header-rows: 1
+   :widths: 18 18 12 12 13 13 14
+
+   * - Start
+     - End
+     - Slack at WC
+     - Slack at BC
+     - Launch at WC
+     - Between at WC
+     - Capture at WC
+   * - ``sq_jobq``
+     - ``sq_post``
+     - +1,073.9
+     - +1,408.6
+     - 150.3
+     - 969.5
+     - 1,520.1
+   * - ``sq_gj``
+     - ``sq_cvt``
+     - +1,115.6
+     - +1,757.0
+     - 407.2
+     - 0.0
+     - 1,204.5
+   * - ``sq_gj``
+     - ``sq_post``
+     - +1,122.2
+     - +1,749.9
+     - 403.7
+     - 0.0
+     - 1,212.4
+   * - ``sq_jobq``
+     - ``sq_cvt``
+     - +1,362.2
+     - +1,554.9
+     - 125.5
+     - 886.4
+     - 1,212.6
+   * - ``sq_jobq``
+     - ``sq_array_seq``
+     - +1,389.9
+     - +2,026.7
+     - 116.3
+     - 0.0
+     - 1,222.3
+   * - ``sq_array_seq``
+     - ``sq_sched``
+     - +1,394.2
+     - +1,590.7
+     - 940.2
+     - 68.5
+     - 568.4
+   * - ``sq_jobq``
+     - ``sq_fpu``
+     - +1,507.4
+     - +1,755.1
+     - 125.5
+     - 650.1
+     - 429.6
+   * - ``sq_jobq``
+     - ``sq_dma``
+     - +1,511.6
+     - +2,090.1
+     - 125.5
+     - 0.0
+     - 1,108.7
+   * - ``sq_jobq``
+     - ``sq_sched``
+     - +1,512.2
+     - +1,887.1
+     - 143.5
+     - 583.0
+     - 1,071.6
+   * - ``sq_sched``
+     - ``sq_dma``
+     - +1,518.0
+     - +2,087.7
+     - 107.5
+     - 0.0
+     - 1,089.2
+
+A flip-flop that drives a port through at most a buffer launches at about 90 to 155 ps at WC,
+depending on the load, and a flip-flop input asks for about 20 to 50 ps of setup. By that measure
+the outputs of ``sq_csr``, ``sq_sched``, ``sq_fpu`` and the tap lines of ``sq_array`` are
+registered, and so are those of ``sq_jobq`` except toward ``sq_csr`` (212 ps). The other units
+drive some outputs through logic: ``sq_gj`` (229 to 504 ps), ``sq_cvt`` (460 to 704 ps, registered
+only toward ``sq_array_coef``), ``sq_dma`` (up to 737 ps toward ``sq_post``), ``sq_post`` toward
+``sq_dma`` (550 ps), ``sq_hbuf`` (161 ps) and ``sq_array_seq`` toward ``sq_sched`` (940 ps). Few
+inputs are registered, since most models ask for several hundred picoseconds of setup, up to
+1,520 ps at ``i_job`` of ``sq_post``. The pairs that are registered at both ends are
+``sq_array_seq`` into the tap lines of ``sq_array`` (126 ps and 19 ps), ``sq_post`` into
+``sq_csr`` (99 ps and 47 ps) and the tap lines among themselves. The full list of pairs at both corners is in
+the summary of ``make synth-top``.
 
 The synthesis of the previous ``sq_array_stage`` RTL never finished. Its runs were stopped
 unfinished, one after 1 h 45 min still in Yosys's coarse passes. The operand build selected a whole bank of a staging array at every use before it indexed a row and a lane,

@@ -92,7 +92,7 @@ pairs() {
   rows=$(awk '$1 == "pair" { printf "%-16s %-16s %9s %10s %10s %10s %10s\n", $2, $3, $4, $5, $6, $7, $8 }' "$1" |
     sort -k4,4g)
   [[ -n $rows ]] || { echo "report: no unit pairs in $1" >&2; exit 1; }
-  printf '%-16s %-16s %9s %10s %10s %10s %10s\n' start end paths slack launch glue capture
+  printf '%-16s %-16s %9s %10s %10s %10s %10s\n' start end paths slack launch between capture
   echo "$rows"
 }
 

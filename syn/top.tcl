@@ -127,7 +127,8 @@ proc path_table { corner check } {
 }
 
 # A path that leaves one instance for another is split into the delay inside the start instance
-# (up to its last pin there), the glue, and the rest inside the end instance with its setup time.
+# (up to its last pin there), the delay between the two (glue and any unit passed through), and
+# the rest inside the end instance with its setup time.
 # The largest of each is kept for every pair of units.
 set pairs [dict create]
 proc add_pairs { path_ends } {
