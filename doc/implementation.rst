@@ -457,7 +457,7 @@ its load, and the delay of every path from an input to an output. The paths betw
 of a run are not in its model and are judged in the run itself.
 
 ``write_timing_model`` searches the whole unit once for every input bit. The sample and channel
-buffer (1,619 input bits, 155,141 cells) took four minutes per corner, so the drain
+buffer (1,619 input bits, 155,141 cells) took four minutes per corner, so at the same rate the drain
 (24,844 input bits) would take hours and the operand staging (3,303) most of an hour. These two
 are listed in ``NETLIST_UNITS`` and enter the whole-design timing as their netlists, which times
 their internal paths a second time.
@@ -478,9 +478,9 @@ and area is its design area, including macros. Peak memory and wall time are tho
 ``/usr/bin/time -v`` on the shared machine, whose load varied between runs.
 
 The first table gives the slack of each run with the port delays of the SDC, the second the slack
-between the run's own registers and macros, which decides the run. The rows of ``sq_array_stage``,
-``sq_array_quad`` and ``sq_array_drain`` in the first and third table come from an earlier
-``make synth``, because their runs on the current RTL had not finished.
+between the run's own registers and macros, which decides the run. The rows of ``sq_array_stage`` and
+``sq_array_drain`` in the first and third table come from an earlier ``make synth``, because the
+run of the stage on the current RTL had not finished and the drain was not run again.
 
 .. list-table:: Slack per run with port delays in ps, WNS / TNS (``make synth``)
    :header-rows: 1
@@ -588,8 +588,8 @@ between the run's own registers and macros, which decides the run. The rows of `
      - not run
      - not run
    * - ``sq_array_quad``
-     - not run
-     - not run
+     - +1,023.4 / 0.0
+     - +1,916.7 / 0.0
    * - ``sq_array_drain``
      - not run
      - not run
@@ -662,8 +662,8 @@ between the run's own registers and macros, which decides the run. The rows of `
      - 4
      - 541,773
      - 65,791
-     - 4.1 / 2.6
-     - 0:07:39 / 0:01:36
+     - 4.1 / 2.5
+     - 0:10:21 / 0:04:45
    * - ``sq_array_drain``
      - 1
      - 411,287
@@ -779,13 +779,14 @@ whether they hold depends on the clock tree, and the flow repairs hold after clo
 by adding delay cells, which the RTL cannot express. The RTL is therefore not changed. Every other
 hold slack is positive.
 
-The whole design was timed by ``make -f syn/Makefile synth-report`` with the models of eleven
-runs. The runs of ``sq_array_stage`` and ``sq_array_quad`` on the current RTL had not finished and
-the drain was not run, so these three units were empty boxes. Every path into, out of or through
-them is missing, and the target fails on that alone. The figures below cover the paths between
-the other units, the glue and the ports of ``sq_top``.
+The whole design was timed by ``make -f syn/Makefile synth-report`` with the models of twelve
+runs. The run of ``sq_array_stage`` on the current RTL had not finished and the drain was not
+run, so these two units were empty boxes. Every path into, out of or through them is missing, and
+the target fails on that alone. The quads are linked to their model, but their operands come from
+the stage and their shadow values go to the drain, so none of their paths is timed yet. The
+figures below cover the paths between the other units, the glue and the ports of ``sq_top``.
 
-.. list-table:: Whole design in ps, WNS / TNS (``make synth-top``, three units missing)
+.. list-table:: Whole design in ps, WNS / TNS (``make synth-top``, two units missing)
    :header-rows: 1
    :widths: 28 18 18 18 18
 
