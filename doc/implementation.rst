@@ -814,6 +814,12 @@ register of the job queue (125.5 ps), and the model of ``sq_post`` asks for 1,51
 BC the worst path inside the block runs from the same job bit through ``sq_fpu``, whose request
 ready depends on the job, into ``i_fpu_req_ready`` of ``sq_post`` (+1,408.6 ps).
 
+The models were checked against netlists once. With ``sq_post`` and ``sq_csr`` also read as
+netlists (``make -f syn/Makefile top-timing NETLIST_UNITS="sq_array_drain sq_array_stage sq_csr
+sq_post"``), the worst path from ``sq_jobq`` into ``sq_post`` keeps 1,066.6 ps at WC, to a
+register of the output packer, against 1,073.9 ps with the model, and the setup asked for inside
+``sq_post`` is 1,520.5 ps against 1,520.1 ps.
+
 The table lists the pairs of units with the least setup slack at WC. Each is taken over the worst
 path of every endpoint. Launch is the delay inside the start unit up to its output (the clock to
 output of its model), between is the delay from there to the input of the end unit (glue and any

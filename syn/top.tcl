@@ -150,12 +150,13 @@ proc add_pairs { path_ends } {
     while { $entry > $exit + 1 && [instance_of [get_property [lindex $points $entry-1] pin]] == $to } {
       incr entry -1
     }
-    set launch [get_property [lindex $points $exit] arrival]
-    set arrival [get_property [lindex $points end] arrival]
-    set glue [expr {[get_property [lindex $points $entry] arrival] - $launch}]
-    set capture [expr {$arrival - $launch - $glue + $period \
-                         - [get_property [lindex $points end] required]}]
+    # The required time of a point is not kept by a search through -through, so the capture
+    # delay is taken from the slack of the path end. Clocks are ideal.
     set slack [get_property $path_end slack]
+    set launch [get_property [lindex $points $exit] arrival]
+    set enter [get_property [lindex $points $entry] arrival]
+    set glue [expr {$enter - $launch}]
+    set capture [expr {$period - $slack - $enter}]
     set key "[unit_of [get_property $path_end startpoint]] [unit_of [get_property $path_end endpoint]]"
     if { [dict exists $pairs $key] } {
       lassign [dict get $pairs $key] count worst most_launch most_glue most_capture
