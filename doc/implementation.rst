@@ -5,10 +5,11 @@ The block is implemented with the stock OpenROAD flow (OpenROAD-flow-scripts, fo
 ``$FLOW_HOME``) on the ASAP7 platform. One configuration and one SDC file in ``syn/`` serve both
 builds: the full-size design (D = 16) is synthesized and timed, and a 4 by 4 array (D = 4) is taken
 through layout. The array size is selected by the make variable ``D``, which the configuration
-passes to ``sq_top`` as a top-level parameter. The full-size top (about three million cells) is
-too large for one synthesis run, so ``make synth`` synthesizes and times it as a split from the
-same configuration and SDC: every unit of ``sq_top`` except the array on its own, and the array at
-D = 16 as its sub-units and one quad (see Results).
+passes to ``sq_top`` as a top-level parameter. The full-size top (about four million cells) is
+too large for one synthesis run, so ``make synth`` synthesizes it as a split from the same
+configuration and SDC (every unit of ``sq_top`` except the array on its own, and the array at
+D = 16 as its sub-units and one quad). The whole design is then timed from a timing model of every
+run and a netlist of the logic between the runs (see Results).
 
 Flow
 ----
@@ -28,7 +29,13 @@ Flow
    * - ``syn/sta.tcl``
      - Static timing of the synthesized or routed database at both corners, run by the flow's
        OpenROAD with the flow's own variables. Writes its reports to ``timing/`` in the work
-       folder.
+       folder. For a synthesized unit it also writes a timing model per corner
+       (``model_WC.lib``, ``model_BC.lib``) and the slack between the unit's own registers and
+       macros.
+   * - ``syn/top.tcl``
+     - Static timing of the whole design at both corners, run by OpenSTA (``sta``) through the
+       flow's ``run`` target. Reads the netlist of the logic between the runs, links the model
+       of each run to its instances and writes its reports to ``timing/sq_top``.
    * - ``syn/report.sh``
      - Collects the figures into ``summary.txt`` in the work folder. It fails when a report, a
        section of one or a figure in it is missing, and when a check below fails.
@@ -42,23 +49,39 @@ Flow
    * - Command
      - Steps
    * - ``make synth``
-     - D = 16: ``synth-units``, then one summary of every run of the split (slack at WC and BC,
-       cells and area by unit with the quad counted four times, macros by unit, peak memory and
-       wall time of each step). Summary ``build/syn/units/summary.txt``.
+     - D = 16: ``synth-units``, the glue synthesis and the whole-design timing of ``synth-top``,
+       then one summary of every run and of the whole design (slack at WC and BC, cells and area
+       by unit with the quad counted four times, macros by unit, peak memory and wall time of each
+       step, worst paths between units). Summary ``build/syn/units/summary.txt``.
    * - ``make synth-units``
      - ``synth-unit`` for every unit of the split (``UNITS``), several at a time under ``make -j``.
    * - ``make synth-unit UNIT=<unit>``
      - One module as the top, at its own parameter defaults, which are those of the D = 16 build:
-       flow synthesis, timing of the synthesized netlist at WC and BC, and a summary with the
-       worst paths. Work folder ``build/syn/units``, reports and summary in ``timing/<unit>``.
+       flow synthesis, then ``unit-timing``. Work folder ``build/syn/units``.
        Every flow step runs under ``/usr/bin/time -v``, whose output is kept next to the reports.
+   * - ``make -f syn/Makefile unit-timing UNIT=<unit>``
+     - Timing of a synthesized unit at WC and BC, its two models, and a summary with the worst
+       paths. Reports and summary in ``build/syn/units/timing/<unit>``.
+   * - ``make synth-top``
+     - The glue synthesis, which is the flow's synthesis of ``sq_top`` with every unit of
+       ``UNITS`` as a black box (results in ``results/asap7/sq_top_glue_d16``), and the timing of
+       the whole design at WC and BC with the models of the runs and the netlists of the runs in
+       ``NETLIST_UNITS``. Reports and summary in ``build/syn/units/timing/sq_top``. Every run must
+       have been synthesized and timed before.
+   * - ``make -f syn/Makefile synth-report``
+     - The last step of ``make synth``: ``synth-top`` and the summary of every run, without a new
+       synthesis of the units.
    * - ``make pnr``
      - D = 4: flow from synthesis to detailed route, timing of the routed database with extracted
        parasitics at WC and BC, summary and layout checks. Work folder ``build/syn/d4``.
 
-``make synth`` fails when a run has negative setup slack at WC or at BC. Hold slack before
-clock-tree synthesis is reported but does not fail the target, because the flow repairs hold only
-after the clock tree is built. ``make pnr`` passes when every signal net is routed, the detailed
+``make synth`` fails when a run has negative setup slack between its own registers and macros at
+WC or at BC, when a run has no model, when the whole design has negative setup slack at WC or at
+BC, and when a report, a section of one or a figure in it is missing. The paths from and to the
+ports of a run do not decide the run, because the whole design times them against the logic that
+drives and receives them. ``make synth-top`` applies the checks of the whole design. Hold slack
+before clock-tree synthesis is reported but does not fail the target, because the flow repairs
+hold only after the clock tree is built. ``make pnr`` passes when every signal net is routed, the detailed
 router reports no DRC violation, and the worst setup and hold slacks are both non-negative at WC
 and at BC. The targets
 take ``NUM_CORES`` (default ``nproc``) and ``RTL_DIR``, and they run the flow with
@@ -116,6 +139,11 @@ One clock, ``i_clk``, is defined at 368.64 MHz (period 2,712.7 ps). Every other 
 the synchronous reset ``i_rst_n``, has input delays relative to ``i_clk``, and every output has
 output delays. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs load 2 fF.
 
+The port delays below are a budget for the ports of the block, and in the whole-design timing they
+stand only at the ports of ``sq_top``. Every unit run reads the same SDC, so its own ports carry
+them too. That slack is reported for each run but does not decide it, because in the whole design
+the ports of a unit are driven and received by the actual logic of its neighbours.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
@@ -130,11 +158,17 @@ output delays. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs load 2 fF.
      - 813.8 ps (30 % of the period)
      - 0 ps
 
-The SDC contains no timing exception. ``sta.tcl`` sets one, a false path from ``i_rst_n``, and
-only when it times a synthesized netlist. Before placement the reset net drives every control
-register of a unit with no buffer, so its transition time would set the worst slack of every
-unit without saying anything about the logic. The routed netlist is timed with the reset paths.
-The clock period is never changed.
+The SDC contains no timing exception. ``sta.tcl`` and ``top.tcl`` set one, a false path from
+``i_rst_n``, and only when they time a synthesized netlist. Before placement the reset net drives
+every control register of a unit with no buffer, so its transition time would set the worst slack
+of every unit without saying anything about the logic. The routed netlist is timed with the reset
+paths. The timing models are written with the same false path, so they have no arcs at
+``i_rst_n``.
+
+Two more cuts are made after the figures above have been taken. ``sta.tcl`` cuts the paths from
+and to the ports of a run once its models are written, which leaves the paths between the run's
+own registers and macros, on which the run is judged. ``top.tcl`` cuts the ports of ``sq_top`` to
+report the paths between units on their own. The clock period is never changed.
 
 Memory mapping
 --------------
@@ -397,9 +431,9 @@ Results
 Full size
 ^^^^^^^^^
 
-The whole top at D = 16 (about three million cells) does not fit one synthesis run, so
-``make synth`` synthesizes and times it as a split, with the configuration and SDC of the top.
-Every unit of ``sq_top`` except ``sq_array`` is one run. The array is taken as its sub-units
+The whole top at D = 16 (about four million cells) does not fit one synthesis run, so
+``make synth`` synthesizes it as a split, with the configuration and SDC of the top. Every unit of
+``sq_top`` except ``sq_array`` is one run. The array is taken as its sub-units
 (``sq_array_stage``, ``sq_array_drain``, ``sq_array_coef``, ``sq_array_seq``) and one quad
 (``sq_array_quad``: 64 cells with their operand registers and pre-adds), which is counted four
 times in the totals. The quad reads the multiply-accumulate cell as the netlist of the
@@ -409,18 +443,46 @@ times in the totals. The quad reads the multiply-accumulate cell as the netlist 
 the 256 cells are mapped one by one. A quad read that way had mapped 36 of its 64 cells after
 about 90 minutes on the shared machine, which puts the array at over ten hours. Read as the cell
 netlist, the synthesis of one quad peaks at 4.1 GB, so the whole array would need about four
-times that, above the memory that one run may take on the shared machine. The logic of the module
-``sq_array`` itself (the tap lines of the read, landing and operand words, the read-port
-multiplexers and the pass completion) is in no run.
+times that, above the memory that one run may take on the shared machine.
 
-A unit's ports carry the port delays of the top, so a path from or to a port is budgeted as if
-the unit sat at the chip boundary, and no path between two runs is timed whole. The netlists have
-no wire parasitics and are timed with ideal clocks. ABC buffers high-fanout nets while it maps
-them, and the flow's own buffering and sizing follow only at floorplan. Cells are the instances of
-the OpenROAD database, and area is its design area, including macros. Peak memory and wall time
-are those of ``/usr/bin/time -v`` on the shared machine, whose load varied between runs.
+The whole design is timed in one OpenSTA run (``top.tcl``, ``make synth-top``). Its netlist is the
+glue run, which is the flow's synthesis of ``sq_top`` with every unit of the split as a black box
+(``SYNTH_BLACKBOXES``). It contains the logic of ``sq_top`` and of ``sq_array`` itself: the tap
+lines of the read, landing and operand words, the read-port multiplexers, the pass completion and
+the line counter. Each black box is linked either to a timing model of its run or to the run's
+netlist. A model is written for each corner by ``write_timing_model`` from the synthesized netlist
+of the run, with the port delays and the output load of the SDC set aside. It holds a setup and a
+hold check from every input to the clock, a clock-to-output delay of every output as a table over
+its load, and the delay of every path from an input to an output. The paths between two registers
+of a run are not in its model and are judged in the run itself.
 
-.. list-table:: Slack per run in ps, WNS / TNS (``make synth``)
+``write_timing_model`` searches the whole unit once for every input bit. The sample and channel
+buffer (1,619 input bits, 155,141 cells) took four minutes per corner, so at the same rate the drain
+(24,844 input bits) would take hours and the operand staging (3,303) most of an hour. These two
+are listed in ``NETLIST_UNITS`` and enter the whole-design timing as their netlists, which times
+their internal paths a second time.
+
+The front end keeps the module name of a black box and writes its parameter values on the
+instance, and a black box takes its ports from the first instance that is elaborated. Every run is
+synthesized at its parameter defaults, which are the values that ``sq_top`` and ``sq_array``
+pass, so the names, the ports and the models match, and the model of one quad serves all four.
+OpenSTA reads no parameter values on an instance, so ``top.tcl`` removes them from a copy of the
+glue netlist before it reads it.
+
+In the whole-design timing the port delays of the SDC stand only at the ports of ``sq_top``. The
+unit runs still read the same SDC, so their slack with port delays is listed below, but a run is
+judged on the paths between its own registers and macros. The netlists have no wire parasitics and
+are timed with ideal clocks. ABC buffers high-fanout nets while it maps them, and the flow's own
+buffering and sizing follow only at floorplan. Cells are the instances of the OpenROAD database,
+and area is its design area, including macros. Peak memory and wall time are those of
+``/usr/bin/time -v`` on the shared machine, whose load varied between runs.
+
+The first table gives the slack of each run with the port delays of the SDC, the second the slack
+between the run's own registers and macros, which decides the run. The rows of ``sq_array_stage`` and
+``sq_array_drain`` in the first and third table come from an earlier ``make synth``, because the
+run of the stage on the current RTL had not finished and the drain was not run again.
+
+.. list-table:: Slack per run with port delays in ps, WNS / TNS (``make synth``)
    :header-rows: 1
    :widths: 24 19 19 19 19
 
@@ -430,13 +492,13 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - Hold at WC
      - Hold at BC
    * - ``sq_csr``
-     - +1,414.8 / 0.0
-     - +1,670.6 / 0.0
-     - +49.7 / 0.0
+     - +1,390.9 / 0.0
+     - +1,658.4 / 0.0
+     - +51.7 / 0.0
      - +45.2 / 0.0
    * - ``sq_jobq``
-     - +1,091.9 / 0.0
-     - +1,514.8 / 0.0
+     - +932.0 / 0.0
+     - +1,431.5 / 0.0
      - +33.1 / 0.0
      - +36.4 / 0.0
    * - ``sq_dma``
@@ -475,8 +537,8 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - +65.9 / 0.0
      - +50.9 / 0.0
    * - ``sq_array_seq``
-     - +684.2 / 0.0
-     - +1,320.9 / 0.0
+     - +676.5 / 0.0
+     - +1,315.7 / 0.0
      - +80.4 / 0.0
      - +45.2 / 0.0
    * - ``sq_cvt``
@@ -485,8 +547,8 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - +5.1 / 0.0
      - -2.8 / -53.2
    * - ``sq_gj``
-     - +810.9 / 0.0
-     - +951.8 / 0.0
+     - +832.5 / 0.0
+     - +966.6 / 0.0
      - +28.1 / 0.0
      - +19.7 / 0.0
    * - ``sq_fpu``
@@ -495,10 +557,60 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - +49.9 / 0.0
      - +36.7 / 0.0
    * - ``sq_post``
-     - +461.1 / 0.0
-     - +789.0 / 0.0
+     - +378.8 / 0.0
+     - +779.8 / 0.0
      - +25.9 / 0.0
-     - -1.7 / -16.3
+     - -1.7 / -16.4
+
+.. list-table:: Setup slack between registers per run in ps, WNS / TNS (``make synth``)
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Run
+     - At WC
+     - At BC
+   * - ``sq_csr``
+     - +2,105.7 / 0.0
+     - +2,421.8 / 0.0
+   * - ``sq_jobq``
+     - +1,624.9 / 0.0
+     - +2,198.6 / 0.0
+   * - ``sq_dma``
+     - +1,404.1 / 0.0
+     - +2,079.9 / 0.0
+   * - ``sq_hbuf``
+     - +1,847.1 / 0.0
+     - +2,274.2 / 0.0
+   * - ``sq_sched``
+     - +1,428.6 / 0.0
+     - +2,097.0 / 0.0
+   * - ``sq_array_stage``
+     - not run
+     - not run
+   * - ``sq_array_quad``
+     - +1,023.4 / 0.0
+     - +1,916.7 / 0.0
+   * - ``sq_array_drain``
+     - not run
+     - not run
+   * - ``sq_array_coef``
+     - +2,159.0 / 0.0
+     - +2,447.5 / 0.0
+   * - ``sq_array_seq``
+     - +1,450.1 / 0.0
+     - +2,104.5 / 0.0
+   * - ``sq_cvt``
+     - +1,372.7 / 0.0
+     - +1,950.7 / 0.0
+   * - ``sq_gj``
+     - +1,157.9 / 0.0
+     - +1,964.9 / 0.0
+   * - ``sq_fpu``
+     - +1,444.4 / 0.0
+     - +2,101.2 / 0.0
+   * - ``sq_post``
+     - +1,119.8 / 0.0
+     - +1,962.2 / 0.0
 
 .. list-table:: Cells and area by unit (``make synth``)
    :header-rows: 1
@@ -512,34 +624,34 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - Wall time, synthesis / timing (h:mm:ss)
    * - ``sq_csr``
      - 1
-     - 5,248
-     - 735
+     - 5,139
+     - 728
      - 0.3 / 0.3
-     - 0:01:15 / 0:00:17
+     - 0:03:13 / 0:00:24
    * - ``sq_jobq``
      - 1
-     - 14,437
-     - 2,164
+     - 15,782
+     - 2,344
      - 0.3 / 0.4
-     - 0:02:43 / 0:00:33
+     - 0:04:48 / 0:00:46
    * - ``sq_dma``
      - 1
      - 61,704
      - 8,769
      - 0.4 / 0.6
-     - 0:09:08 / 0:00:39
+     - 0:14:48 / 0:03:57
    * - ``sq_hbuf``
      - 1
      - 155,141
      - 111,169
      - 0.7 / 1.0
-     - 0:17:22 / 0:01:07
+     - 0:18:42 / 0:10:12
    * - ``sq_sched``
      - 1
      - 5,652
      - 753
      - 0.3 / 0.3
-     - 0:01:52 / 0:00:17
+     - 0:02:46 / 0:00:35
    * - ``sq_array_stage``
      - 1
      - 440,776
@@ -550,8 +662,8 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - 4
      - 541,773
      - 65,791
-     - 4.1 / 2.6
-     - 0:07:39 / 0:01:36
+     - 4.1 / 2.5
+     - 0:10:21 / 0:04:45
    * - ``sq_array_drain``
      - 1
      - 411,287
@@ -562,41 +674,49 @@ are those of ``/usr/bin/time -v`` on the shared machine, whose load varied betwe
      - 1
      - 45,453
      - 6,038
-     - 0.4 / 0.5
-     - 0:07:07 / 0:00:22
+     - 0.4 / 0.6
+     - 0:13:10 / 0:03:31
    * - ``sq_array_seq``
      - 1
-     - 4,590
-     - 592
+     - 4,482
+     - 576
      - 0.3 / 0.3
-     - 0:01:30 / 0:00:19
+     - 0:03:49 / 0:00:25
    * - ``sq_cvt``
      - 1
      - 65,507
      - 14,816
      - 0.4 / 0.6
-     - 0:09:30 / 0:01:07
+     - 0:15:08 / 0:02:47
    * - ``sq_gj``
      - 1
-     - 254,984
-     - 40,391
-     - 1.1 / 1.4
-     - 0:39:32 / 0:03:25
+     - 255,485
+     - 40,430
+     - 1.1 / 1.3
+     - 1:28:55 / 0:02:51
    * - ``sq_fpu``
      - 1
      - 52,516
      - 7,076
      - 0.4 / 0.5
-     - 0:17:45 / 0:00:39
+     - 0:27:37 / 0:01:01
    * - ``sq_post``
      - 1
-     - 180,453
-     - 25,398
+     - 180,945
+     - 25,308
      - 1.8 / 1.1
-     - 0:49:32 / 0:02:31
+     - 1:04:02 / 0:11:24
+   * - glue (``sq_top``, ``sq_array``)
+     - 1
+     - 7,025
+     - 1,518
+     - 0.2 / 0.5
+     - 0:00:26 / 0:00:34
 
-The split comes to 3,864,840 cells and 580,912 um2, of which the four quads take 2,167,092 cells
-and 263,164 um2. The quad's figures leave out the ``sq_array_cell`` run that it reads (8,401
+The split and the glue come to 3,873,986 cells and 582,536 um2, of which the four quads take
+2,167,092 cells and 263,164 um2. The timing of a run now includes its two models, which took most
+of the timing time of the larger runs (``sq_post`` 4,291 input bits, ``sq_hbuf`` 1,619). The glue
+row gives the synthesis of the glue and the whole-design timing. The quad's figures leave out the ``sq_array_cell`` run that it reads (8,401
 cells, 1,015 um2, 0.3 GB, 4 minutes 46 seconds). The timing of ``sq_array_drain`` (411,287 cells)
 took 23 minutes, against 1 minute
 37 seconds for the quad at 541,773 cells. OpenSTA keeps the input delay in the tag of a path that
@@ -605,8 +725,9 @@ ports (the shadow accumulators of all 256 cells) in front of wide multiplexers a
 against 518 for the quad, and a stack sample of the run showed every thread creating tags for
 input arrivals. With the paths from ``i_shadow`` cut (a diagnostic run, which gives no figure),
 the timing at WC finished in 61 seconds, so the port count is the cause. A single path-delay
-exception on those ports in place of their input delays was tried and was not faster. Timing the
-drain together with the quads that drive it would avoid the problem, but has not been run.
+exception on those ports in place of their input delays was tried and was not faster. The
+whole-design timing reads the drain as a netlist driven by the quads, which avoids the problem,
+but it has not yet run with the drain.
 
 .. list-table:: Macros by unit (``make synth``)
    :header-rows: 1
@@ -628,12 +749,13 @@ drain together with the quads that drive it would avoid the problem, but has not
 
 The 141 macros take 108,350 um2. No array run contains a macro.
 
-One run fails setup. In ``sq_array_drain`` at WC (-39.5 ps, TNS -96.2 ps) the path runs from the
+One run fails setup with the port delays. In ``sq_array_drain`` at WC (-39.5 ps, TNS -96.2 ps) the path runs from the
 port ``i_shadow`` through the row selection of a quadrant's shadow values and the 48-bit addition
 of two quadrants (``cadd``, mapped as a ripple of ``MAJx2`` cells) into ``pair01_r``. The port
 carries the input delay of the top (813.8 ps), whereas in the assembled design it is driven
-straight from the shadow registers of the cells, but that path has not been timed. The tightest
-register-to-register path of the run keeps 590.8 ps, from the beat counter (``beat_r``) through the
+straight from the shadow registers of the cells. The run is judged on its register-to-register
+paths, and the path from the shadow registers belongs to the whole design, where it has not been
+timed yet. The tightest register-to-register path of the run keeps 590.8 ps, from the beat counter (``beat_r``) through the
 same selection and addition. A second attempt wrote the first quadrant sum as a Kogge-Stone
 network in the RTL, with the same values and cycles. It timed worse (-86.2 ps, TNS -277.2 ps at
 WC, 409,513 cells), so the plain addition was kept and the miss stands at -39.5 ps.
@@ -642,10 +764,11 @@ Every other run meets setup at both corners. The tightest of them is ``sq_cvt`` 
 (+100.9 ps), from the row field of the port ``i_gram`` to the write address of the Gram-store
 banks. The address is decoded from the port and one ``AO21x1`` drives it into 24 macro pins
 (120 fF, 785 ps), because nothing sizes or buffers a net before floorplan. Outside the array the
-tightest path is in the lanes of ``sq_gj`` (1,151.8 ps, multiplier partial products).
+tightest register-to-register path is in the lanes of ``sq_gj`` (+1,157.9 ps at WC, multiplier
+partial products).
 
 Hold before clock-tree synthesis fails at BC in ``sq_cvt`` (-2.8 ps, TNS -53.2 ps) and
-``sq_post`` (-1.7 ps, TNS -16.3 ps). Every failing endpoint is an address pin of a register-file
+``sq_post`` (-1.7 ps, TNS -16.4 ps). Every failing endpoint is an address pin of a register-file
 macro driven straight from a flop, with no logic between: the tag bits of ``i_fpu_rsp`` into the
 write address of the loaded-diagonal store of ``sq_cvt`` (the response register of ``sq_fpu`` in
 the assembled design, modelled here by the 40 ps minimum input delay), the output register of
@@ -655,6 +778,149 @@ reaches its output after about 48 ps at BC, and both clock pins are ideal. The p
 whether they hold depends on the clock tree, and the flow repairs hold after clock-tree synthesis
 by adding delay cells, which the RTL cannot express. The RTL is therefore not changed. Every other
 hold slack is positive.
+
+The whole design was timed by ``make -f syn/Makefile synth-report`` with the models of twelve
+runs. The run of ``sq_array_stage`` on the current RTL had not finished and the drain was not
+run, so these two units were empty boxes. Every path into, out of or through them is missing, and
+the target fails on that alone. The quads are linked to their model, but their operands come from
+the stage and their shadow values go to the drain, so none of their paths is timed yet. The
+figures below cover the paths between the other units, the glue and the ports of ``sq_top``.
+
+.. list-table:: Whole design in ps, WNS / TNS (``make synth-top``, two units missing)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Paths
+     - Setup at WC
+     - Setup at BC
+     - Hold at WC
+     - Hold at BC
+   * - All, with the port delays at the ports of ``sq_top``
+     - +899.7 / 0.0
+     - +1,382.5 / 0.0
+     - +57.2 / 0.0
+     - +48.3 / 0.0
+   * - Inside the block, ports of ``sq_top`` cut
+     - +1,073.9 / 0.0
+     - +1,408.6 / 0.0
+     - +62.4 / 0.0
+     - +48.9 / 0.0
+
+No timed path fails. With the port delays the worst setup path at WC runs from the input port
+``i_m1_awready`` into ``sq_dma`` (+899.7 ps). Inside the block it runs from the job word of
+``sq_jobq`` (``o_job``) straight into the job input of ``sq_post`` (+1,073.9 ps). The launch is a
+register of the job queue (125.5 ps), and the model of ``sq_post`` asks for 1,513.3 ps of setup at
+``i_job``, which is the depth of the post unit's logic from that port to its first register. At
+BC the worst path inside the block runs from the same job bit through ``sq_fpu``, whose request
+ready depends on the job, into ``i_fpu_req_ready`` of ``sq_post`` (+1,408.6 ps).
+
+The models were checked against netlists once. With ``sq_post`` and ``sq_csr`` also read as
+netlists (``make -f syn/Makefile top-timing NETLIST_UNITS="sq_array_drain sq_array_stage sq_csr
+sq_post"``), the worst path from ``sq_jobq`` into ``sq_post`` keeps 1,066.6 ps at WC, to a
+register of the output packer, against 1,073.9 ps with the model, and the setup asked for inside
+``sq_post`` is 1,520.5 ps against 1,520.1 ps.
+
+The table lists the pairs of units with the least setup slack at WC. Each is taken over the worst
+path of every endpoint. Launch is the delay inside the start unit up to its output (the clock to
+output of its model), between is the delay from there to the input of the end unit (glue and any
+unit that the path passes through), and capture is the setup that the end unit asks for at its
+input. Each column is the largest over the pair's paths, so the three need not belong to one
+path.
+
+.. list-table:: Worst pairs of units in ps (``make synth-top``)
+   :header-rows: 1
+   :widths: 18 18 12 12 13 13 14
+
+   * - Start
+     - End
+     - Slack at WC
+     - Slack at BC
+     - Launch at WC
+     - Between at WC
+     - Capture at WC
+   * - ``sq_jobq``
+     - ``sq_post``
+     - +1,073.9
+     - +1,408.6
+     - 150.3
+     - 969.5
+     - 1,520.1
+   * - ``sq_gj``
+     - ``sq_cvt``
+     - +1,115.6
+     - +1,757.0
+     - 407.2
+     - 0.0
+     - 1,204.5
+   * - ``sq_gj``
+     - ``sq_post``
+     - +1,122.2
+     - +1,749.9
+     - 403.7
+     - 0.0
+     - 1,212.4
+   * - ``sq_jobq``
+     - ``sq_cvt``
+     - +1,362.2
+     - +1,554.9
+     - 125.5
+     - 886.4
+     - 1,212.6
+   * - ``sq_jobq``
+     - ``sq_array_seq``
+     - +1,389.9
+     - +2,026.7
+     - 116.3
+     - 0.0
+     - 1,222.3
+   * - ``sq_array_seq``
+     - ``sq_sched``
+     - +1,394.2
+     - +1,590.7
+     - 940.2
+     - 68.5
+     - 568.4
+   * - ``sq_jobq``
+     - ``sq_fpu``
+     - +1,507.4
+     - +1,755.1
+     - 125.5
+     - 650.1
+     - 429.6
+   * - ``sq_jobq``
+     - ``sq_dma``
+     - +1,511.6
+     - +2,090.1
+     - 125.5
+     - 0.0
+     - 1,108.7
+   * - ``sq_jobq``
+     - ``sq_sched``
+     - +1,512.2
+     - +1,887.1
+     - 143.5
+     - 583.0
+     - 1,071.6
+   * - ``sq_sched``
+     - ``sq_dma``
+     - +1,518.0
+     - +2,087.7
+     - 107.5
+     - 0.0
+     - 1,089.2
+
+A flip-flop that drives a port through at most a buffer launches at about 90 to 155 ps at WC,
+depending on the load, and a flip-flop input asks for about 20 to 50 ps of setup. By that measure
+the outputs of ``sq_csr``, ``sq_sched``, ``sq_fpu`` and the tap lines of ``sq_array`` are
+registered, and so are those of ``sq_jobq`` except toward ``sq_csr`` (212 ps). The other units
+drive some outputs through logic: ``sq_gj`` (229 to 504 ps), ``sq_cvt`` (460 to 704 ps, registered
+only toward ``sq_array_coef``), ``sq_dma`` (up to 737 ps toward ``sq_post``), ``sq_post`` toward
+``sq_dma`` (550 ps), ``sq_hbuf`` (161 ps) and ``sq_array_seq`` toward ``sq_sched`` (940 ps). Few
+inputs are registered, since most models ask for several hundred picoseconds of setup, up to
+1,520 ps at ``i_job`` of ``sq_post``. The pairs that are registered at both ends are
+``sq_array_seq`` into the tap lines of ``sq_array`` (126 ps and 19 ps), ``sq_post`` into
+``sq_csr`` (99 ps and 47 ps) and the tap lines among themselves. The full list of pairs at both corners is in
+the summary of ``make synth-top``.
 
 The synthesis of the previous ``sq_array_stage`` RTL never finished. Its runs were stopped
 unfinished, one after 1 h 45 min still in Yosys's coarse passes. The operand build selected a whole bank of a staging array at every use before it indexed a row and a lane,
@@ -677,8 +943,9 @@ on the routed database and ``report.sh pnr``) have never run.
 Known limitations
 -----------------
 
-* The whole top at D = 16 does not fit one synthesis run, so no path between two runs of the split
-  is timed, and the logic of the module ``sq_array`` itself is in no run.
+* The whole top at D = 16 does not fit one synthesis run, so it is timed from the runs of the
+  split. A timing model has one setup and one hold value for each input and clock edge, the worst
+  over every register that the input reaches, with no dependence on the input transition.
 * With ``--no-implicit-memories`` the memory limit of the flow no longer catches a large register
   array outside the wrappers. Such an array shows up as flops in the unit's area instead.
 * Even at D = 4 the block is far beyond the 40,000 cells at which layout must go unit by unit, so
