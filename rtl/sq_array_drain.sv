@@ -73,9 +73,8 @@ module sq_array_drain
   logic [MAT_SLOT_W-1:0] gram_mat_slot_r;
   logic [MAT_IDX_W-1:0] gram_row_r;
   logic gram_last_r;
-  logic [Q-1:0][CPLX_ACC_W-1:0] pair01_r;
-  logic [Q-1:0][CPLX_ACC_W-1:0] pair23_r;
-  logic [1:0][Q-1:0][CPLX_ACC_W-1:0] gram_hi_r;
+  logic [3:0][Q-1:0][CPLX_ACC_W-1:0] gram_sel_r;
+  logic gram_upper_r;
   logic gram_tiled_r;
   logic gram_wide_r;
   logic gram_folded_r;
@@ -179,6 +178,10 @@ module sq_array_drain
     return {a[CPLX_ACC_W-1:ACC_W] + b[CPLX_ACC_W-1:ACC_W], a[ACC_W-1:0] + b[ACC_W-1:0]};
   endfunction
 
+  function automatic logic [CPLX_ACC_W-1:0] quad_sum(input logic [3:0][CPLX_ACC_W-1:0] value);
+    return cadd(cadd(value[0], value[1]), cadd(value[2], value[3]));
+  endfunction
+
   // first rounding step: the shift, leaving the half bit in place
   function automatic pre_t round_pre(input acc_t value, input logic signed [SHIFT_W-1:0] shift);
     pre_t wide;
@@ -244,32 +247,15 @@ module sq_array_drain
       o_pre_valid <= active_r && job_r.phase == PH_PRECODE && !half_hidden;
     end
 
-    // gram rows, quadrant pairs summed, or one column tile per quadrant on a folded pass
-    for (int j = 0; j < int'(Q); j++) begin
-      if (row < int'(Q)) begin
-        if (Q < MAX_ROWS && job_r.tiled) begin
-          pair01_r[j] <= i_shadow[0][row][j];
-          pair23_r[j] <= i_shadow[1][row][j];
-        end else begin
-          pair01_r[j] <= cadd(i_shadow[0][row][j], i_shadow[1][row][j]);
-          pair23_r[j] <= cadd(i_shadow[2][row][j], i_shadow[3][row][j]);
-        end
-      end
-    end
-    if (Q < MAX_ROWS) begin
+    // gram rows, the row of every quadrant
+    // The quadrant sum waits for the next stage, so that no path runs from the shadows through
+    // both the row select and a 48-bit addition.
+    for (int quad = 0; quad < 4; quad++) begin
       for (int j = 0; j < int'(Q); j++) begin
-        if (row < int'(Q)) begin
-          gram_hi_r[0][j] <= i_shadow[2][row][j];
-          gram_hi_r[1][j] <= i_shadow[3][row][j];
-        end
+        gram_sel_r[quad][j] <= i_shadow[quad][row&int'(Q_MASK)][j];
       end
     end
-    if (D == 16 && job_r.phase == PH_DL_GRAM) begin
-      for (int j = 0; j < int'(Q); j++) begin
-        pair01_r[j] <= i_shadow[2*(row>>Q_SHIFT)][row&int'(Q_MASK)][j];
-        pair23_r[j] <= i_shadow[2*(row>>Q_SHIFT)+1][row&int'(Q_MASK)][j];
-      end
-    end
+    gram_upper_r  <= row >= int'(Q);
     gram_wide_r   <= D == 16 && job_r.phase == PH_DL_GRAM;
     gram_folded_r <= FOLDED_DL && job_r.phase == PH_DL_GRAM;
     if (row < int'(Q)) begin
@@ -494,13 +480,15 @@ module sq_array_drain
     o_gram.values <= '0;
     for (int j = 0; j < int'(Q); j++) begin
       if (!gram_tiled_r && !gram_wide_r) begin
-        o_gram.values[j] <= cadd(pair01_r[j], pair23_r[j]);
+        o_gram.values[j] <=
+            quad_sum({gram_sel_r[3][j], gram_sel_r[2][j], gram_sel_r[1][j], gram_sel_r[0][j]});
       end
     end
     if (gram_wide_r) begin
+      // rows 8 to 15 from quadrants 2 and 3
       for (int j = 0; j < int'(Q); j++) begin
-        o_gram.values[j] <= pair01_r[j];
-        o_gram.values[int'(Q)+j] <= pair23_r[j];
+        o_gram.values[j] <= gram_sel_r[{gram_upper_r, 1'b0}][j];
+        o_gram.values[int'(Q)+j] <= gram_sel_r[{gram_upper_r, 1'b1}][j];
       end
     end else if (gram_folded_r) begin
       // layers 0 to 7 from the held first half, 8 to 15 from the quadrants of this fold
@@ -510,8 +498,7 @@ module sq_array_drain
       for (int quad = 0; quad < 4; quad++) begin
         for (int j = 0; j < int'(Q); j++) begin
           if (HALF_LANES + quad * int'(Q) + j < int'(MAX_LAYERS)) begin
-            o_gram.values[HALF_LANES+quad*int'(Q)+j] <= (quad == 0) ? pair01_r[j] :
-                (quad == 1) ? pair23_r[j] : gram_hi_r[(quad-2)&1][j];
+            o_gram.values[HALF_LANES+quad*int'(Q)+j] <= gram_sel_r[quad][j];
           end
         end
       end
@@ -519,8 +506,7 @@ module sq_array_drain
       for (int quad = 0; quad < 4; quad++) begin
         for (int j = 0; j < int'(Q); j++) begin
           if (quad * int'(Q) + j < int'(MAX_LAYERS)) begin
-            o_gram.values[quad*int'(Q)+j] <= (quad == 0) ? pair01_r[j] :
-                (quad == 1) ? pair23_r[j] : gram_hi_r[quad-2][j];
+            o_gram.values[quad*int'(Q)+j] <= gram_sel_r[quad][j];
           end
         end
       end
