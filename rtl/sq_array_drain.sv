@@ -182,6 +182,14 @@ module sq_array_drain
     return cadd(cadd(value[0], value[1]), cadd(value[2], value[3]));
   endfunction
 
+  // owner group and element of a pass element
+  function automatic logic [GROUP_W+ELEM_W-1:0] slot_owner(input int slot, input int e);
+    if (slot < int'(job_r.quad_next)) begin
+      return {job_r.group, job_r.elem_first + ELEM_W'(e)};
+    end
+    return {job_r.group_next, ELEM_W'(e - int'(job_r.quad_next) * int'(Q))};
+  endfunction
+
   // first rounding step: the shift, leaving the half bit in place
   function automatic pre_t round_pre(input acc_t value, input logic signed [SHIFT_W-1:0] shift);
     pre_t wide;
@@ -352,13 +360,7 @@ module sq_array_drain
           end
         end
         o_det.elem_valid <= {job_r.elem_valid[e+1], job_r.elem_valid[e]};
-        if (slot < int'(job_r.quad_next)) begin
-          o_det.group <= job_r.group;
-          o_det.elem  <= job_r.elem_first + ELEM_W'(e);
-        end else begin
-          o_det.group <= job_r.group_next;
-          o_det.elem  <= ELEM_W'(e - int'(job_r.quad_next) * int'(Q));
-        end
+        {o_det.group, o_det.elem} <= slot_owner(slot, e);
       end
       o_det.epoch <= job_r.epoch;
       o_det.pass_last <= beat_last && job_r.fold_last;
@@ -385,13 +387,7 @@ module sq_array_drain
         end
         o_pre.elem_valid <= {job_r.n8 && job_r.elem_valid[(e+1)&31], job_r.elem_valid[e&31]};
       end
-      if (slot < int'(job_r.quad_next)) begin
-        o_pre.group <= job_r.group;
-        o_pre.elem  <= job_r.elem_first + ELEM_W'(e);
-      end else begin
-        o_pre.group <= job_r.group_next;
-        o_pre.elem  <= ELEM_W'(e - int'(job_r.quad_next) * int'(Q));
-      end
+      {o_pre.group, o_pre.elem} <= slot_owner(slot, e);
       o_pre.epoch <= job_r.epoch;
       o_pre.plane <= job_r.dl_plane;
       o_pre.pass_last <= beat_last;
@@ -411,13 +407,7 @@ module sq_array_drain
           end
         end
         o_pre.elem_valid <= {job_r.n8 && job_r.elem_valid[(e+1)&31], job_r.elem_valid[e&31]};
-        if (slot < int'(job_r.quad_next)) begin
-          o_pre.group <= job_r.group;
-          o_pre.elem  <= job_r.elem_first + ELEM_W'(e);
-        end else begin
-          o_pre.group <= job_r.group_next;
-          o_pre.elem  <= ELEM_W'(e - int'(job_r.quad_next) * int'(Q));
-        end
+        {o_pre.group, o_pre.elem} <= slot_owner(slot, e);
         o_pre.pass_last <= beat_last && job_r.fold_last;
       end
     end
