@@ -65,6 +65,11 @@ module sq_array_drain
   logic uses_half;
   logic half_hidden;
 
+  // shadow row and columns of the beat
+  logic [3:0][Q-1:0][CPLX_ACC_W-1:0] shadow_row;
+  logic [3:0][Q-1:0][CPLX_ACC_W-1:0] shadow_col;
+  logic [3:0][Q-1:0][CPLX_ACC_W-1:0] shadow_col_odd;
+
   // gram stage
   logic gram_v_r;
   logic [EPOCH_W-1:0] gram_epoch_r;
@@ -234,6 +239,31 @@ module sq_array_drain
     return bits;
   endfunction
 
+  // One row and two columns of the shadows are selected per beat and shared by every drain path:
+  // the row by the Gram, the filter and the column-half hold, the columns by detection,
+  // precoding and the hold of a precoding half.
+  always_comb begin
+    int row;
+    int col;
+    int col_odd;
+    row = int'(beat_r) & int'(Q_MASK);
+    col = (2 * int'(beat_r)) & int'(Q_MASK);
+    col_odd = col + 1;
+    if (job_r.phase == PH_PRECODE && !job_r.n8) begin
+      col = int'(beat_r) & int'(Q_MASK);
+    end else if (FOLDED_DL && job_r.phase == PH_PRECODE) begin
+      col = 0;
+      col_odd = 1;
+    end
+    for (int quad = 0; quad < 4; quad++) begin
+      for (int i = 0; i < int'(Q); i++) begin
+        shadow_row[quad][i] = i_shadow[quad][row][i];
+        shadow_col[quad][i] = i_shadow[quad][i][col];
+        shadow_col_odd[quad][i] = i_shadow[quad][i][col_odd];
+      end
+    end
+  end
+
   // shadow read and first drain stage
   always_ff @(posedge i_clk) begin
     int row;
@@ -260,7 +290,7 @@ module sq_array_drain
     // both the row select and a 48-bit addition.
     for (int quad = 0; quad < 4; quad++) begin
       for (int j = 0; j < int'(Q); j++) begin
-        gram_sel_r[quad][j] <= i_shadow[quad][row&int'(Q_MASK)][j];
+        gram_sel_r[quad][j] <= shadow_row[quad][j];
       end
     end
     gram_upper_r  <= row >= int'(Q);
@@ -292,8 +322,8 @@ module sq_array_drain
       if (D == 16 && job_r.phase == PH_DL_FILTER) begin
         q = 2 * (row >> Q_SHIFT) + (a >> Q_SHIFT);
         if ((!job_r.n8 || a < PLANE_ANT / 2) && row < int'(MAX_LAYERS)) begin
-          re = i_shadow[q][row&int'(Q_MASK)][a&int'(Q_MASK)][ACC_W-1:0];
-          im = i_shadow[q][row&int'(Q_MASK)][a&int'(Q_MASK)][CPLX_ACC_W-1:ACC_W];
+          re = shadow_row[q][a&int'(Q_MASK)][ACC_W-1:0];
+          im = shadow_row[q][a&int'(Q_MASK)][CPLX_ACC_W-1:ACC_W];
         end
       end else if (FOLDED_DL && job_r.phase == PH_DL_FILTER) begin
         // held half in lanes 0 to 7
@@ -305,14 +335,14 @@ module sq_array_drain
             re = half_r[row][a][ACC_W-1:0];
             im = half_r[row][a][CPLX_ACC_W-1:ACC_W];
           end else if (local_ant >= 0 && local_ant < int'(HALF_LANES)) begin
-            re = i_shadow[q][row][c][ACC_W-1:0];
-            im = i_shadow[q][row][c][CPLX_ACC_W-1:ACC_W];
+            re = shadow_row[q][c][ACC_W-1:0];
+            im = shadow_row[q][c][CPLX_ACC_W-1:ACC_W];
           end
         end
       end else if (local_ant >= 0 && local_ant < int'(FOLD_ANT) &&
           (!job_r.n8 || a < PLANE_ANT / 2) && row < int'(Q)) begin
-        re = i_shadow[q][row][c][ACC_W-1:0];
-        im = i_shadow[q][row][c][CPLX_ACC_W-1:ACC_W];
+        re = shadow_row[q][c][ACC_W-1:0];
+        im = shadow_row[q][c][CPLX_ACC_W-1:ACC_W];
       end
       flt_sel_re_r[a] <= re;
       flt_sel_im_r[a] <= im;
@@ -354,8 +384,8 @@ module sq_array_drain
           quad = (group_slot << job_r.tile_shift) + t;
           for (int k = 0; k < int'(Q); k++) begin
             if (t < tiles && quad < 4 && t * int'(Q) + k < int'(MAX_UL_LAYERS)) begin
-              o_det.values[t*Q+k] <= i_shadow[quad][k][c];
-              o_det.values[MAX_UL_LAYERS+t*Q+k] <= i_shadow[quad][k][c+1];
+              o_det.values[t*Q+k] <= shadow_col[quad][k];
+              o_det.values[MAX_UL_LAYERS+t*Q+k] <= shadow_col_odd[quad][k];
             end
           end
         end
@@ -377,12 +407,12 @@ module sq_array_drain
         for (int a = 0; a < int'(PLANE_ANT); a++) begin
           if (job_r.n8) begin
             if (a < int'(Q)) begin
-              o_pre.values[a] <= i_shadow[slot][a][e&int'(Q_MASK)];
+              o_pre.values[a] <= shadow_col[slot][a];
             end else begin
-              o_pre.values[a] <= i_shadow[(e+1)>>Q_SHIFT][a-int'(Q)][(e+1)&int'(Q_MASK)];
+              o_pre.values[a] <= shadow_col_odd[(e+1)>>Q_SHIFT][a-int'(Q)];
             end
           end else begin
-            o_pre.values[a] <= i_shadow[2*(a>>Q_SHIFT)+slot][a&int'(Q_MASK)][e&int'(Q_MASK)];
+            o_pre.values[a] <= shadow_col[2*(a>>Q_SHIFT)+slot][a&int'(Q_MASK)];
           end
         end
         o_pre.elem_valid <= {job_r.n8 && job_r.elem_valid[(e+1)&31], job_r.elem_valid[e&31]};
@@ -402,8 +432,10 @@ module sq_array_drain
           col = job_r.n8 ? a / int'(HALF_LANES) : pair;
           if (!job_r.n8 && a < int'(HALF_LANES)) begin
             o_pre.values[a] <= (pair < int'(Q)) ? half_r[pair&int'(Q_MASK)][a] : '0;
+          end else if (col < int'(Q) && job_r.n8 && a >= int'(HALF_LANES)) begin
+            o_pre.values[a] <= shadow_col_odd[local_ant>>Q_SHIFT][local_ant&int'(Q_MASK)];
           end else if (col < int'(Q)) begin
-            o_pre.values[a] <= i_shadow[local_ant>>Q_SHIFT][local_ant&int'(Q_MASK)][col];
+            o_pre.values[a] <= shadow_col[local_ant>>Q_SHIFT][local_ant&int'(Q_MASK)];
           end
         end
         o_pre.elem_valid <= {job_r.n8 && job_r.elem_valid[(e+1)&31], job_r.elem_valid[e&31]};
@@ -425,9 +457,9 @@ module sq_array_drain
     if (active_r && half_hidden) begin
       for (int a = 0; a < int'(HALF_LANES); a++) begin
         if (job_r.phase == PH_PRECODE) begin
-          half_r[row][a] <= i_shadow[a>>Q_SHIFT][a&int'(Q_MASK)][row];
+          half_r[row][a] <= shadow_col[a>>Q_SHIFT][a&int'(Q_MASK)];
         end else begin
-          half_r[row][a] <= i_shadow[a>>Q_SHIFT][row][a&int'(Q_MASK)];
+          half_r[row][a] <= shadow_row[a>>Q_SHIFT][a&int'(Q_MASK)];
         end
       end
     end
