@@ -196,17 +196,20 @@ module sq_array_drain
   endfunction
 
   // first rounding step: the shift, leaving the half bit in place
+  // A negative shift is a left shift, so the value is placed 17 places up and every shift becomes
+  // one arithmetic right shift by 0 to 63.
   function automatic pre_t round_pre(input acc_t value, input logic signed [SHIFT_W-1:0] shift);
-    pre_t wide;
-    wide = PRE_W'(value);
+    logic signed [PRE_W+16:0] wide;
+    logic [5:0] amount;
+    wide   = (PRE_W + 17)'(value) <<< 17;
+    amount = 6'(shift + SHIFT_W'(16));
+    if (shift < -SHIFT_W'(16)) begin
+      amount = '0;
+    end
     if (shift >= SHIFT_W'(48)) begin
       return '0;
-    end else if (shift > 0) begin
-      return wide >>> (shift - 1);
-    end else if (shift < -SHIFT_W'(16)) begin
-      return wide <<< 17;
     end
-    return wide <<< (1 - shift);
+    return PRE_W'(wide >>> amount);
   endfunction
 
   // second rounding step: add the half, drop it and saturate
@@ -239,9 +242,7 @@ module sq_array_drain
     return bits;
   endfunction
 
-  // One row and two columns of the shadows are selected per beat and shared by every drain path:
-  // the row by the Gram, the filter and the column-half hold, the columns by detection,
-  // precoding and the hold of a precoding half.
+  // shadow row and columns of the beat, shared by every path
   always_comb begin
     int row;
     int col;
