@@ -636,7 +636,10 @@ straight from the shadow registers of the cells, but that path has not been time
 register-to-register path of the run keeps 590.8 ps, from the beat counter (``beat_r``) through the
 same selection and addition. A second attempt wrote the first quadrant sum as a Kogge-Stone
 network in the RTL, with the same values and cycles. It timed worse (-86.2 ps, TNS -277.2 ps at
-WC, 409,513 cells), so the plain addition was kept and the miss stands at -39.5 ps.
+WC, 409,513 cells), so the plain addition was kept and the miss stands at -39.5 ps. The drain
+has since been changed so that its first stage only selects and the quadrant sum has a stage of
+its own (array chapter, Drain and rounding). The figures above are those of the drain before that
+change, and Drain area below gives the changed drain.
 
 Every other run meets setup at both corners. The tightest of them is ``sq_cvt`` at WC
 (+100.9 ps), from the row field of the port ``i_gram`` to the write address of the Gram-store
@@ -664,6 +667,62 @@ took more than 40 minutes. The stage now selects the bank and the operand lane o
 (``ring_word``), ahead of the per-lane loops, with the same values in the same cycle. Its
 synthesis now takes 42 minutes, and it meets setup at both corners. The tightest path at WC
 (+499.0 ps) runs from the port ``i_op`` through the operand build to ``o_col``.
+
+Drain area
+^^^^^^^^^^
+
+The drain of the run above is almost entirely the selection of shadow values. Every path indexed
+``i_shadow`` on its own, and an access whose quadrant index was not a constant elaborated into a
+multiplexer of whole quadrants (6,144 bits) ahead of the row and column selects. Yosys's word-level
+statistics of that RTL (``read_slang`` of ``sq_pkg``, ``sq_array_pkg`` and ``sq_array_drain``,
+then ``synth -run :fine`` and ``stat -width``) count 21 four-way ``$bmux`` cells and 24 two-way
+``$mux`` cells of 6,144 bits, beside 22 row selects of 768 bits. The rounding added 128 shifters of
+65 bits (``$sshl`` and ``$sshr``), a left and a right shifter for each of the 32 parts of the
+filter path and of the norm path.
+
+Two changes remove this replication with the same values in the same cycles:
+
+* The first stage selects one row and two columns of the four quadrants per beat, and every path
+  takes its lanes from these. The row serves the Gram, the filter and the column-half hold, the
+  columns serve detection, precoding and the hold of a precoding half.
+* The first rounding step places the value 17 places up, so every shift becomes one arithmetic
+  right shift by 0 to 63, and each part needs one shifter instead of two. Yosys ``sat`` proves the
+  new step equal to the old one for every 48-bit value and every 8-bit shift.
+
+The rest stays because the rates need it. One row and two columns per beat are the least that
+delivers a Gram row or a filter word per cycle and two detection elements (or two precoding
+elements at N = 8) per cycle. The filter and the norm path keep 32 shifters each, because the norm
+path knows its word exponent one stage after the filter path shifts. One shared set would need the
+leading-one search of the exponent in front of the shifter or one more cycle on the filter path,
+which moves ``ARRAY_FLT_TAIL`` and the filter-store gates that admission counts. Each path also
+keeps its own first-stage register (1,536 bits for the filter, detection and precoding, 3,072 for
+the Gram row). Merging them would save about 4,600 flops at D = 16 but puts a phase multiplexer in
+front of every bit, and it has not been tried.
+
+.. list-table:: Drain at D = 16 before and after the changes (``make synth``, and ``make synth-unit UNIT=sq_array_drain`` for the changed RTL)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before
+     - After
+   * - Cells
+     - 411,287
+     - 259,986
+   * - Area (um2)
+     - 43,875
+     - 30,451
+   * - Synthesis wall time (h:mm:ss)
+     - 1:38:10
+     - 0:35:08
+   * - Peak memory of synthesis (GB)
+     - 1.6
+     - 1.2
+
+The word-level statistics of the changed RTL (the same command as above) show no multiplexer wider
+than 768 bits and 64 right shifters of 65 bits. In the changed netlist the 17,209 flops
+(``DFFHQx4``) take 6,273 um2, and the largest groups of logic cells (``OA211x2``, ``XNOR2x2``,
+``AO21x1``, ``AND2x2``, 2,300 to 3,300 um2 each) form the selects and the adders.
 
 Layout at D = 4
 ^^^^^^^^^^^^^^^

@@ -374,6 +374,46 @@ N >= 16 the filter words of the first column half are held in the drain (512 bit
 together with the second half, because the filter store has no write mask. ``group`` and ``elem`` of a beat are those of the quadrant that
 holds it. ``elem_valid`` is never 2'b10.
 
+The first drain stage reads the shadows and does no arithmetic. In every beat it selects row
+``beat mod Q`` of the four quadrants and two of their columns, and every path takes its values from
+these three selections. Detection and precoding at N = 8 use the even column ``2 * beat mod Q``
+and the odd column after it, precoding at N >= 16 uses column ``beat mod Q``. Arithmetic starts in
+the second stage, so no path runs from a shadow through a select and an adder in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 38 16
+
+   * - Path
+     - First stage (shadow read)
+     - Later stages
+     - Output after the read
+   * - Gram
+     - Row of every quadrant
+     - Sum of the four quadrants, or the quadrants side by side on a tiled or wide pass
+     - 2 cycles
+   * - Filter
+     - Row lanes of the plane, or the column-half hold
+     - Shift, then round and saturate
+     - 3 cycles
+   * - Norm
+     - As the filter
+     - Exponent, shift, round, squares, sum
+     - 7 cycles
+   * - Detection
+     - Even and odd column of the element slot
+     - None
+     - 1 cycle
+   * - Precoding
+     - Column of the element, or the even and odd column at ``N = 8``
+     - None
+     - 1 cycle
+
+The second Gram stage adds the four registered quadrant rows in two levels of 48-bit additions,
+so the Gram needs no third stage. Every shadow read is in the first stage, and the drain gate, the
+filter-store gates, ``ARRAY_FLT_TAIL`` and the admission cost count shadow reads and filter writes
+only, so they do not depend on the later stages.
+
 Coefficient store
 -----------------
 
