@@ -718,11 +718,28 @@ front of every bit, and it has not been tried.
    * - Peak memory of synthesis (GB)
      - 1.6
      - 1.2
+   * - Setup WNS / TNS at WC (ps)
+     - -39.5 / -96.2
+     - +433.0 / 0.0
+   * - Setup WNS / TNS at BC (ps)
+     - +980.6 / 0.0
+     - +1,002.5 / 0.0
+   * - Hold WNS / TNS at WC and BC (ps)
+     - +71.6 and +36.7 / 0.0
+     - +71.6 and +36.7 / 0.0
+   * - Timing wall time (h:mm:ss)
+     - 0:23:11
+     - 0:24:30
 
 The word-level statistics of the changed RTL (the same command as above) show no multiplexer wider
 than 768 bits and 64 right shifters of 65 bits. In the changed netlist the 17,209 flops
 (``DFFHQx4``) take 6,273 um2, and the largest groups of logic cells (``OA211x2``, ``XNOR2x2``,
 ``AO21x1``, ``AND2x2``, 2,300 to 3,300 um2 each) form the selects and the adders.
+
+The changed drain meets setup at both corners. Its tightest path at WC (+433.0 ps) runs from the
+registered quadrant rows (``gram_sel_r``) through the sum of the four quadrants into ``o_gram``,
+and no path from ``i_shadow`` is among the ten worst. The timing still takes about as long as
+before, because the port count is unchanged.
 
 Layout at D = 4
 ^^^^^^^^^^^^^^^
