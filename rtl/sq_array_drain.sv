@@ -65,6 +65,11 @@ module sq_array_drain
   logic uses_half;
   logic half_hidden;
 
+  // shadow row and columns of the beat
+  logic [3:0][Q-1:0][CPLX_ACC_W-1:0] shadow_row;
+  logic [3:0][Q-1:0][CPLX_ACC_W-1:0] shadow_col;
+  logic [3:0][Q-1:0][CPLX_ACC_W-1:0] shadow_col_odd;
+
   // gram stage
   logic gram_v_r;
   logic [EPOCH_W-1:0] gram_epoch_r;
@@ -73,9 +78,8 @@ module sq_array_drain
   logic [MAT_SLOT_W-1:0] gram_mat_slot_r;
   logic [MAT_IDX_W-1:0] gram_row_r;
   logic gram_last_r;
-  logic [Q-1:0][CPLX_ACC_W-1:0] pair01_r;
-  logic [Q-1:0][CPLX_ACC_W-1:0] pair23_r;
-  logic [1:0][Q-1:0][CPLX_ACC_W-1:0] gram_hi_r;
+  logic [3:0][Q-1:0][CPLX_ACC_W-1:0] gram_sel_r;
+  logic gram_upper_r;
   logic gram_tiled_r;
   logic gram_wide_r;
   logic gram_folded_r;
@@ -179,18 +183,33 @@ module sq_array_drain
     return {a[CPLX_ACC_W-1:ACC_W] + b[CPLX_ACC_W-1:ACC_W], a[ACC_W-1:0] + b[ACC_W-1:0]};
   endfunction
 
+  function automatic logic [CPLX_ACC_W-1:0] quad_sum(input logic [3:0][CPLX_ACC_W-1:0] value);
+    return cadd(cadd(value[0], value[1]), cadd(value[2], value[3]));
+  endfunction
+
+  // owner group and element of a pass element
+  function automatic logic [GROUP_W+ELEM_W-1:0] slot_owner(input int slot, input int e);
+    if (slot < int'(job_r.quad_next)) begin
+      return {job_r.group, job_r.elem_first + ELEM_W'(e)};
+    end
+    return {job_r.group_next, ELEM_W'(e - int'(job_r.quad_next) * int'(Q))};
+  endfunction
+
   // first rounding step: the shift, leaving the half bit in place
+  // A negative shift is a left shift, so the value is placed 17 places up and every shift becomes
+  // one arithmetic right shift by 0 to 63.
   function automatic pre_t round_pre(input acc_t value, input logic signed [SHIFT_W-1:0] shift);
-    pre_t wide;
-    wide = PRE_W'(value);
+    logic signed [PRE_W+16:0] wide;
+    logic [5:0] amount;
+    wide   = (PRE_W + 17)'(value) <<< 17;
+    amount = 6'(shift + SHIFT_W'(16));
+    if (shift < -SHIFT_W'(16)) begin
+      amount = '0;
+    end
     if (shift >= SHIFT_W'(48)) begin
       return '0;
-    end else if (shift > 0) begin
-      return wide >>> (shift - 1);
-    end else if (shift < -SHIFT_W'(16)) begin
-      return wide <<< 17;
     end
-    return wide <<< (1 - shift);
+    return PRE_W'(wide >>> amount);
   endfunction
 
   // second rounding step: add the half, drop it and saturate
@@ -223,6 +242,29 @@ module sq_array_drain
     return bits;
   endfunction
 
+  // shadow row and columns of the beat, shared by every path
+  always_comb begin
+    int row;
+    int col;
+    int col_odd;
+    row = int'(beat_r) & int'(Q_MASK);
+    col = (2 * int'(beat_r)) & int'(Q_MASK);
+    col_odd = col + 1;
+    if (job_r.phase == PH_PRECODE && !job_r.n8) begin
+      col = int'(beat_r) & int'(Q_MASK);
+    end else if (FOLDED_DL && job_r.phase == PH_PRECODE) begin
+      col = 0;
+      col_odd = 1;
+    end
+    for (int quad = 0; quad < 4; quad++) begin
+      for (int i = 0; i < int'(Q); i++) begin
+        shadow_row[quad][i] = i_shadow[quad][row][i];
+        shadow_col[quad][i] = i_shadow[quad][i][col];
+        shadow_col_odd[quad][i] = i_shadow[quad][i][col_odd];
+      end
+    end
+  end
+
   // shadow read and first drain stage
   always_ff @(posedge i_clk) begin
     int row;
@@ -244,32 +286,15 @@ module sq_array_drain
       o_pre_valid <= active_r && job_r.phase == PH_PRECODE && !half_hidden;
     end
 
-    // gram rows, quadrant pairs summed, or one column tile per quadrant on a folded pass
-    for (int j = 0; j < int'(Q); j++) begin
-      if (row < int'(Q)) begin
-        if (Q < MAX_ROWS && job_r.tiled) begin
-          pair01_r[j] <= i_shadow[0][row][j];
-          pair23_r[j] <= i_shadow[1][row][j];
-        end else begin
-          pair01_r[j] <= cadd(i_shadow[0][row][j], i_shadow[1][row][j]);
-          pair23_r[j] <= cadd(i_shadow[2][row][j], i_shadow[3][row][j]);
-        end
-      end
-    end
-    if (Q < MAX_ROWS) begin
+    // gram rows, the row of every quadrant
+    // The quadrant sum waits for the next stage, so that no path runs from the shadows through
+    // both the row select and a 48-bit addition.
+    for (int quad = 0; quad < 4; quad++) begin
       for (int j = 0; j < int'(Q); j++) begin
-        if (row < int'(Q)) begin
-          gram_hi_r[0][j] <= i_shadow[2][row][j];
-          gram_hi_r[1][j] <= i_shadow[3][row][j];
-        end
+        gram_sel_r[quad][j] <= shadow_row[quad][j];
       end
     end
-    if (D == 16 && job_r.phase == PH_DL_GRAM) begin
-      for (int j = 0; j < int'(Q); j++) begin
-        pair01_r[j] <= i_shadow[2*(row>>Q_SHIFT)][row&int'(Q_MASK)][j];
-        pair23_r[j] <= i_shadow[2*(row>>Q_SHIFT)+1][row&int'(Q_MASK)][j];
-      end
-    end
+    gram_upper_r  <= row >= int'(Q);
     gram_wide_r   <= D == 16 && job_r.phase == PH_DL_GRAM;
     gram_folded_r <= FOLDED_DL && job_r.phase == PH_DL_GRAM;
     if (row < int'(Q)) begin
@@ -298,8 +323,8 @@ module sq_array_drain
       if (D == 16 && job_r.phase == PH_DL_FILTER) begin
         q = 2 * (row >> Q_SHIFT) + (a >> Q_SHIFT);
         if ((!job_r.n8 || a < PLANE_ANT / 2) && row < int'(MAX_LAYERS)) begin
-          re = i_shadow[q][row&int'(Q_MASK)][a&int'(Q_MASK)][ACC_W-1:0];
-          im = i_shadow[q][row&int'(Q_MASK)][a&int'(Q_MASK)][CPLX_ACC_W-1:ACC_W];
+          re = shadow_row[q][a&int'(Q_MASK)][ACC_W-1:0];
+          im = shadow_row[q][a&int'(Q_MASK)][CPLX_ACC_W-1:ACC_W];
         end
       end else if (FOLDED_DL && job_r.phase == PH_DL_FILTER) begin
         // held half in lanes 0 to 7
@@ -311,14 +336,14 @@ module sq_array_drain
             re = half_r[row][a][ACC_W-1:0];
             im = half_r[row][a][CPLX_ACC_W-1:ACC_W];
           end else if (local_ant >= 0 && local_ant < int'(HALF_LANES)) begin
-            re = i_shadow[q][row][c][ACC_W-1:0];
-            im = i_shadow[q][row][c][CPLX_ACC_W-1:ACC_W];
+            re = shadow_row[q][c][ACC_W-1:0];
+            im = shadow_row[q][c][CPLX_ACC_W-1:ACC_W];
           end
         end
       end else if (local_ant >= 0 && local_ant < int'(FOLD_ANT) &&
           (!job_r.n8 || a < PLANE_ANT / 2) && row < int'(Q)) begin
-        re = i_shadow[q][row][c][ACC_W-1:0];
-        im = i_shadow[q][row][c][CPLX_ACC_W-1:ACC_W];
+        re = shadow_row[q][c][ACC_W-1:0];
+        im = shadow_row[q][c][CPLX_ACC_W-1:ACC_W];
       end
       flt_sel_re_r[a] <= re;
       flt_sel_im_r[a] <= im;
@@ -360,19 +385,13 @@ module sq_array_drain
           quad = (group_slot << job_r.tile_shift) + t;
           for (int k = 0; k < int'(Q); k++) begin
             if (t < tiles && quad < 4 && t * int'(Q) + k < int'(MAX_UL_LAYERS)) begin
-              o_det.values[t*Q+k] <= i_shadow[quad][k][c];
-              o_det.values[MAX_UL_LAYERS+t*Q+k] <= i_shadow[quad][k][c+1];
+              o_det.values[t*Q+k] <= shadow_col[quad][k];
+              o_det.values[MAX_UL_LAYERS+t*Q+k] <= shadow_col_odd[quad][k];
             end
           end
         end
         o_det.elem_valid <= {job_r.elem_valid[e+1], job_r.elem_valid[e]};
-        if (slot < int'(job_r.quad_next)) begin
-          o_det.group <= job_r.group;
-          o_det.elem  <= job_r.elem_first + ELEM_W'(e);
-        end else begin
-          o_det.group <= job_r.group_next;
-          o_det.elem  <= ELEM_W'(e - int'(job_r.quad_next) * int'(Q));
-        end
+        {o_det.group, o_det.elem} <= slot_owner(slot, e);
       end
       o_det.epoch <= job_r.epoch;
       o_det.pass_last <= beat_last && job_r.fold_last;
@@ -389,23 +408,17 @@ module sq_array_drain
         for (int a = 0; a < int'(PLANE_ANT); a++) begin
           if (job_r.n8) begin
             if (a < int'(Q)) begin
-              o_pre.values[a] <= i_shadow[slot][a][e&int'(Q_MASK)];
+              o_pre.values[a] <= shadow_col[slot][a];
             end else begin
-              o_pre.values[a] <= i_shadow[(e+1)>>Q_SHIFT][a-int'(Q)][(e+1)&int'(Q_MASK)];
+              o_pre.values[a] <= shadow_col_odd[(e+1)>>Q_SHIFT][a-int'(Q)];
             end
           end else begin
-            o_pre.values[a] <= i_shadow[2*(a>>Q_SHIFT)+slot][a&int'(Q_MASK)][e&int'(Q_MASK)];
+            o_pre.values[a] <= shadow_col[2*(a>>Q_SHIFT)+slot][a&int'(Q_MASK)];
           end
         end
         o_pre.elem_valid <= {job_r.n8 && job_r.elem_valid[(e+1)&31], job_r.elem_valid[e&31]};
       end
-      if (slot < int'(job_r.quad_next)) begin
-        o_pre.group <= job_r.group;
-        o_pre.elem  <= job_r.elem_first + ELEM_W'(e);
-      end else begin
-        o_pre.group <= job_r.group_next;
-        o_pre.elem  <= ELEM_W'(e - int'(job_r.quad_next) * int'(Q));
-      end
+      {o_pre.group, o_pre.elem} <= slot_owner(slot, e);
       o_pre.epoch <= job_r.epoch;
       o_pre.plane <= job_r.dl_plane;
       o_pre.pass_last <= beat_last;
@@ -420,18 +433,14 @@ module sq_array_drain
           col = job_r.n8 ? a / int'(HALF_LANES) : pair;
           if (!job_r.n8 && a < int'(HALF_LANES)) begin
             o_pre.values[a] <= (pair < int'(Q)) ? half_r[pair&int'(Q_MASK)][a] : '0;
+          end else if (col < int'(Q) && job_r.n8 && a >= int'(HALF_LANES)) begin
+            o_pre.values[a] <= shadow_col_odd[local_ant>>Q_SHIFT][local_ant&int'(Q_MASK)];
           end else if (col < int'(Q)) begin
-            o_pre.values[a] <= i_shadow[local_ant>>Q_SHIFT][local_ant&int'(Q_MASK)][col];
+            o_pre.values[a] <= shadow_col[local_ant>>Q_SHIFT][local_ant&int'(Q_MASK)];
           end
         end
         o_pre.elem_valid <= {job_r.n8 && job_r.elem_valid[(e+1)&31], job_r.elem_valid[e&31]};
-        if (slot < int'(job_r.quad_next)) begin
-          o_pre.group <= job_r.group;
-          o_pre.elem  <= job_r.elem_first + ELEM_W'(e);
-        end else begin
-          o_pre.group <= job_r.group_next;
-          o_pre.elem  <= ELEM_W'(e - int'(job_r.quad_next) * int'(Q));
-        end
+        {o_pre.group, o_pre.elem} <= slot_owner(slot, e);
         o_pre.pass_last <= beat_last && job_r.fold_last;
       end
     end
@@ -449,9 +458,9 @@ module sq_array_drain
     if (active_r && half_hidden) begin
       for (int a = 0; a < int'(HALF_LANES); a++) begin
         if (job_r.phase == PH_PRECODE) begin
-          half_r[row][a] <= i_shadow[a>>Q_SHIFT][a&int'(Q_MASK)][row];
+          half_r[row][a] <= shadow_col[a>>Q_SHIFT][a&int'(Q_MASK)];
         end else begin
-          half_r[row][a] <= i_shadow[a>>Q_SHIFT][row][a&int'(Q_MASK)];
+          half_r[row][a] <= shadow_row[a>>Q_SHIFT][a&int'(Q_MASK)];
         end
       end
     end
@@ -494,13 +503,15 @@ module sq_array_drain
     o_gram.values <= '0;
     for (int j = 0; j < int'(Q); j++) begin
       if (!gram_tiled_r && !gram_wide_r) begin
-        o_gram.values[j] <= cadd(pair01_r[j], pair23_r[j]);
+        o_gram.values[j] <=
+            quad_sum({gram_sel_r[3][j], gram_sel_r[2][j], gram_sel_r[1][j], gram_sel_r[0][j]});
       end
     end
     if (gram_wide_r) begin
+      // rows 8 to 15 from quadrants 2 and 3
       for (int j = 0; j < int'(Q); j++) begin
-        o_gram.values[j] <= pair01_r[j];
-        o_gram.values[int'(Q)+j] <= pair23_r[j];
+        o_gram.values[j] <= gram_sel_r[{gram_upper_r, 1'b0}][j];
+        o_gram.values[int'(Q)+j] <= gram_sel_r[{gram_upper_r, 1'b1}][j];
       end
     end else if (gram_folded_r) begin
       // layers 0 to 7 from the held first half, 8 to 15 from the quadrants of this fold
@@ -510,8 +521,7 @@ module sq_array_drain
       for (int quad = 0; quad < 4; quad++) begin
         for (int j = 0; j < int'(Q); j++) begin
           if (HALF_LANES + quad * int'(Q) + j < int'(MAX_LAYERS)) begin
-            o_gram.values[HALF_LANES+quad*int'(Q)+j] <= (quad == 0) ? pair01_r[j] :
-                (quad == 1) ? pair23_r[j] : gram_hi_r[(quad-2)&1][j];
+            o_gram.values[HALF_LANES+quad*int'(Q)+j] <= gram_sel_r[quad][j];
           end
         end
       end
@@ -519,8 +529,7 @@ module sq_array_drain
       for (int quad = 0; quad < 4; quad++) begin
         for (int j = 0; j < int'(Q); j++) begin
           if (quad * int'(Q) + j < int'(MAX_LAYERS)) begin
-            o_gram.values[quad*int'(Q)+j] <= (quad == 0) ? pair01_r[j] :
-                (quad == 1) ? pair23_r[j] : gram_hi_r[quad-2][j];
+            o_gram.values[quad*int'(Q)+j] <= gram_sel_r[quad][j];
           end
         end
       end
