@@ -22,7 +22,7 @@ coverage_off -file "rtl/sq_post_factor.sv" -lines 141-164
 coverage_off -file "rtl/sq_post_factor.sv" -lines 316-322
 coverage_off -file "rtl/sq_post_scale.sv" -lines 76-120
 coverage_off -file "rtl/sq_cvt_load.sv" -lines 109-129
-coverage_off -file "rtl/sq_array_drain.sv" -lines 183-206
+coverage_off -file "rtl/sq_array_drain.sv" -lines 191-225
 
 // defaults of state machines whose case lists every state; a reset state never reaches them
 coverage_off -file "rtl/sq_jobq.sv" -lines 270
