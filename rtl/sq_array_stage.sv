@@ -37,9 +37,15 @@ module sq_array_stage
   localparam int unsigned LANES = PLANE_ANT;
   localparam int unsigned HALF_LANES = PLANE_ANT / 2;
 
+  // at D = 16 a pair lands exactly as fast as the operand tap frees one lane of every element
+  localparam bit SMP_IN_PLACE = ELEMS == 2 * LANES;
+  localparam int unsigned SMP_BANKS = SMP_IN_PLACE ? 1 : 2;
+
   typedef logic [LANES-1:0][CPLX16_W-1:0] lanes_t;
 
-  lanes_t smp_r[2][ELEMS];
+  lanes_t smp_r[SMP_BANKS][ELEMS];
+  lanes_t smp_word[2];
+  logic [1:0] smp_en;
   lanes_t flt_r[2][2][MAX_ROWS];
   lanes_t gram_r[2][MAX_ROWS];
   logic [FLT_DELAY-1:0][SMP_DATA_W-1:0] flt_delay_r;
@@ -75,7 +81,65 @@ module sq_array_stage
     return out;
   endfunction
 
-  // sample and filter landing
+  // element words of a landing pair, the even element on port 0
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      smp_word[port] = i_det_land.pre ? element_lanes(i_smp_data[port], i_det_land.lane[port]) :
+          low_lanes(i_smp_data[port]);
+      smp_en[port] = i_det_land.smp_en[port];
+    end
+    if (!i_det_land.pre && !i_det_land.smp_en[1]) begin
+      smp_word[1] = high_lanes(i_smp_data[0]);
+      smp_en[1]   = i_det_land.n8 && i_det_land.smp_en[0];
+    end
+    if (2 * int'(i_det_land.index) + 1 >= int'(ELEMS)) begin
+      smp_en = '0;
+    end
+  end
+
+  // sample transpose
+  if (SMP_IN_PLACE) begin : g_smp_in_place
+    // Bank 0 puts element 2k + s in row 16s + k with its lanes across, bank 1 puts it in column
+    // k with its lanes down rows 16s on. Pair k of one bank then overwrites exactly lane k of
+    // every element of the other, which the operand tap has read in the same cycle or earlier.
+    always_ff @(posedge i_clk) begin
+      for (int port = 0; port < 2; port++) begin
+        for (int i = 0; i < int'(LANES); i++) begin
+          for (int lane = 0; lane < int'(LANES); lane++) begin
+            if (smp_en[port] && !i_det_land.bank && int'(i_det_land.index) == i) begin
+              smp_r[0][LANES*port+i][lane] <= smp_word[port][lane];
+            end
+            if (smp_en[port] && i_det_land.bank && int'(i_det_land.index) == lane) begin
+              smp_r[0][LANES*port+i][lane] <= smp_word[port][i];
+            end
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int e = 0; e < int'(ELEMS); e++) begin
+        sample_lane[e] = i_op.bank ? smp_r[0][LANES*(e%2)+int'(i_op.index)][e/2] :
+            smp_r[0][LANES*(e%2)+e/2][i_op.index];
+      end
+    end
+  end else begin : g_smp_banks
+    always_ff @(posedge i_clk) begin
+      for (int e = 0; e < int'(ELEMS); e++) begin
+        if (smp_en[e%2] && int'(i_det_land.index) == e / 2) begin
+          smp_r[i_det_land.bank][e] <= smp_word[e%2];
+        end
+      end
+    end
+
+    always_comb begin
+      for (int e = 0; e < int'(ELEMS); e++) begin
+        sample_lane[e] = i_op.bank ? smp_r[1][e][i_op.index] : smp_r[0][e][i_op.index];
+      end
+    end
+  end
+
+  // filter landing
   // The downlink keeps gram layers 8 to 15 in the port 0 half of the filter transpose and the
   // channel words of a wide filter pass in a ring in the port 1 half, neither used there.
   always_ff @(posedge i_clk) begin
@@ -83,22 +147,6 @@ module sq_array_stage
     int layer;
     pair  = int'(i_det_land.index);
     layer = int'(i_ch_land_early.index);
-    if (i_det_land.pre) begin
-      for (int port = 0; port < 2; port++) begin
-        if (i_det_land.smp_en[port] && 2 * pair + 1 < int'(ELEMS)) begin
-          smp_r[i_det_land.bank][2*pair+port] <=
-              element_lanes(i_smp_data[port], i_det_land.lane[port]);
-        end
-      end
-    end else if (i_det_land.smp_en[0] && 2 * pair + 1 < int'(ELEMS)) begin
-      smp_r[i_det_land.bank][2*pair] <= low_lanes(i_smp_data[0]);
-      if (i_det_land.n8) begin
-        smp_r[i_det_land.bank][2*pair+1] <= high_lanes(i_smp_data[0]);
-      end
-    end
-    if (!i_det_land.pre && i_det_land.smp_en[1] && 2 * pair + 1 < int'(ELEMS)) begin
-      smp_r[i_det_land.bank][2*pair+1] <= low_lanes(i_smp_data[1]);
-    end
     for (int port = 0; port < 2; port++) begin
       if (i_det_land.flt_en[port] && pair < int'(MAX_ROWS)) begin
         flt_r[port][i_det_land.bank][pair] <= low_lanes(i_flt_data[port]);
@@ -153,9 +201,6 @@ module sq_array_stage
         filter_lane[port][row] = i_op.bank ? flt_r[port][1][row][i_op.index] :
             flt_r[port][0][row][i_op.index];
       end
-    end
-    for (int e = 0; e < int'(ELEMS); e++) begin
-      sample_lane[e] = i_op.bank ? smp_r[1][e][i_op.index] : smp_r[0][e][i_op.index];
     end
     ring_word = flt_r[1][i_op.ring[3]][i_op.ring[2:0]];
   end
@@ -359,6 +404,36 @@ module sq_array_stage
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_op.valid && i_op.acc && i_op.phase == PH_DETECT |-> 32'(i_op.index) < LANES)
   else $error("detection operand lane outside the staging");
+
+  if (SMP_IN_PLACE) begin : g_smp_check
+    // the sample transpose kept as two banks, to check the in-place one
+    lanes_t bank_r[2][ELEMS];
+    logic   match;
+
+    always_ff @(posedge i_clk) begin
+      for (int e = 0; e < int'(ELEMS); e++) begin
+        if (smp_en[e%2] && int'(i_det_land.index) == e / 2) begin
+          bank_r[i_det_land.bank][e] <= smp_word[e%2];
+        end
+      end
+    end
+
+    always_comb begin
+      match = 1'b1;
+      for (int e = 0; e < int'(ELEMS); e++) begin
+        if (i_op.elem_valid[e] && (i_op.phase == PH_DETECT || i_op.n8 || e < 2 * int'(Q)) &&
+            sample_lane[e] != bank_r[i_op.bank][e][i_op.index]) begin
+          match = 1'b0;
+        end
+      end
+    end
+
+    sample_lane_in_place :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_op.valid && i_op.acc && (i_op.phase == PH_DETECT ||
+        i_op.phase == PH_PRECODE && 32'(i_op.index) < 32'(i_op.layers)) |-> match)
+    else $error("sample lane overwritten before the operand tap read it");
+  end
 `endif
 
 endmodule
