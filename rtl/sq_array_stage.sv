@@ -36,6 +36,7 @@ module sq_array_stage
   localparam int unsigned ELEMS = 2 * D;
   localparam int unsigned LANES = PLANE_ANT;
   localparam int unsigned HALF_LANES = PLANE_ANT / 2;
+  localparam int unsigned RING_STAGES = 2 * MAX_ROWS;
 
   // at D = 16 a pair lands exactly as fast as the operand tap frees one lane of every element
   localparam bit SMP_IN_PLACE = ELEMS == 2 * LANES;
@@ -54,7 +55,8 @@ module sq_array_stage
   logic [CPLX16_W-1:0] gram_lane[MAX_ROWS];
   logic [CPLX16_W-1:0] filter_lane[2][MAX_ROWS];
   logic [CPLX16_W-1:0] sample_lane[ELEMS];
-  lanes_t ring_word;
+  logic ring_land;
+  logic [RING_W-1:0] ring_shift_r;
 
   // operand lane of a downlink gram layer, layers 8 to 15 in the port 0 half of the filter
   // transpose
@@ -141,7 +143,7 @@ module sq_array_stage
 
   // filter landing
   // The downlink keeps gram layers 8 to 15 in the port 0 half of the filter transpose and the
-  // channel words of a wide filter pass in a ring in the port 1 half, neither used there.
+  // channel words of a wide filter pass in a delay line in the port 1 half, neither used there.
   always_ff @(posedge i_clk) begin
     int pair;
     int layer;
@@ -152,12 +154,30 @@ module sq_array_stage
         flt_r[port][i_det_land.bank][pair] <= low_lanes(i_flt_data[port]);
       end
     end
-    if (i_ch_land_early.en && i_ch_land_early.early) begin
-      if (!i_ch_land_early.gram) begin
-        flt_r[1][i_ch_land_early.index[3]][i_ch_land_early.index[2:0]] <= low_lanes(i_ch_data);
-      end else if (layer >= int'(MAX_ROWS)) begin
-        flt_r[0][i_ch_land_early.bank][layer-int'(MAX_ROWS)] <= low_lanes(i_ch_data);
+    if (i_ch_land_early.en && i_ch_land_early.early && i_ch_land_early.gram &&
+        layer >= int'(MAX_ROWS)) begin
+      flt_r[0][i_ch_land_early.bank][layer-int'(MAX_ROWS)] <= low_lanes(i_ch_data);
+    end
+    if (ring_land || ring_shift_r != '0) begin
+      flt_r[1][0][0] <= low_lanes(i_ch_data);
+      for (int stage = 1; stage < RING_STAGES; stage++) begin
+        flt_r[1][stage/MAX_ROWS][stage%MAX_ROWS] <=
+            flt_r[1][(stage-1)/MAX_ROWS][(stage-1)%MAX_ROWS];
       end
+    end
+  end
+
+  // A wide filter word is used exactly RING_STAGES cycles after it lands, so the line shifts in
+  // every cycle until the last word landed has reached the end.
+  assign ring_land = i_ch_land_early.en && i_ch_land_early.early && !i_ch_land_early.gram;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_shift_r <= '0;
+    end else if (ring_land) begin
+      ring_shift_r <= RING_W'(RING_STAGES - 1);
+    end else if (ring_shift_r != '0) begin
+      ring_shift_r <= ring_shift_r - 1;
     end
   end
 
@@ -202,7 +222,6 @@ module sq_array_stage
             flt_r[port][0][row][i_op.index];
       end
     end
-    ring_word = flt_r[1][i_op.ring[3]][i_op.ring[2:0]];
   end
 
   // operand build
@@ -325,7 +344,7 @@ module sq_array_stage
               end
               flt_lane = (i_op.n8 && i_op.index[0]) ? dl_col + HALF_LANES : dl_col;
               if (i_op.wide) begin
-                o_col[q][k] = ring_word[dl_col];
+                o_col[q][k] = flt_r[1][1][MAX_ROWS-1][dl_col];
               end else if (dl_col < ants) begin
                 o_col[q][k] = flt_delay_r[FLT_DELAY-1][flt_lane*CPLX16_W+:CPLX16_W];
               end
@@ -339,7 +358,7 @@ module sq_array_stage
               dl_col   = half_base + q * int'(Q) + k;
               flt_lane = (i_op.n8 && i_op.index[0]) ? dl_col + HALF_LANES : dl_col;
               if (i_op.wide && dl_col < int'(LANES)) begin
-                o_col[q][k] = ring_word[dl_col];
+                o_col[q][k] = flt_r[1][1][MAX_ROWS-1][dl_col];
               end else if (dl_col < ants) begin
                 o_col[q][k] = flt_delay_r[FLT_DELAY-1][flt_lane*CPLX16_W+:CPLX16_W];
               end
@@ -404,6 +423,11 @@ module sq_array_stage
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_op.valid && i_op.acc && i_op.phase == PH_DETECT |-> 32'(i_op.index) < LANES)
   else $error("detection operand lane outside the staging");
+
+  ring_apart_from_filter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !((ring_land || ring_shift_r != '0) && i_det_land.flt_en[1]))
+  else $error("filter word landing in the shifting channel delay line");
 
   if (SMP_IN_PLACE) begin : g_smp_check
     // the sample transpose kept as two banks, to check the in-place one
