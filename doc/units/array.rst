@@ -315,9 +315,19 @@ Detection. Rows are layers and columns are eight elements per quadrant (D / 2 in
 pass holds 2D elements in four element slots of Q elements. With ``F`` folds, fold ``f`` takes
 element slots ``f * 4 / F`` to ``(f + 1) * 4 / F - 1``, and quadrant ``q`` takes layer tile
 ``q mod F`` of element slot ``f * 4 / F + q / F``. Slots before the first slot of ``group_next``
-use filter port 0, the others port 1. The sample transpose has two banks of 2D element words. A
-word is written when it lands and read one antenna per cycle one plane later. Every fold reads the
-sample and filter words again.
+use filter port 0, the others port 1. The sample transpose holds 2D element words in each of two
+banks. A word is written when it lands and read one antenna per cycle one plane later, and planes
+alternate banks. Every fold reads the sample and filter words again.
+
+At D = 16 the two banks share one array of 32 rows of 16 antennas, which is written in place.
+Bank 0 puts element ``2k + s`` in row ``16s + k`` with its antennas along the row, and bank 1 puts
+it in column ``k`` with antenna ``a`` in row ``16s + a``. The pair that lands in slot ``k`` of a
+plane therefore overwrites exactly antenna ``k`` of every element of the other bank. The operand
+tap reads that antenna in the same cycle, because it runs exactly one plane (16 slots) behind the
+landing, or earlier when the sequencer has left a gap. Precoding keeps this order because
+precoding commands start at least 16 cycles apart at D = 16 (section Downlink). At D = 4 a pair
+lands faster than the operand tap frees the lanes, and a precoding command is read by several
+folds, so D = 4 keeps two separate banks.
 
 Buffer layouts
 --------------
@@ -415,6 +425,12 @@ Assertions
      - Buffer addresses stay inside their buffer or slot.
    * - ``pass_done_known``
      - Completions carry a known phase.
+   * - ``sample_lane_in_place``
+     - At D = 16 every sample lane used by the operand build equals the lane of a two-bank copy
+       of the transpose, which is kept in simulation only.
+   * - ``ring_apart_from_filter``
+     - No detection filter word lands in the port 1 half of the filter transpose while it shifts
+       as the downlink channel delay line.
 
 Verification
 ------------
@@ -458,7 +474,7 @@ section Downlink at D = 16 and D = 4.
 Limitations
 -----------
 
-* The staging is in flip-flops: about 66 Kbit at D = 16 (sample transpose 32 Kbit, filter
+* The staging is in flip-flops: about 50 Kbit at D = 16 (sample transpose 16 Kbit, filter
   transpose 16 Kbit, Gram transpose 8 Kbit, channel delay 2 Kbit, coefficients 8 Kbit) and about
   45 Kbit at D = 4, where the sample transpose holds 8 Kbit, the filter hold 0.5 Kbit and the
   downlink column-half hold 1.5 Kbit.
@@ -553,9 +569,10 @@ reads at tap 12 as the uplink does. The two taps never mix within a job, and
 * DL Gram, ``L > 8``. Words 0 to 7 of a plane land in the Gram transpose and words 8 to 15 in the
   port 0 half of the filter transpose, in the bank of the plane. Planes alternate banks, so the
   reads of plane ``p + 1`` run while plane ``p`` is reduced.
-* DL filter, ``L > 8``. The channel words land in a ring of 16 words in the port 1 half of the
-  filter transpose and are used 16 cycles later. The ring index advances with every slot of a
-  wide filter pass. For ``L <= 8`` the words take the uplink delay line.
+* DL filter, ``L > 8``. The port 1 half of the filter transpose becomes a delay line of 16 words.
+  A channel word enters it when it lands and reaches the last stage 16 cycles later, when its
+  slot reaches the operand tap. The line shifts in every cycle from a landing until 15 cycles
+  after the last one. For ``L <= 8`` the words take the uplink delay line.
 * Precoding. The filter words are read at tap 16 on both ports and go straight into the operand
   build at tap 18, so the filter transpose is not used.
 
@@ -722,7 +739,7 @@ The operands come from the same places as at D = 16. The Gram of ``L > 8`` reads
 word early into the Gram transpose (layers 0 to 7) and the port 0 half of the filter transpose
 (layers 8 to 15), once per fold, and the bank alternates by plane window and, at ``P = 1``, by
 fold. The filter passes take the channel words through the uplink delay line for ``L <= 8`` and
-through the 16-word ring for ``L > 8``, and rows ``2t`` and ``2t + 1`` of the coefficient column
+through the 16-word delay line for ``L > 8``, and rows ``2t`` and ``2t + 1`` of the coefficient column
 ``l``. For ``L > 8`` the coefficient store has the four banks of D = 16. Precoding reads filter
 word ``p * L + l`` on both ports in every slot and takes the symbols of element ``2s + j`` from the
 sample transpose, staged once per command as at D = 16 (two elements per cycle, two cycles at
