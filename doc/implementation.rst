@@ -335,14 +335,14 @@ multiplexers.
      - Content
    * - ``u_array.u_stage.smp_r``
      - ``sq_array``
-     - 2 x 16,384
-     - 9,555
-     - Sample transpose, 32 elements of 16 antennas per bank
+     - 1 x 16,384
+     - 4,778
+     - Sample transpose, 32 elements of 16 antennas, written in place
    * - ``u_array.u_stage.flt_r``
      - ``sq_array``
      - 2 x 8,192
      - 4,778
-     - Filter transpose
+     - Filter transpose, and the channel delay line of the wide downlink filter
    * - ``u_array.u_stage.gram_r``
      - ``sq_array``
      - 2 x 4,096
@@ -660,10 +660,137 @@ The synthesis of the previous ``sq_array_stage`` RTL never finished. Its runs we
 unfinished, one after 1 h 45 min still in Yosys's coarse passes. The operand build selected a whole bank of a staging array at every use before it indexed a row and a lane,
 which elaborated into 288 bank multiplexers of 4,096 to 16,384 bits, and one CHECK pass over them
 took more than 40 minutes. The stage now selects the bank and the operand lane once per row
-(``gram_lane``, ``filter_lane``, ``sample_lane``) and the filter ring word once
-(``ring_word``), ahead of the per-lane loops, with the same values in the same cycle. Its
-synthesis now takes 42 minutes, and it meets setup at both corners. The tightest path at WC
-(+499.0 ps) runs from the port ``i_op`` through the operand build to ``o_col``.
+(``gram_lane``, ``filter_lane``, ``sample_lane``) and the filter ring word once, ahead of the
+per-lane loops, with the same values in the same cycle. Its synthesis then took 42 minutes, and it
+met setup at both corners. The tightest path at WC (+499.0 ps) ran from the port ``i_op`` through
+the operand build to ``o_col``.
+
+Operand staging area
+^^^^^^^^^^^^^^^^^^^^
+
+In ``make synth`` the stage took 440,776 cells and 55,972 um2, which with ``sq_array_drain`` is
+38 % of the area of the 256 cells. Two parts of it held more than the operand rates need, and both
+were cut without changing a value or a cycle.
+
+* Sample transpose. At D = 16 a detection plane lands two element words per cycle, and the operand
+  tap frees one antenna of all 32 elements in the same cycle, which is 32 lanes either way. The two
+  banks of 32 x 16 lanes therefore became one array written in place, the first bank by rows and
+  the second by columns (array chapter, Mapping). This removed 16,384 flops. At D = 4 the landing
+  is faster than the reads, and precoding folds read a bank several times, so D = 4 keeps two
+  banks.
+* Channel ring of the wide downlink filter. Every word is read exactly 16 cycles after it lands,
+  so the 16 words in the port 1 half of the filter transpose became a delay line. This removed the
+  ring position decode of every word and the 16-way selection of a 512-bit word at the operand
+  tap.
+
+.. list-table:: ``sq_array_stage`` at D = 16 (``make synth`` before, ``make synth-unit
+   UNIT=sq_array_stage`` after)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before
+     - After
+   * - Cells
+     - 440,776
+     - 338,273
+   * - Area (um2)
+     - 55,972
+     - 42,848
+   * - Setup WNS / TNS at WC (ps)
+     - +499.0 / 0.0
+     - +495.0 / 0.0
+   * - Setup WNS / TNS at BC (ps)
+     - +801.5 / 0.0
+     - +799.2 / 0.0
+   * - Hold WNS at WC and BC (ps)
+     - +28.1, +34.5
+     - +28.1, +34.5
+   * - Synthesis peak memory (GB) and wall time (h:mm:ss)
+     - 1.8, 0:42:05
+     - 1.1, 0:51:17
+
+The area fell by 13,124 um2 (23 %). The new netlist has 43,012 flops. The 16,384 removed flops
+account for 5,972 um2, because the flow maps every staging flop to ``DFFHQx4_ASAP7_75t_R``
+(0.3645 um2), and the rest is their write logic, the ring decode and the ring word selection. The
+new synthesis ran on a more heavily loaded machine, so its wall time cannot be compared. The
+tightest path is the same, from ``i_op`` through the operand build to ``o_row``. The tables of the
+split above still give the stage before the cut.
+
+The table below splits the new netlist. Every flop counts for its register array. A logic cell
+counts as a read when it drives an output port, and then for the register arrays in its fan-in. A
+cell that drives only flops counts as write logic of their array. The figures come from
+``python3 scripts/area_by_construct.py`` on ``1_2_yosys.v`` of the run and the WC Liberty files of
+the flow. The netlist of the RTL before the cut was not split, because its synthesis did not finish
+in time.
+
+.. list-table:: Area of ``sq_array_stage`` by part after the cut (``make synth-unit UNIT=sq_array_stage``)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Part
+     - Cells
+     - Area (um2)
+     - Share
+   * - Flops (``smp_r``, ``flt_r``, ``gram_r``, ``flt_delay_r``, ``ring_shift_r``)
+     - 43,012
+     - 15,678
+     - 36.6 %
+   * - Write logic of ``flt_r``
+     - 71,571
+     - 6,345
+     - 14.8 %
+   * - Write logic of ``smp_r``
+     - 66,633
+     - 6,245
+     - 14.6 %
+   * - Write logic of ``gram_r``
+     - 24,606
+     - 2,291
+     - 5.3 %
+   * - Reads of ``smp_r`` (sample lanes)
+     - 47,316
+     - 4,742
+     - 11.1 %
+   * - Reads of ``flt_r`` (filter lanes, channel delay line)
+     - 33,173
+     - 2,919
+     - 6.8 %
+   * - Reads of ``gram_r`` (Gram lanes)
+     - 24,925
+     - 2,388
+     - 5.6 %
+   * - Reads of ports only (coefficients, precoding filter words, controls)
+     - 20,543
+     - 1,597
+     - 3.7 %
+   * - Other reads and shared write logic
+     - 6,494
+     - 643
+     - 1.5 %
+
+By cell type the flops take 36.6 %, and ``AO21x1`` (13.6 %), ``OA211x2`` (9.1 %) and ``AND2x2``
+(8.5 %) make up most of the selection logic. ABC adds 40,820 ``BUFx2`` (6.9 %) on nets of high
+fanout.
+
+The rest stays because the rates need it.
+
+* The filter transpose lands one word of 16 antennas per cycle, but the operand tap frees only one
+  antenna of at most eight layers, so it cannot be written in place. A detection pass that
+  straddles two groups reads both ports in every cycle.
+* The Gram transpose receives the first words of a plane while the previous plane is still being
+  reduced (``GRAM_LEAD``), so one bank is not enough.
+* Detection uses one antenna of 32 elements and of 16 filter rows in every cycle, so there is one
+  lane select per element and per filter row, and none is repeated per quadrant.
+* ASAP7 has no flop with an enable, so every staging flop carries its own hold multiplexer. A flop
+  with two landing sources (the two orientations of the sample transpose, the detection word and
+  the channel word of the filter transpose) carries a second one. This write logic is now the
+  largest part after the flops and was not reduced.
+
+The values and cycles were checked by the suites ``array4``, ``array``, ``sched_dl``, ``tb4`` and
+``tb`` of ``make test``, which all pass with the reference job still at 101,423 cycles and the
+largest downlink job at 165,061 (JOB_CYCLES, seed 1). In simulation the assertion
+``sample_lane_in_place`` compares every used sample lane with a two-bank copy.
 
 Layout at D = 4
 ^^^^^^^^^^^^^^^

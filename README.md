@@ -39,7 +39,7 @@ to memory. The block runs on one clock at 368.64 MHz (ASAP7 reference flow).
 | `dv/` | C reference model, unit and top-level testbenches, test inputs in `dv/tests/cases/`, mutant table |
 | `sw/sq_regs.h` | C register header for software; the testbench keeps its own register package written from the interface chapter |
 | `syn/` | OpenROAD flow configuration and constraints |
-| `scripts/` | test runner, mutant runner, elaboration check, seed-table generator |
+| `scripts/` | test runner, mutant runner, elaboration check, seed-table generator, area of a synthesized netlist by register array |
 
 ## Running the checks
 
