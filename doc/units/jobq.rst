@@ -135,7 +135,7 @@ the module: as concurrent assertions that a commit follows an admitted decision 
 sums within their limit, and as two single-expression assertions under ``FORMAL`` that hold in
 every cycle out of reset. The first says that a held decision that is not a refusal has both
 ``10 * sum`` within its limit, the second says the same of the committed slot sums.
-``dv/jobq/prove.sh`` proves both by k-induction (depth 3) with every input of the module free.
+``make formal`` proves both by k-induction (depth 3) with every input of the module free (``dv/jobq/sq_jobq_cost.sby``).
 
 Termination
 -----------

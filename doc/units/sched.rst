@@ -387,7 +387,7 @@ The helper ``owner_ok`` is true when at most one command is loaded in the cycle,
 held for the array belongs to the direction of the running job, and when the window copy is empty
 or holds a precoding command of a downlink job. ``formal_one_owner`` asserts it as one expression
 under ``FORMAL``, and ``one_owner`` is the same property in simulation. The proof
-(``dv/array/prove_sched.sh``, SymbiYosys with ``dv/array/sq_sched.sby``, part of ``make formal``)
+(SymbiYosys with ``dv/array/sq_sched.sby``, part of ``make formal``)
 runs ``sq_sched`` at D = 4 together with ``sq_array_seq`` and the operand line that returns its
 completions. It also proves that the owner the array reports is the phase of the operation it
 issues and that no command issues before the previous one has issued its last operation. It
