@@ -110,6 +110,7 @@ top_checks() {
     slack=$(field "$1/slack_$corner.rpt" setup_wns)
     awk -v s="$slack" 'BEGIN { exit !(s < 0) }' && fail "whole design setup_wns $slack at $corner"
   done
+  return 0
 }
 
 # A figure is taken into a variable before it is printed, so that a missing one stops the script.
