@@ -51,17 +51,19 @@ make -j 4 --output-sync=target lint test elab coverage formal mutants
 
 `.ci/run` installs the packages it uses (apt and pip) and runs this command, so that elab runs
 beside the tests and the mutants reuse the testbenches that the tests compiled. It expects
-Verilator 5.052, slang, Yosys with `read_slang`, Verible, eqy, sby and Yices on the PATH, as on the reference
-machine image, and fails if one is missing.
+Verilator 5.052 (with `verilator_coverage`), slang, Yosys with `read_slang`, Verible, eqy, sby,
+Yices and Bitwuzla on the PATH, as on the reference machine image, and fails if one is missing.
 
 | target | content |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the D = 16 and the D = 4 build; waivers in `rtl/sq_lint.vlt` and next to the code, each with its reason |
 | `make test` | every suite through `scripts/run_tests.py`: reference model self-checks, unit testbenches (operators, Gauss-Jordan engine, DMA and buffers, job queue and registers, array and scheduler, conversion, factor and output unit), the SINR measurement, and the top-level testbench at D = 16 and its D = 4 list |
 | `make elab` | Yosys with `read_slang` on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net. `make elab-faults` runs it on planted faults, each of which must fail it (not part of CI) |
+| `make coverage` | line and branch coverage of the RTL and the cover points of the test plan, merged over the top-level lists at D = 16 and D = 4 (`scripts/coverage.sh`); fails below 90 % lines or branches or on an unhit bin. Exclusions, each with its reason, are in `dv/coverage/exclude.vlt`. Given with `test`, it reads the files of that run |
+| `make formal` | four SymbiYosys proofs by k-induction (`dv/formal/run.sh`): one phase owns the array, admission never accepts a slot over budget, tags retire from the Gauss-Jordan engine in order, one record per group in order across an abort; each property also runs as a concurrent assertion in every top-level test |
 | `make mutants` | the 30 one-line mutants of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies), each against its unit's test, or proved equivalent with eqy where the table's `proof` column names a module; needs eqy, sby and Yices |
 | `make sinr`, `make sinr-rtl` | post-detection SINR against double-precision MMSE on the model and on the RTL, 1,000 draws per level |
-| `make synth`, `make synth-unit`, `make pnr` | the OpenROAD flow (implementation chapter). The whole top at D = 16 does not fit one synthesis run, so `make synth` runs the D = 16 split (every unit, the array as its sub-units and one quad counted four times) from the same config and SDC and writes one summary; `make synth-unit UNIT=<unit>` runs one unit; `make pnr` runs the array at 4 by 4 from the same config. None is part of CI |
+| `make synth`, `make synth-unit`, `make synth-top`, `make pnr` | the OpenROAD flow (implementation chapter). The whole top at D = 16 does not fit one synthesis run, so `make synth` synthesizes it as a split (every unit, the array as its sub-units and one quad counted four times) from the same config and SDC, synthesizes the logic of `sq_top` and `sq_array` with the runs as black boxes, and times the whole design in one OpenSTA run against a timing model of every run (the drain and the operand staging as netlists); it fails on negative setup slack of a run or of the whole design. `make synth-unit UNIT=<unit>` runs one unit, `make synth-top` the whole-design timing alone; `make pnr` runs the array at 4 by 4 from the same config. None is part of CI |
 
 A test or a surviving mutant listed in `dv/tests/known_issues.txt` is still run and reported but
 does not fail the run.
@@ -107,26 +109,30 @@ Working and tested at the top level:
 | downlink ZF inter-layer leakage of `H^H W` on the bit-exact model, condition number up to 100, 200 draws per row | none stated | worst -57.4 dB (condition number 100) | `make -C dv/model test` |
 | downlink RZF column error against the closed-form precoder on the model, condition number up to 100 | none stated | worst -69.3 dB | `make -C dv/model test` |
 | reciprocal, reciprocal square root error over all normal inputs | none stated | 1.98 ulp, 2.16 ulp | `make fpu-sweep` |
-| setup slack of the full-size design at 368.64 MHz (2,712.7 ps), synthesized as a split by unit, before placement | no negative slack at WC and BC | met in 13 of the 14 runs (tightest +100.9 ps, `sq_cvt` at WC); `sq_array_drain` misses at WC by 39.5 ps (TNS -96.2 ps) from its shadow input port (known issues) | `make synth` |
-| cells and area of the split at D = 16 | none stated | 3,864,840 cells and 580,912 um2, of which 141 macros take 108,350 um2 | `make synth` |
+| setup slack of the whole full-size design at 368.64 MHz (2,712.7 ps), before placement, every path between units and the glue of `sq_top` and `sq_array` included | no negative slack at WC and BC | WC +433.0 ps, BC +1,286.5 ps, TNS 0 (worst path inside `sq_array_drain`; worst path between two units +784.7 ps, drain to `sq_cvt`) | `make synth` |
+| setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +433.0 ps, `sq_array_drain` at WC) | `make synth` |
+| cells and area at D = 16 (split and glue) | none stated | 3,620,167 cells and 555,978 um2, of which 141 macros take 108,350 um2; operand staging 42,848 um2 (55,972 before), drain 30,451 um2 (43,875 before) | `make synth` |
+| line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.9 % of lines (1,199 of 1,212), 97.7 % of branches (1,679 of 1,718), 246 of 246 cover bins | `make coverage` |
+| formal proofs at small sizes | ownership, admission, tag order | four properties proved by k-induction (depth 3 or 4), the record order across an abort included | `make formal` |
 
 `make sinr-rtl` runs the draws through the RTL with the scoreboard on, reads the filter back from
 the outputs and compares each layer's SINR with NumPy's double-precision MMSE. Timing figures of
-the synthesized units are in the implementation chapter (`make synth`).
+the synthesized units and of the whole design are in the implementation chapter (`make synth`).
+The figures of `make synth` come from unit runs of this tree's RTL. The runs of `sq_gj` and
+`sq_post` were made before `FORMAL`-only assertion blocks were added to them, which the flow does
+not read.
 
 ## Known issues
 
 | item | reason |
 | --- | --- |
 | Downlink capacity at the reset value of RETRY_MAX | Admission charges a retry for every group by default, which doubles the inversion cycles. A 273-block 64 x 16 downlink job then fits a slot only at G = 4 (S up to 11), and at most 69 groups at G = 1. Software can lower RETRY_MAX to fit larger jobs, and a group that fails beyond the allowance is delivered singular with RETRY_DENIED (interface chapter, Admission). |
-| `sq_array_drain` misses setup at WC | The drain misses by 39.5 ps (TNS -96.2 ps) from the port `i_shadow` through the row selection and a 48-bit ripple addition of two quadrants, with the port budgeted at 30 % of the period although the cells' shadow registers drive it directly in the assembled design, which has not been timed. A carry-lookahead form of the addition timed worse (-86.2 ps) and was not kept. Two attempts, best figure -39.5 ps (`make synth`). |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 25 of 30 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
-| `make synth` is a split and does not finish | The whole top at D = 16 (about three million cells) does not fit one synthesis run, so `make synth` synthesizes every unit on its own and the array as its sub-units and one quad counted four times, from the same config and SDC. `sq_array` is not run whole (the 256 cells do not fit one run either), and the logic of the module `sq_array` itself is in no run. `make synth` fails on the drain's negative slack. |
+| `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
 | `make pnr` not completed | Even the D = 4 build is far over 40,000 cells because every buffer keeps its full size; the layout needs a split by unit that is not defined yet. |
-| Full-size timing known only per run | Every run but the drain meets setup at WC and BC. A unit's ports carry the port delays of the top. No path between two runs is timed. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | Downlink symbol fetch at N = 8 | At N = 8 and G = 1 the 32 sample entries of the fetch table cover 200 cycles of read latency only at 0.48 (L <= 4) or 0.96 (L = 8) beats per cycle against the 0.5 or 1 needed. The figures are computed, not measured (DMA chapter). |
-| Coverage and formal proofs | The top-level cover groups are collected per run but not held to a figure, and no line or branch coverage is measured. The admission proof (`dv/jobq/prove.sh`) and the scheduler's ownership proof (`dv/array/prove_sched.sh`) exist but are not part of CI. Tag order in `sq_gj` has no proof. |
-| CI time | The last run of `.ci/run` on a clean clone took 1,928 seconds (32 minutes) on 8 cores while other builds shared the machine, above the half-hour and the ten-minute aims. `test` and `mutants` finished after about 16 minutes; the elaboration of the D = 16 build, which runs beside them, took the rest, most of it in the Yosys `check` pass. With the operand-build change of `sq_array_stage` (which lets the stage synthesize) that pass takes about twice as long as before (1,007 seconds for a whole run on the tree before the change); the cause has not been found. The verification chapter (CI) gives the time of each step. |
+| Formal proofs and coverage | The proofs do not cover that the array's owner is always a phase of the running job's direction (`owner_in_direction` runs in simulation only, because its induction fails on a state with the previous job's command still in the sequencer, which was not shown to be reachable), nor progress within a bound (the retry bound and abort-to-status run only as simulation assertions). Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: an error response after a job has ended in `sq_jobq`, a termination while a record is being read in `sq_post_record`, a read from the landing queue of `sq_hbuf`, and an R-channel stall under heavy backpressure (left out of the cover plan with its reason). |
+| CI time | CI_TIME_PLACEHOLDER |
