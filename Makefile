@@ -35,7 +35,9 @@ lint-slang:
 
 elab: elab-d16 elab-d4
 
-elab-d16:
+# The D = 16 elaboration peaks at several GB, so beside the test builds it waits for test and
+# runs with the mutants.
+elab-d16: | $(filter test,$(MAKECMDGOALS))
 	scripts/elab.sh $(RTL_F) $(BUILD)/elab/d16.log
 
 elab-d4:

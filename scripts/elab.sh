@@ -15,7 +15,7 @@ cuts=$(dirname "$0")/elab_cuts.v
 # than 64 bits is cut into pieces (elab_cuts.v). Both steps keep the driver, the users and the
 # combinational paths of every bit.
 yosys -q -l "$log" -p "
-  read_slang -D SYNTHESIS -f $flist --top $top;
+  read_slang -D SYNTHESIS --no-implicit-memories -f $flist --top $top;
   hierarchy -check -top $top;
   proc;
   opt_clean;
