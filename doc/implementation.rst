@@ -478,9 +478,12 @@ and area is its design area, including macros. Peak memory and wall time are tho
 ``/usr/bin/time -v`` on the shared machine, whose load varied between runs.
 
 The first table gives the slack of each run with the port delays of the SDC, the second the slack
-between the run's own registers and macros, which decides the run. The rows of ``sq_array_stage`` and
-``sq_array_drain`` in the first and third table come from an earlier ``make synth``, because the
-run of the stage on the current RTL had not finished and the drain was not run again.
+between the run's own registers and macros, which decides the run.
+
+The runs of ``sq_gj`` and ``sq_post`` were synthesized from their RTL before assertion blocks for
+formal verification only were added to them. The flow does not read these blocks, because
+``FORMAL`` is not defined in synthesis. ``sq_dma`` was synthesized again after the reset gating of
+its handshake outputs was added.
 
 .. list-table:: Slack per run with port delays in ps, WNS / TNS (``make synth``)
    :header-rows: 1
@@ -502,10 +505,10 @@ run of the stage on the current RTL had not finished and the drain was not run a
      - +33.1 / 0.0
      - +36.4 / 0.0
    * - ``sq_dma``
-     - +671.2 / 0.0
-     - +886.3 / 0.0
-     - +53.8 / 0.0
-     - +45.2 / 0.0
+     - +575.2 / 0.0
+     - +841.0 / 0.0
+     - +46.8 / 0.0
+     - +44.3 / 0.0
    * - ``sq_hbuf``
      - +1,084.3 / 0.0
      - +1,481.7 / 0.0
@@ -517,8 +520,8 @@ run of the stage on the current RTL had not finished and the drain was not run a
      - +52.6 / 0.0
      - +36.7 / 0.0
    * - ``sq_array_stage``
-     - +499.0 / 0.0
-     - +801.5 / 0.0
+     - +495.0 / 0.0
+     - +799.2 / 0.0
      - +28.1 / 0.0
      - +34.5 / 0.0
    * - ``sq_array_quad``
@@ -527,8 +530,8 @@ run of the stage on the current RTL had not finished and the drain was not run a
      - +25.9 / 0.0
      - +33.7 / 0.0
    * - ``sq_array_drain``
-     - -39.5 / -96.2
-     - +980.6 / 0.0
+     - +433.0 / 0.0
+     - +1,002.5 / 0.0
      - +71.6 / 0.0
      - +36.7 / 0.0
    * - ``sq_array_coef``
@@ -576,8 +579,8 @@ run of the stage on the current RTL had not finished and the drain was not run a
      - +1,624.9 / 0.0
      - +2,198.6 / 0.0
    * - ``sq_dma``
-     - +1,404.1 / 0.0
-     - +2,079.9 / 0.0
+     - +1,308.6 / 0.0
+     - +2,033.5 / 0.0
    * - ``sq_hbuf``
      - +1,847.1 / 0.0
      - +2,274.2 / 0.0
@@ -585,14 +588,14 @@ run of the stage on the current RTL had not finished and the drain was not run a
      - +1,428.6 / 0.0
      - +2,097.0 / 0.0
    * - ``sq_array_stage``
-     - not run
-     - not run
+     - +2,221.6 / 0.0
+     - +2,473.0 / 0.0
    * - ``sq_array_quad``
      - +1,023.4 / 0.0
      - +1,916.7 / 0.0
    * - ``sq_array_drain``
-     - not run
-     - not run
+     - +433.0 / 0.0
+     - +1,634.2 / 0.0
    * - ``sq_array_coef``
      - +2,159.0 / 0.0
      - +2,447.5 / 0.0
@@ -636,10 +639,10 @@ run of the stage on the current RTL had not finished and the drain was not run a
      - 0:04:48 / 0:00:46
    * - ``sq_dma``
      - 1
-     - 61,704
-     - 8,769
+     - 61,689
+     - 8,759
      - 0.4 / 0.6
-     - 0:14:48 / 0:03:57
+     - 0:07:06 / 0:03:57
    * - ``sq_hbuf``
      - 1
      - 155,141
@@ -654,10 +657,10 @@ run of the stage on the current RTL had not finished and the drain was not run a
      - 0:02:46 / 0:00:35
    * - ``sq_array_stage``
      - 1
-     - 440,776
-     - 55,972
-     - 1.8 / 2.4
-     - 0:42:05 / 0:01:17
+     - 338,273
+     - 42,848
+     - 1.1 / 1.7
+     - 0:51:16 / 0:02:41
    * - ``sq_array_quad``
      - 4
      - 541,773
@@ -666,10 +669,10 @@ run of the stage on the current RTL had not finished and the drain was not run a
      - 0:10:21 / 0:04:45
    * - ``sq_array_drain``
      - 1
-     - 411,287
-     - 43,875
-     - 1.6 / 2.4
-     - 1:38:10 / 0:23:11
+     - 259,986
+     - 30,451
+     - 1.2 / 1.4
+     - 0:35:07 / 0:24:47
    * - ``sq_array_coef``
      - 1
      - 45,453
@@ -710,24 +713,25 @@ run of the stage on the current RTL had not finished and the drain was not run a
      - 1
      - 7,025
      - 1,518
-     - 0.2 / 0.5
-     - 0:00:26 / 0:00:34
+     - 0.2 / 3.7
+     - 0:00:21 / 0:06:20
 
-The split and the glue come to 3,873,986 cells and 582,536 um2, of which the four quads take
-2,167,092 cells and 263,164 um2. The timing of a run now includes its two models, which took most
-of the timing time of the larger runs (``sq_post`` 4,291 input bits, ``sq_hbuf`` 1,619). The glue
-row gives the synthesis of the glue and the whole-design timing. The quad's figures leave out the ``sq_array_cell`` run that it reads (8,401
-cells, 1,015 um2, 0.3 GB, 4 minutes 46 seconds). The timing of ``sq_array_drain`` (411,287 cells)
-took 23 minutes, against 1 minute
-37 seconds for the quad at 541,773 cells. OpenSTA keeps the input delay in the tag of a path that
-starts at a port, so a vertex carries one set of arrivals for every input port in its fan-in. The drain has 24,841 input
-ports (the shadow accumulators of all 256 cells) in front of wide multiplexers and shifters,
-against 518 for the quad, and a stack sample of the run showed every thread creating tags for
-input arrivals. With the paths from ``i_shadow`` cut (a diagnostic run, which gives no figure),
-the timing at WC finished in 61 seconds, so the port count is the cause. A single path-delay
-exception on those ports in place of their input delays was tried and was not faster. The
-whole-design timing reads the drain as a netlist driven by the quads, which avoids the problem,
-but it has not yet run with the drain.
+The split and the glue come to 3,620,167 cells and 555,978 um2, of which the four quads take
+2,167,092 cells (59.9 %) and 263,164 um2 (47.3 %). The timing of a run includes its two models,
+which took most of the timing time of the larger runs (``sq_post`` 4,291 input bits, ``sq_hbuf``
+1,619). The glue row gives the synthesis of the glue and the whole-design timing, which took
+6 minutes 21 seconds and 3.7 GB. The quad's figures leave out the ``sq_array_cell`` run that it
+reads (8,401 cells, 1,015 um2, 0.3 GB, 4 minutes 46 seconds).
+
+The timing of ``sq_array_drain`` (259,986 cells) took 24 minutes 47 seconds, the longest of all
+runs. OpenSTA keeps the input delay in the tag of a path that starts at a port, so a vertex
+carries one set of arrivals for every input port in its fan-in. The drain has 24,841 input ports
+(the shadow accumulators of all 256 cells) in front of wide multiplexers and shifters, against 518
+for the quad, and a stack sample of the run showed every thread creating tags for input arrivals.
+With the paths from ``i_shadow`` cut (a diagnostic run, which gives no figure), the timing at WC
+finished in 61 seconds, so the port count is the cause. A single path-delay exception on those
+ports in place of their input delays was tried and was not faster. The whole-design timing reads
+the drain as a netlist driven by the quads, which avoids the problem.
 
 .. list-table:: Macros by unit (``make synth``)
    :header-rows: 1
@@ -749,29 +753,19 @@ but it has not yet run with the drain.
 
 The 141 macros take 108,350 um2. No array run contains a macro.
 
-One run fails setup with the port delays. In ``sq_array_drain`` at WC (-39.5 ps, TNS -96.2 ps) the path runs from the
-port ``i_shadow`` through the row selection of a quadrant's shadow values and the 48-bit addition
-of two quadrants (``cadd``, mapped as a ripple of ``MAJx2`` cells) into ``pair01_r``. The port
-carries the input delay of the top (813.8 ps), whereas in the assembled design it is driven
-straight from the shadow registers of the cells. The run is judged on its register-to-register
-paths, and the path from the shadow registers belongs to the whole design, where it has not been
-timed yet. The tightest register-to-register path of the run keeps 590.8 ps, from the beat counter (``beat_r``) through the
-same selection and addition. A second attempt wrote the first quadrant sum as a Kogge-Stone
-network in the RTL, with the same values and cycles. It timed worse (-86.2 ps, TNS -277.2 ps at
-WC, 409,513 cells), so the plain addition was kept and the miss stands at -39.5 ps. The drain
-has since been changed so that its first stage only selects and the quadrant sum has a stage of
-its own (array chapter, Drain and rounding). The figures above are those of the drain before that
-change, and Drain area below gives the changed drain.
-
-Every other run meets setup at both corners. The tightest of them is ``sq_cvt`` at WC
-(+100.9 ps), from the row field of the port ``i_gram`` to the write address of the Gram-store
-banks. The address is decoded from the port and one ``AO21x1`` drives it into 24 macro pins
-(120 fF, 785 ps), because nothing sizes or buffers a net before floorplan. Outside the array the
-tightest register-to-register path is in the lanes of ``sq_gj`` (+1,157.9 ps at WC, multiplier
-partial products).
+Every run meets setup at both corners, with the port delays and between its own registers and
+macros. With the port delays the tightest run is ``sq_cvt`` at WC (+100.9 ps), from the row field
+of the port ``i_gram`` to the write address of the Gram-store banks. The address is decoded from
+the port and one ``AO21x1`` drives it into 24 macro pins (120 fF, 785 ps), because nothing sizes
+or buffers a net before floorplan. The tightest register-to-register path of all runs is in
+``sq_array_drain`` at WC (+433.0 ps). It runs from the registered quadrant rows (``gram_sel_r``)
+through the sum of the four quadrants into ``o_gram``. Outside the array the tightest
+register-to-register path is in the lanes of ``sq_gj`` (+1,157.9 ps at WC, multiplier partial
+products).
 
 Hold before clock-tree synthesis fails at BC in ``sq_cvt`` (-2.8 ps, TNS -53.2 ps) and
-``sq_post`` (-1.7 ps, TNS -16.4 ps). Every failing endpoint is an address pin of a register-file
+``sq_post`` (-1.7 ps, TNS -16.4 ps). These are the only negative figures of ``make synth``, and
+they do not fail the target. Every failing endpoint is an address pin of a register-file
 macro driven straight from a flop, with no logic between: the tag bits of ``i_fpu_rsp`` into the
 write address of the loaded-diagonal store of ``sq_cvt`` (the response register of ``sq_fpu`` in
 the assembled design, modelled here by the 40 ps minimum input delay), the output register of
@@ -782,14 +776,12 @@ whether they hold depends on the clock tree, and the flow repairs hold after clo
 by adding delay cells, which the RTL cannot express. The RTL is therefore not changed. Every other
 hold slack is positive.
 
-The whole design was timed by ``make -f syn/Makefile synth-report`` with the models of twelve
-runs. The run of ``sq_array_stage`` on the current RTL had not finished and the drain was not
-run, so these two units were empty boxes. Every path into, out of or through them is missing, and
-the target fails on that alone. The quads are linked to their model, but their operands come from
-the stage and their shadow values go to the drain, so none of their paths is timed yet. The
-figures below cover the paths between the other units, the glue and the ports of ``sq_top``.
+The whole design is timed with the models of twelve runs, the model of the quad serving all four
+quads, and the netlists of ``sq_array_stage`` and ``sq_array_drain``, so every unit of the block is
+in it. It meets setup and hold at both corners. The second row cuts the ports of ``sq_top`` and gives the paths between
+units. Its hold figures are the worst hold paths of the summary that start inside a unit.
 
-.. list-table:: Whole design in ps, WNS / TNS (``make synth-top``, two units missing)
+.. list-table:: Whole design in ps, WNS / TNS (``make synth``)
    :header-rows: 1
    :widths: 28 18 18 18 18
 
@@ -799,23 +791,26 @@ figures below cover the paths between the other units, the glue and the ports of
      - Hold at WC
      - Hold at BC
    * - All, with the port delays at the ports of ``sq_top``
-     - +899.7 / 0.0
-     - +1,382.5 / 0.0
+     - +433.0 / 0.0
+     - +1,286.5 / 0.0
      - +57.2 / 0.0
-     - +48.3 / 0.0
-   * - Inside the block, ports of ``sq_top`` cut
-     - +1,073.9 / 0.0
+     - +14.5 / 0.0
+   * - Between units, ports of ``sq_top`` cut
+     - +433.0 / 0.0
      - +1,408.6 / 0.0
      - +62.4 / 0.0
-     - +48.9 / 0.0
+     - +14.5 / 0.0
 
-No timed path fails. With the port delays the worst setup path at WC runs from the input port
-``i_m1_awready`` into ``sq_dma`` (+899.7 ps). Inside the block it runs from the job word of
-``sq_jobq`` (``o_job``) straight into the job input of ``sq_post`` (+1,073.9 ps). The launch is a
-register of the job queue (125.5 ps), and the model of ``sq_post`` asks for 1,513.3 ps of setup at
-``i_job``, which is the depth of the post unit's logic from that port to its first register. At
-BC the worst path inside the block runs from the same job bit through ``sq_fpu``, whose request
-ready depends on the job, into ``i_fpu_req_ready`` of ``sq_post`` (+1,408.6 ps).
+At WC the worst setup path, with and without the ports of ``sq_top``, is the tightest path of the
+drain run (+433.0 ps), which the whole design times again in the drain's netlist. The worst path
+from one unit into another at WC runs from ``sq_array_drain`` into ``sq_cvt`` (+784.7 ps). At BC
+the worst setup path with the port delays runs from the input port ``i_m0_awready`` into
+``sq_post`` (+1,286.5 ps). Between units it runs from the job word of ``sq_jobq`` (``o_job``)
+through ``sq_fpu``, whose request ready depends on the job, into ``i_fpu_req_ready`` of
+``sq_post`` (+1,408.6 ps). The worst hold path at WC runs from the input port ``i_dm_bresp`` into
+``sq_jobq`` (+57.2 ps), and between units from the response register of ``sq_fpu`` into
+``sq_cvt`` (+62.4 ps). At BC the worst hold path runs from the write-data registers of
+``sq_array_drain`` into ``sq_hbuf`` (+14.5 ps).
 
 The models were checked against netlists once. With ``sq_post`` and ``sq_csr`` also read as
 netlists (``make -f syn/Makefile top-timing NETLIST_UNITS="sq_array_drain sq_array_stage sq_csr
@@ -828,9 +823,10 @@ path of every endpoint. Launch is the delay inside the start unit up to its outp
 output of its model), between is the delay from there to the input of the end unit (glue and any
 unit that the path passes through), and capture is the setup that the end unit asks for at its
 input. Each column is the largest over the pair's paths, so the three need not belong to one
-path.
+path. For a unit read as a netlist, launch and capture are the delays of its own logic up to the
+output and from the input.
 
-.. list-table:: Worst pairs of units in ps (``make synth-top``)
+.. list-table:: Worst pairs of units in ps (``make synth``)
    :header-rows: 1
    :widths: 18 18 12 12 13 13 14
 
@@ -841,6 +837,13 @@ path.
      - Launch at WC
      - Between at WC
      - Capture at WC
+   * - ``sq_array_drain``
+     - ``sq_cvt``
+     - +784.7
+     - +1,803.2
+     - 296.5
+     - 0.0
+     - 1,798.0
    * - ``sq_jobq``
      - ``sq_post``
      - +1,073.9
@@ -863,17 +866,31 @@ path.
      - 0.0
      - 1,212.4
    * - ``sq_jobq``
+     - ``sq_dma``
+     - +1,300.8
+     - +1,975.2
+     - 125.5
+     - 0.0
+     - 1,316.4
+   * - ``sq_jobq``
      - ``sq_cvt``
      - +1,362.2
      - +1,554.9
      - 125.5
      - 886.4
      - 1,212.6
+   * - ``sq_sched``
+     - ``sq_dma``
+     - +1,373.1
+     - +2,014.0
+     - 110.6
+     - 0.0
+     - 1,248.8
    * - ``sq_jobq``
      - ``sq_array_seq``
-     - +1,389.9
-     - +2,026.7
-     - 116.3
+     - +1,390.5
+     - +2,026.6
+     - 116.5
      - 0.0
      - 1,222.3
    * - ``sq_array_seq``
@@ -890,55 +907,33 @@ path.
      - 125.5
      - 650.1
      - 429.6
-   * - ``sq_jobq``
-     - ``sq_dma``
-     - +1,511.6
-     - +2,090.1
-     - 125.5
-     - 0.0
-     - 1,108.7
-   * - ``sq_jobq``
-     - ``sq_sched``
-     - +1,512.2
-     - +1,887.1
-     - 143.5
-     - 583.0
-     - 1,071.6
-   * - ``sq_sched``
-     - ``sq_dma``
-     - +1,518.0
-     - +2,087.7
-     - 107.5
-     - 0.0
-     - 1,089.2
 
 A flip-flop that drives a port through at most a buffer launches at about 90 to 155 ps at WC,
 depending on the load, and a flip-flop input asks for about 20 to 50 ps of setup. By that measure
 the outputs of ``sq_csr``, ``sq_sched``, ``sq_fpu`` and the tap lines of ``sq_array`` are
 registered, and so are those of ``sq_jobq`` except toward ``sq_csr`` (212 ps). The other units
 drive some outputs through logic: ``sq_gj`` (229 to 504 ps), ``sq_cvt`` (460 to 704 ps, registered
-only toward ``sq_array_coef``), ``sq_dma`` (up to 737 ps toward ``sq_post``), ``sq_post`` toward
-``sq_dma`` (550 ps), ``sq_hbuf`` (161 ps) and ``sq_array_seq`` toward ``sq_sched`` (940 ps). Few
-inputs are registered, since most models ask for several hundred picoseconds of setup, up to
-1,520 ps at ``i_job`` of ``sq_post``. The pairs that are registered at both ends are
-``sq_array_seq`` into the tap lines of ``sq_array`` (126 ps and 19 ps), ``sq_post`` into
-``sq_csr`` (99 ps and 47 ps) and the tap lines among themselves. The full list of pairs at both corners is in
-the summary of ``make synth-top``.
+only toward ``sq_array_coef``), ``sq_dma`` (up to 681 ps toward ``sq_post``), ``sq_post`` toward
+``sq_dma`` (550 ps), ``sq_hbuf`` (161 ps), ``sq_array_seq`` toward ``sq_sched`` (940 ps) and
+``sq_array_drain`` (up to 343 ps toward ``sq_sched``). Few inputs are registered, since most
+models ask for several hundred picoseconds of setup, up to 1,520 ps at ``i_job`` of ``sq_post``.
+The pairs that are registered at both ends are ``sq_array_seq`` into the tap lines of
+``sq_array`` (126 ps and 19 ps), ``sq_post`` into ``sq_csr`` (99 ps and 47 ps) and the tap lines
+among themselves. The full list of pairs at both corners is in the summary of ``make synth``.
 
-The synthesis of the previous ``sq_array_stage`` RTL never finished. Its runs were stopped
-unfinished, one after 1 h 45 min still in Yosys's coarse passes. The operand build selected a whole bank of a staging array at every use before it indexed a row and a lane,
-which elaborated into 288 bank multiplexers of 4,096 to 16,384 bits, and one CHECK pass over them
-took more than 40 minutes. The stage now selects the bank and the operand lane once per row
-(``gram_lane``, ``filter_lane``, ``sample_lane``) and the filter ring word once, ahead of the
-per-lane loops, with the same values in the same cycle. Its synthesis then took 42 minutes, and it
-met setup at both corners. The tightest path at WC (+499.0 ps) ran from the port ``i_op`` through
-the operand build to ``o_col``.
+The synthesis of an earlier ``sq_array_stage`` RTL never finished. Its runs were stopped
+unfinished, one after 1 h 45 min still in Yosys's coarse passes. The operand build selected a
+whole bank of a staging array at every use before it indexed a row and a lane, which elaborated
+into 288 bank multiplexers of 4,096 to 16,384 bits, and one CHECK pass over them took more than
+40 minutes. The stage now selects the bank and the operand lane once per row (``gram_lane``,
+``filter_lane``, ``sample_lane``) and the filter ring word once, ahead of the per-lane loops, with
+the same values in the same cycle.
 
 Operand staging area
 ^^^^^^^^^^^^^^^^^^^^
 
-In ``make synth`` the stage took 440,776 cells and 55,972 um2, which with ``sq_array_drain`` is
-38 % of the area of the 256 cells. Two parts of it held more than the operand rates need, and both
+Before the cuts below, the stage took 440,776 cells and 55,972 um2 in ``make synth``, which with
+the drain of that run was 38 % of the area of the 256 cells. Two parts of it held more than the operand rates need, and both
 were cut without changing a value or a cycle.
 
 * Sample transpose. At D = 16 a detection plane lands two element words per cycle, and the operand
@@ -952,8 +947,7 @@ were cut without changing a value or a cycle.
   ring position decode of every word and the 16-way selection of a 512-bit word at the operand
   tap.
 
-.. list-table:: ``sq_array_stage`` at D = 16 (``make synth`` before, ``make synth-unit
-   UNIT=sq_array_stage`` after)
+.. list-table:: ``sq_array_stage`` at D = 16 before and after the cuts (``make synth``)
    :header-rows: 1
    :widths: 40 30 30
 
@@ -977,14 +971,13 @@ were cut without changing a value or a cycle.
      - +28.1, +34.5
    * - Synthesis peak memory (GB) and wall time (h:mm:ss)
      - 1.8, 0:42:05
-     - 1.1, 0:51:17
+     - 1.1, 0:51:16
 
 The area fell by 13,124 um2 (23 %). The new netlist has 43,012 flops. The 16,384 removed flops
 account for 5,972 um2, because the flow maps every staging flop to ``DFFHQx4_ASAP7_75t_R``
 (0.3645 um2), and the rest is their write logic, the ring decode and the ring word selection. The
 new synthesis ran on a more heavily loaded machine, so its wall time cannot be compared. The
-tightest path is the same, from ``i_op`` through the operand build to ``o_row``. The tables of the
-split above still give the stage before the cut.
+tightest path is the same, from ``i_op`` through the operand build to ``o_row``.
 
 The table below splits the new netlist. Every flop counts for its register array. A logic cell
 counts as a read when it drives an output port, and then for the register arrays in its fan-in. A
@@ -993,7 +986,7 @@ cell that drives only flops counts as write logic of their array. The figures co
 the flow. The netlist of the RTL before the cut was not split, because its synthesis did not finish
 in time.
 
-.. list-table:: Area of ``sq_array_stage`` by part after the cut (``make synth-unit UNIT=sq_array_stage``)
+.. list-table:: Area of ``sq_array_stage`` by part after the cuts (``make synth``)
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -1064,7 +1057,7 @@ largest downlink job at 165,061 (JOB_CYCLES, seed 1). In simulation the assertio
 Drain area
 ^^^^^^^^^^
 
-The drain of the run above is almost entirely the selection of shadow values. Every path indexed
+The drain before the changes below was almost entirely the selection of shadow values. Every path indexed
 ``i_shadow`` on its own, and an access whose quadrant index was not a constant elaborated into a
 multiplexer of whole quadrants (6,144 bits) ahead of the row and column selects. Yosys's word-level
 statistics of that RTL (``read_slang`` of ``sq_pkg``, ``sq_array_pkg`` and ``sq_array_drain``,
@@ -1092,7 +1085,7 @@ keeps its own first-stage register (1,536 bits for the filter, detection and pre
 the Gram row). Merging them would save about 4,600 flops at D = 16 but puts a phase multiplexer in
 front of every bit, and it has not been tried.
 
-.. list-table:: Drain at D = 16 before and after the changes (``make synth``, and ``make synth-unit UNIT=sq_array_drain`` for the changed RTL)
+.. list-table:: Drain at D = 16 before and after the changes (``make synth``)
    :header-rows: 1
    :widths: 40 30 30
 
@@ -1107,7 +1100,7 @@ front of every bit, and it has not been tried.
      - 30,451
    * - Synthesis wall time (h:mm:ss)
      - 1:38:10
-     - 0:35:08
+     - 0:35:07
    * - Peak memory of synthesis (GB)
      - 1.6
      - 1.2
@@ -1122,17 +1115,19 @@ front of every bit, and it has not been tried.
      - +71.6 and +36.7 / 0.0
    * - Timing wall time (h:mm:ss)
      - 0:23:11
-     - 0:24:30
+     - 0:24:47
 
 The word-level statistics of the changed RTL (the same command as above) show no multiplexer wider
 than 768 bits and 64 right shifters of 65 bits. In the changed netlist the 17,209 flops
 (``DFFHQx4``) take 6,273 um2, and the largest groups of logic cells (``OA211x2``, ``XNOR2x2``,
 ``AO21x1``, ``AND2x2``, 2,300 to 3,300 um2 each) form the selects and the adders.
 
-The changed drain meets setup at both corners. Its tightest path at WC (+433.0 ps) runs from the
-registered quadrant rows (``gram_sel_r``) through the sum of the four quadrants into ``o_gram``,
-and no path from ``i_shadow`` is among the ten worst. The timing still takes about as long as
-before, because the port count is unchanged.
+The earlier register-stage attempts on the drain's adder missed setup at WC (-39.5 ps at best),
+and the structural fix, a register stage between the quadrant row select and the quadrant sum
+(array chapter, Drain and rounding), meets it. The changed drain meets setup at both corners. Its
+tightest path at WC (+433.0 ps) runs from the registered quadrant rows (``gram_sel_r``) through
+the sum of the four quadrants into ``o_gram``, and no path from ``i_shadow`` is among the ten
+worst. The timing still takes about as long as before, because the port count is unchanged.
 
 Layout at D = 4
 ^^^^^^^^^^^^^^^
@@ -1148,15 +1143,17 @@ Known limitations
 
 * The whole top at D = 16 does not fit one synthesis run, so it is timed from the runs of the
   split. A timing model has one setup and one hold value for each input and clock edge, the worst
-  over every register that the input reaches, with no dependence on the input transition.
+  over every register that the input reaches. Its checks and delays do not depend on the slew of
+  the input.
+* The netlists of the runs and of the glue are timed without wires and with ideal clocks, both in
+  the runs and in the whole design.
 * With ``--no-implicit-memories`` the memory limit of the flow no longer catches a large register
   array outside the wrappers. Such an array shows up as flops in the unit's area instead.
 * Even at D = 4 the block is far beyond the 40,000 cells at which layout must go unit by unit, so
   ``make pnr`` at D = 4 is not expected to finish in about an hour. The unit split for layout is
   not defined yet.
-* Timing of a synthesized netlist has no wires and ideal clocks, and its high-fanout nets carry
-  only the buffers that ABC inserts, so a net into many macro pins can carry a slew of over a
-  nanosecond.
+* The high-fanout nets of a synthesized netlist carry only the buffers that ABC inserts, so a net
+  into many macro pins can carry a slew of over a nanosecond.
 * The fakeregfile Liberty files have one typical characterisation (25 C), which is used at both
   corners. The fake macros' timing is not physical.
 * The repository has no simulation models of the macros, which the gate-level test of a netlist
