@@ -5,11 +5,12 @@ The block is implemented with the stock OpenROAD flow (OpenROAD-flow-scripts, fo
 ``$FLOW_HOME``) on the ASAP7 platform. One configuration and one SDC file in ``syn/`` serve both
 builds: the full-size design (D = 16) is synthesized and timed, and a 4 by 4 array (D = 4) is taken
 through layout. The array size is selected by the make variable ``D``, which the configuration
-passes to ``sq_top`` as a top-level parameter. The full-size top (about four million cells) is
+passes to ``sq_top`` as a top-level parameter. The full-size top (about 3.6 million cells) is
 too large for one synthesis run, so ``make synth`` synthesizes it as a split from the same
 configuration and SDC (every unit of ``sq_top`` except the array on its own, and the array at
 D = 16 as its sub-units and one quad). The whole design is then timed from a timing model of every
-run and a netlist of the logic between the runs (see Results).
+run (a netlist for the operand staging and the drain) and a netlist of the logic between the runs
+(see Results).
 
 Flow
 ----
@@ -1122,9 +1123,10 @@ than 768 bits and 64 right shifters of 65 bits. In the changed netlist the 17,20
 (``DFFHQx4``) take 6,273 um2, and the largest groups of logic cells (``OA211x2``, ``XNOR2x2``,
 ``AO21x1``, ``AND2x2``, 2,300 to 3,300 um2 each) form the selects and the adders.
 
-The earlier register-stage attempts on the drain's adder missed setup at WC (-39.5 ps at best),
-and the structural fix, a register stage between the quadrant row select and the quadrant sum
-(array chapter, Drain and rounding), meets it. The changed drain meets setup at both corners. Its
+Two earlier attempts changed only the form of the drain's 48-bit quadrant adder, a ripple and a
+Kogge-Stone form, and missed setup at WC (-39.5 ps for the ripple form, -86.2 ps for the other).
+The structural fix, a register stage between the quadrant row select and the quadrant sum (array
+chapter, Drain and rounding), meets it. The changed drain meets setup at both corners. Its
 tightest path at WC (+433.0 ps) runs from the registered quadrant rows (``gram_sel_r``) through
 the sum of the four quadrants into ``o_gram``, and no path from ``i_shadow`` is among the ten
 worst. The timing still takes about as long as before, because the port count is unchanged.
