@@ -2071,9 +2071,11 @@ one make:
    make -j 4 --output-sync=target lint test elab coverage formal mutants
 
 Nearly all of the run time is spent compiling testbenches, not in simulation. With ``-j 4``
-make runs four targets at once. ``lint``, ``test``, ``elab-d16`` and ``elab-d4`` start together, a
+make runs four targets at once. ``lint``, ``test``, ``elab-d4`` and ``formal`` start together, a
 later target takes the slot that ``lint`` or an elaboration frees, and a target that reads what
-``test`` writes waits for ``test``. When ``test`` and ``mutants`` are given together, ``mutants``
+``test`` writes waits for ``test``. ``elab-d16`` also waits for ``test``, because its peak memory
+beside the compile jobs of ``test`` stopped one clean-clone run for lack of memory, and it then
+runs beside ``coverage`` and ``mutants``. When ``test`` and ``mutants`` are given together, ``mutants``
 waits for ``test``, so that every mutant copy finds the compiled testbenches of the tree in the
 compiler cache. The run is therefore bounded by ``test`` followed by ``mutants``.
 
@@ -2117,7 +2119,7 @@ net for Yosys, because ``read_slang`` gives it the value X. Verilator's UNDRIVEN
 The ``check`` pass records one edge for every pair of connected input and output bits of a cell,
 and it copies the cell's whole port for each edge. The time spent on a cell therefore grows with
 the square of its width, and for an asynchronous memory read also with the address width.
-``read_slang`` turns the staging arrays of ``sq_array_stage`` into memories whose word is a whole
+By default ``read_slang`` turns the staging arrays of ``sq_array_stage`` into memories whose word is a whole
 bank (``smp_r`` of 16,384 bits, ``flt_r`` of 8,192 bits and ``gram_r`` of 4,096 bits at D = 16).
 Every read of a fixed bank becomes a read port of the whole word with a 32-bit constant address.
 Since the stage selects the bank once per row, it reads ``smp_r[1]`` and ``smp_r[0]`` where it read
@@ -2125,9 +2127,14 @@ Since the stage selects the bank once per row, it reads ``smp_r[1]`` and ``smp_r
 put 85 % of the samples in the copying of port signals. Counted in copied bits, these read ports
 made 89 % of the work and the 6,144-bit multiplexers of ``sq_array_drain`` made 8 %.
 
-Before ``check`` the netlist is therefore changed in three steps. None of them changes the driver,
-the users or the combinational paths of any bit. The latch check and the statistics are taken
-before them.
+The script therefore reads the design with ``--no-implicit-memories``, as the synthesis flow
+does, so that every register array is elaborated as registers and multiplexers and no memory cell
+is left. Mapping the memories after the front end instead (the first step below) was tried first.
+With the in-place sample transpose of the present ``sq_array_stage`` it grew past 14 GB at D = 16
+and was stopped, and in one clean-clone CI run the kernel stopped the D = 16 elaboration for lack
+of memory. Before ``check`` the netlist is then changed in three steps. None of them changes the
+driver, the users or the combinational paths of any bit. The latch check and the statistics are
+taken before them.
 
 .. list-table::
    :header-rows: 1
@@ -2139,7 +2146,8 @@ before them.
    * - Wide arrays
      - ``memory_collect``, ``memory_map`` of the memories of 1,024 bits or more per word,
        ``memory_unpack``
-     - each word becomes a register and each read port a multiplexer tree on its address
+     - each word becomes a register and each read port a multiplexer tree on its address; with
+       ``--no-implicit-memories`` no memory reaches this step in the present RTL
    * - Bitwise selects
      - ``bwmuxmap``, ``demuxmap``
      - ``$bwmux`` and ``$demux`` cells become AND, OR, NOT and comparison cells
@@ -2228,8 +2236,7 @@ columns ran the previous script, at D = 16 with one more ``write_rtlil`` and ``s
      - 143
      - 2.7
 
-The mapped arrays add about four million wire bits at D = 16, which doubles the peak memory.
-``elab-d16`` and ``elab-d4`` together need about 10 GB while they run beside ``test``. One
+The mapped arrays added about four million wire bits at D = 16, which doubled the peak memory. One
 ``elab-faults`` row at D = 16 (E03) was stopped by the kernel for lack of memory while three other
 D = 16 elaborations ran on the machine, and it passed when run again.
 
