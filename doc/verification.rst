@@ -2236,7 +2236,10 @@ columns ran the previous script, at D = 16 with one more ``write_rtlil`` and ``s
      - 143
      - 2.7
 
-The mapped arrays added about four million wire bits at D = 16, which doubled the peak memory. One
+These "after" figures are those of the memory mapping, measured before the in-place sample
+transpose of ``sq_array_stage``. The present script, which reads arrays as registers, took 1,622
+seconds at D = 16 and 1,650 at D = 4 in the last clean-clone run (Measured run time). The mapped
+arrays added about four million wire bits at D = 16, which doubled the peak memory. One
 ``elab-faults`` row at D = 16 (E03) was stopped by the kernel for lack of memory while three other
 D = 16 elaborations ran on the machine, and it passed when run again.
 
@@ -2458,9 +2461,9 @@ wall-clock). The top-level rows now compile one or two units of the testbench an
 focus pair, and the unit rows take their unchanged units from the cache. The proofs do not
 compile C++ and take as long as before.
 
-One run of ``.ci/run`` on a clean clone with an empty HOME passed in 1,235 seconds, on all
-8 cores with the default parallelism while other builds and layout runs shared the machine (load
-average 12 to 19). ``lint`` ran first beside the others, which ran at the same time:
+The last run of ``.ci/run`` on a clean clone of this tree with an empty HOME passed in 2,090
+seconds on all 8 cores with the default parallelism, while no synthesis ran beside it. ``lint``
+ran first beside the others. The start and end of each part are read from the files it wrote:
 
 .. list-table:: ``.ci/run`` on a clean clone (seconds, wall-clock)
    :header-rows: 1
@@ -2469,29 +2472,32 @@ average 12 to 19). ``lint`` ran first beside the others, which ran at the same t
    * - Part
      - Start
      - Time
-   * - ``test`` (91 verdicts, all passed)
-     - 4
-     - 645
+   * - ``test`` (138 verdicts, all passed)
+     - 24
+     - 455
+   * - ``formal`` (4 proved)
+     - 24
+     - 100
+   * - ``coverage``
+     - 479
+     - 9
    * - ``mutants`` (29 killed or proved, M09 waived)
-     - 649
-     - 474
-   * - ``elab-d16``
-     - 5
-     - 1,228
+     - 479
+     - 705
    * - ``elab-d4``
-     - 5
-     - 131
+     - 24
+     - 1,650
+   * - ``elab-d16``
+     - 479
+     - 1,622
    * - whole run
      - 0
-     - 1,235
+     - 2,090
 
-The D = 16 elaboration (749 CPU seconds in this run) bounds the run, and ``test`` and
-``mutants`` together finished about two minutes before it. A later run on a clean clone of the tree with the
-retry allowance and the downlink at D = 4 (110 verdicts in ``test``, all passed, 29 mutants killed
-or proved and M09 waived) took 1,007 seconds while two synthesis runs and unit builds shared the
-machine. After the operand-build change of ``sq_array_stage`` a run on a clean clone took
-1,928 seconds: ``test`` and ``mutants`` passed as before within about 16 minutes, and the D = 16
-elaboration, whose ``check`` pass takes about twice as long with the new stage, bounded the run. In ``test`` the array suite at D = 16
-took longest (505 seconds), because its five benches are built one after another. The cause of
-the longer ``check`` pass and the change that shortens it are described under Elaboration check.
-No clean-clone run has been made since that change.
+``test``, ``coverage``, ``formal`` and ``mutants`` end after about 20 minutes, and the two
+elaborations bound the run, above the half-hour aim. With the register arrays read as registers,
+the cuts of ``scripts/elab_cuts.v`` take most of an elaboration (837 of the 1,650 seconds of
+``elab-d4`` and 856 of the 1,622 seconds of ``elab-d16`` were spent in ``techmap``, against 258
+seconds in the ``check`` pass of ``elab-d16``), because every array is now a tree of wide multiplexers and
+the halving runs over the whole design once per level. Cutting each cell into 64-bit pieces in one
+pass would need fewer passes but has not been tried.

@@ -135,4 +135,4 @@ not read.
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | Downlink symbol fetch at N = 8 | At N = 8 and G = 1 the 32 sample entries of the fetch table cover 200 cycles of read latency only at 0.48 (L <= 4) or 0.96 (L = 8) beats per cycle against the 0.5 or 1 needed. The figures are computed, not measured (DMA chapter). |
 | Formal proofs and coverage | The proofs do not cover that the array's owner is always a phase of the running job's direction (`owner_in_direction` runs in simulation only, because its induction fails on a state with the previous job's command still in the sequencer, which was not shown to be reachable), nor progress within a bound (the retry bound and abort-to-status run only as simulation assertions). Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: an error response after a job has ended in `sq_jobq`, a termination while a record is being read in `sq_post_record`, a read from the landing queue of `sq_hbuf`, and an R-channel stall under heavy backpressure (left out of the cover plan with its reason). |
-| CI time | CI_TIME_PLACEHOLDER |
+| CI time | The last run of `.ci/run` on a clean clone of this tree passed in 2,090 seconds on 8 cores, above the half-hour aim. `test`, `coverage`, `formal` and `mutants` finish after about 20 minutes, and the two elaborations bound the run (`elab-d16` 1,622 seconds, `elab-d4` 1,650). The check pass that bounded it before is now cheap (its cause, a cell port copied for every bit edge, is in the verification chapter, CI), but with the register arrays read as registers the cuts before the check take most of the time. Two attempts: mapping the memories after the front end ran out of memory at D = 16 with the in-place sample transpose, and reading arrays as registers is correct but slow. The D = 16 elaboration waits for `test` in CI because of its memory. |
