@@ -10,10 +10,10 @@ export TMPDIR=/tmp
 cuts=$(dirname "$0")/elab_cuts.v
 
 # Yosys's check pass copies a cell's whole port for every bit-to-bit edge it records, so its time
-# grows with the square of a cell's width. Register arrays of 1,024 bits or more per word are
-# therefore mapped to registers and multiplexers before the check, and every bitwise cell wider
-# than 64 bits is cut into pieces (elab_cuts.v). Both steps keep the driver, the users and the
-# combinational paths of every bit.
+# grows with the square of a cell's width. Register arrays are therefore read as registers, as in
+# the flow, and any memory that is still inferred with 1,024 bits or more per word is mapped, and
+# every bitwise cell wider than 64 bits is cut into pieces (elab_cuts.v). These steps keep the
+# driver, the users and the combinational paths of every bit.
 yosys -q -l "$log" -p "
   read_slang -D SYNTHESIS --no-implicit-memories -f $flist --top $top;
   hierarchy -check -top $top;
