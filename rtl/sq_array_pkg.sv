@@ -81,7 +81,6 @@ package sq_array_pkg;
     phase_e cmd_phase;
     logic wide;
     logic [PLANE_W-1:0] dl_plane;
-    logic [RING_W-1:0] ring;
   } arr_op_t;
 
 endpackage

@@ -50,7 +50,42 @@ module sq_array_seq
     logic [SLOT_CNT_W-1:0] step;
   } pos_t;
 
+  // job shape of a command, taken from the job when the command is accepted
+  typedef struct packed {
+    logic n8;
+    logic [2:0] ls_shift;
+    logic [PLANE_W:0] planes;
+    logic [LAYER_W-1:0] layers;
+    logic [PLANE_LEN_W-1:0] dl_plane_len;
+    logic [FOLD_W-1:0] det_last_fold;
+  } cmd_shape_t;
+
+  // The last detection fold is the last one that holds an element, so a short pass does not run
+  // empty folds. Element slot q is in fold q >> (2 - tile_shift).
+  // verilator lint_off UNUSEDSIGNAL
+  // only the shape fields of the job and the element counts of the command are used
+  function automatic cmd_shape_t shape_of(input job_t job, input array_cmd_t cmd);
+    // verilator lint_on UNUSEDSIGNAL
+    cmd_shape_t shape;
+    logic [FOLD_W-1:0] tiles;
+    logic [1:0] shift;
+    logic [ELEM_W-1:0] quads;
+    shape.n8 = job.antennas == ANT_W'(8);
+    shape.ls_shift = (job.layers_pad > (LAYER_W + 1)'(8)) ? 3'd4 :
+        (job.layers_pad > (LAYER_W + 1)'(4)) ? 3'd3 : 3'd2;
+    shape.planes = job.planes;
+    shape.layers = job.layers;
+    tiles = FOLD_W'((job.layers + LAYER_W'(Q - 1)) >> Q_SHIFT) << (COL_SPLIT && !shape.n8);
+    shape.dl_plane_len = PLANE_LEN_W'(tiles) * PLANE_LEN_W'(job.layers);
+    shift = (job.layers <= LAYER_W'(Q)) ? 2'd0 : (job.layers <= LAYER_W'(2 * Q)) ? 2'd1 : 2'd2;
+    quads = ((cmd.elem_count + ELEM_W'(Q - 1)) >> Q_SHIFT) +
+        ((cmd.elem_count_next + ELEM_W'(Q - 1)) >> Q_SHIFT);
+    shape.det_last_fold = FOLD_W'((quads - ELEM_W'(1)) >> (2'd2 - shift));
+    return shape;
+  endfunction
+
   // job shape
+  cmd_shape_t slot_shape;
   logic n8;
   logic wide;
   logic [2:0] ls_shift;
@@ -73,7 +108,6 @@ module sq_array_seq
   logic [CNT_W-1:0] flt_plane_len;
   logic [CNT_W-1:0] flt_window;
   logic [FOLD_W-1:0] dl_gram_folds;
-  logic [PLANE_LEN_W-1:0] dl_plane_len_r;
   logic [PLANE_LEN_W-1:0] pre_plane_len;
 
   // rows of one row tile of Q layers
@@ -85,12 +119,11 @@ module sq_array_seq
 
   // Above D / 2 layers the quadrants split the output into row and column tiles of D / 2 and the
   // pass runs once per row tile (a fold), instead of splitting the reduction four ways.
-  assign n8 = i_job.antennas == ANT_W'(8);
-  assign wide = i_job.layers > LAYER_W'(MAX_ROWS);
-  assign ls_shift = (i_job.layers_pad > (LAYER_W + 1)'(8)) ? 3'd4 :
-      (i_job.layers_pad > (LAYER_W + 1)'(4)) ? 3'd3 : 3'd2;
-  assign planes = i_job.planes;
-  assign layers = i_job.layers;
+  assign n8 = slot_shape.n8;
+  assign wide = slot_shape.layers > LAYER_W'(MAX_ROWS);
+  assign ls_shift = slot_shape.ls_shift;
+  assign planes = slot_shape.planes;
+  assign layers = slot_shape.layers;
   assign plane_ants = n8 ? LAYER_W'(PLANE_ANT / 2) : LAYER_W'(PLANE_ANT);
   assign tiled = layers > LAYER_W'(Q);
   assign col_split = COL_SPLIT && !n8;
@@ -118,24 +151,18 @@ module sq_array_seq
       flt_plane_len : CNT_W'(DET_PLANE_SLOTS));
   assign dl_gram_folds = row_tiles << 1;
 
-  // plane length of a folded write pass, registered because it only changes with the job
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dl_plane_len_r <= '0;
-    end else begin
-      dl_plane_len_r <= PLANE_LEN_W'(flt_folds) * PLANE_LEN_W'(layers);
-    end
-  end
-
-  assign pre_plane_len = FOLDED_DL ? dl_plane_len_r : PLANE_LEN_W'(layers);
+  // plane length of a folded write pass, from the shape register because of the multiply
+  assign pre_plane_len = FOLDED_DL ? slot_shape.dl_plane_len : PLANE_LEN_W'(layers);
 
   // pending and active commands
   logic queued_v_r;
   array_cmd_t queued_r;
   array_dl_cmd_t queued_dl_r;
+  cmd_shape_t queued_shape_r;
   logic active_v_r;
   array_cmd_t active_r;
   array_dl_cmd_t active_dl_r;
+  cmd_shape_t active_shape_r;
   logic [RING_W-1:0] ring_r;
   pos_t active_pos_r;
   logic [MAX_PASS_ELEMS-1:0] active_valid_r;
@@ -208,6 +235,7 @@ module sq_array_seq
     slot_v = active_v_r || queued_v_r;
     slot_cmd = active_v_r ? active_r : queued_r;
     slot_dl = active_v_r ? active_dl_r : queued_dl_r;
+    slot_shape = active_v_r ? active_shape_r : queued_shape_r;
     // below nine layers the downlink gram is the uplink pass
     slot_phase = (slot_cmd.phase == PH_DL_GRAM && !wide) ? PH_GRAM : slot_cmd.phase;
     pos = active_v_r ? active_pos_r : '0;
@@ -325,7 +353,6 @@ module sq_array_seq
     op.cmd_phase = slot_cmd.phase;
     op.wide = wide;
     op.dl_plane = slot_dl.plane;
-    op.ring = ring_r;
     op.epoch = slot_cmd.epoch;
     op.retry = slot_cmd.retry;
     op.group = slot_cmd.group;
@@ -388,7 +415,7 @@ module sq_array_seq
       PH_DETECT: begin
         pair = int'(pos.step);
         plane_end = pos.step == SLOT_CNT_W'(DET_PLANE_SLOTS - 1);
-        last_fold = pos.fold == det_folds - 1;
+        last_fold = pos.fold == slot_shape.det_last_fold;
         pass_end = plane_end && pos.plane == last_plane;
         cmd_end = pass_end && last_fold;
         det_rd.bank = det_bank_r ^ bank_flip;
@@ -538,11 +565,13 @@ module sq_array_seq
   logic [MAX_PASS_ELEMS-1:0] stage_valid_r;
   logic [QUAD_W-1:0] stage_qnext_r;
   logic stage_bank_r;
+  logic stage_n8_r;
+  logic [2:0] stage_ls_shift_r;
   logic [INDEX_W-1:0] stage_pairs;
   arr_det_rd_t pre_rd;
 
   assign stage_start = emit && slot_phase == PH_PRECODE && pos.step == '0 && pos.fold == '0;
-  assign stage_pairs = n8 ? INDEX_W'(ELEMS / 2 - 1) : INDEX_W'(D / 2 - 1);
+  assign stage_pairs = stage_n8_r ? INDEX_W'(ELEMS / 2 - 1) : INDEX_W'(D / 2 - 1);
 
   always_comb begin
     // only the group, element and sample fields of the command select staging words
@@ -555,7 +584,11 @@ module sq_array_seq
     int elem;
     int offset;
     logic [SMP_ADDR_W:0] addr;
+    logic stage_n8;
+    logic [2:0] stage_ls_shift;
     source = stage_start ? slot_cmd : stage_cmd_r;
+    stage_n8 = stage_start ? n8 : stage_n8_r;
+    stage_ls_shift = stage_start ? ls_shift : stage_ls_shift_r;
     valid = stage_start ? slot_valid : stage_valid_r;
     qnext = stage_start ? slot_qnext : stage_qnext_r;
     pair = stage_start ? 0 : int'(stage_pair_r);
@@ -563,14 +596,14 @@ module sq_array_seq
     pre_rd.pre = 1'b1;
     pre_rd.bank = stage_start ? det_bank_r : stage_bank_r;
     pre_rd.index = INDEX_W'(pair);
-    pre_rd.n8 = n8;
+    pre_rd.n8 = stage_n8;
     for (int port = 0; port < 2; port++) begin
       elem = 2 * pair + port;
       if ((elem >> Q_SHIFT) < int'(qnext)) begin
-        offset = ((int'(source.elem_first) << ls_shift) & 15) + (elem << ls_shift);
+        offset = ((int'(source.elem_first) << stage_ls_shift) & 15) + (elem << stage_ls_shift);
         addr   = (SMP_ADDR_W + 1)'(source.smp_base);
       end else begin
-        offset = (elem - int'(qnext) * int'(Q)) << ls_shift;
+        offset = (elem - int'(qnext) * int'(Q)) << stage_ls_shift;
         addr   = (SMP_ADDR_W + 1)'(source.smp_base_next);
       end
       addr = addr + (SMP_ADDR_W + 1)'(offset >> 4);
@@ -588,6 +621,8 @@ module sq_array_seq
       stage_valid_r <= '0;
       stage_qnext_r <= '0;
       stage_bank_r <= 1'b0;
+      stage_n8_r <= 1'b0;
+      stage_ls_shift_r <= '0;
     end else if (stage_start) begin
       stage_v_r <= 1'b1;
       stage_pair_r <= INDEX_W'(1);
@@ -595,6 +630,8 @@ module sq_array_seq
       stage_valid_r <= slot_valid;
       stage_qnext_r <= slot_qnext;
       stage_bank_r <= det_bank_r;
+      stage_n8_r <= n8;
+      stage_ls_shift_r <= ls_shift;
     end else if (stage_v_r) begin
       stage_pair_r <= stage_pair_r + 1;
       stage_v_r <= stage_pair_r != stage_pairs;
@@ -612,6 +649,8 @@ module sq_array_seq
       active_r <= '0;
       queued_dl_r <= '0;
       active_dl_r <= '0;
+      queued_shape_r <= '0;
+      active_shape_r <= '0;
       active_pos_r <= '0;
       active_valid_r <= '0;
       active_qnext_r <= '0;
@@ -624,11 +663,13 @@ module sq_array_seq
       end
       if (emit && slot_new) begin
         active_dl_r <= queued_dl_r;
+        active_shape_r <= queued_shape_r;
       end
       if (i_cmd_valid && o_cmd_ready) begin
-        queued_v_r  <= 1'b1;
-        queued_r    <= i_cmd;
+        queued_v_r <= 1'b1;
+        queued_r <= i_cmd;
         queued_dl_r <= i_dl_cmd;
+        queued_shape_r <= shape_of(i_job, i_cmd);
       end
       if (emit) begin
         active_v_r   <= !cmd_end;
@@ -736,6 +777,18 @@ module sq_array_seq
       i_cmd_valid && i_cmd.phase == PH_DETECT |->
       32'(i_cmd.elem_count) + 32'(i_cmd.elem_count_next) <= ELEMS && i_cmd.elem_count != '0)
   else $error("detection pass larger than the array");
+
+  // a command keeps the shape of its own job to its end
+  cmd_shape_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_v_r |=> !active_v_r || $stable(active_shape_r))
+  else $error("shape of the running command changed");
+
+  det_fold_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      emit && slot_phase == PH_DETECT |->
+      pos.fold <= slot_shape.det_last_fold && slot_shape.det_last_fold < det_folds)
+  else $error("detection fold beyond the pass");
 
   shape_supported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -319,7 +319,7 @@ module sq_csr
 
   // gated with the reset so that nothing is offered before the first reset edge
   assign o_pready = pready_r && i_rst_n;
-  assign o_pslverr = pslverr_r && pready_r;
+  assign o_pslverr = pslverr_r && pready_r && i_rst_n;
   assign o_prdata = prdata_r;
   assign o_irq = (|(irq_status_r & irq_enable_r)) && i_rst_n;
 

@@ -128,6 +128,11 @@ module sq_cvt_load
     end
   endfunction
 
+  // a < b, also false when either is nan
+  function automatic logic fp_lt(input logic [FP_W-1:0] a, input logic [FP_W-1:0] b);
+    return fp_le(a, b) && !fp_le(b, a);
+  endfunction
+
   // Rows of the upper half sit in word r from column r on. Rows of the lower half are stored
   // reversed (column c at position 15 - c) in the banks an upper row leaves free. An even row keeps
   // its raw diagonal and an odd row starts right of it, so every row writes whole bank pairs and
@@ -230,7 +235,7 @@ module sq_cvt_load
   logic [FP_W-1:0] dmax_r;
   logic [FP_W-1:0] dmax_nxt;
 
-  assign dmax_nxt = diag_meta_out.row == '0 || diag_value > dmax_r ? diag_value : dmax_r;
+  assign dmax_nxt = diag_meta_out.row == '0 || fp_lt(dmax_r, diag_value) ? diag_value : dmax_r;
 
   always_ff @(posedge i_clk) begin
     if (diag_valid) begin
@@ -421,7 +426,7 @@ module sq_cvt_load
       end
       if (load_we) begin
         diag_done_r <= diag_done_r + 1'b1;
-        if (diag_done_r == '0 || i_fpu_rsp.y > ref_r) begin
+        if (diag_done_r == '0 || fp_lt(ref_r, i_fpu_rsp.y)) begin
           ref_r <= i_fpu_rsp.y;
         end
       end

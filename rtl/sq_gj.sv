@@ -581,7 +581,8 @@ module sq_gj
   assign o_retry_valid = retry_valid_r;
   assign o_retry.group = slot_hdr[retry_slot_r].group;
   assign o_retry.mat_slot = retry_slot_r;
-  assign o_retry_event = retry_take;
+  // a retry taken in the cycle of a termination never runs its Gram pass, so it is not counted
+  assign o_retry_event = retry_take && !i_term;
 
   // retirement in tag order
 

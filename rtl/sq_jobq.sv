@@ -55,7 +55,8 @@ module sq_jobq
     output status_e o_term_status,
     input dma_err_t i_dma_err,
     input logic i_job_end,
-    input logic [RF_W-1:0] i_job_end_flags
+    input logic [RF_W-1:0] i_job_end_flags,
+    input logic i_sched_idle
 );
 
   localparam int unsigned INDEX_W = 16;
@@ -63,8 +64,6 @@ module sq_jobq
   localparam int unsigned STATUS_CODE_LSB = 0;
   localparam int unsigned STATUS_CAUSE_LSB = 8;
   localparam int unsigned STATUS_GROUPS_LSB = 16;
-  localparam int unsigned END_SETTLE = 4;
-  localparam int unsigned SETTLE_W = $clog2(END_SETTLE + 1);
 
   typedef enum logic [1:0] {
     F_IDLE,
@@ -76,7 +75,6 @@ module sq_jobq
   typedef enum logic [1:0] {
     R_IDLE,
     R_RUN,
-    R_SETTLE,
     R_STATUS
   } run_state_e;
 
@@ -134,10 +132,6 @@ module sq_jobq
   logic [1:0] err_resp_r;
   logic [ADDR_W-1:0] err_addr_r;
   status_e end_status;
-  status_e end_status_r;
-  logic [RF_W-1:0] end_flags_r;
-  logic [SETTLE_W-1:0] settle_r;
-  status_e settled_status;
   logic [31:0] status_word_r;
   logic [31:0] invalid_word;
   logic [31:0] refused_word;
@@ -300,8 +294,10 @@ module sq_jobq
   // pending descriptor outcome, ready once its cost is known
   assign invalid = check_cause != '0;
   assign accept = !pend_error_r && !invalid && !cost_refuse;
+  // The job ends on its last record while a precoding pass at D = 4 can still run its empty
+  // folds, so the next descriptor waits for the scheduler and the array to be idle.
   assign consume = run_state_r == R_IDLE && fetch_state_r == F_READY && !discard
-      && (pend_error_r || cost_valid);
+      && (pend_error_r || cost_valid) && i_sched_idle;
   assign cost_flush = discard || (consume && !accept);
 
   // status words
@@ -326,11 +322,9 @@ module sq_jobq
     end
   end
 
-  // a record error reported during the settle time still turns DONE into BUS_ERROR
-  assign settled_status = (end_status_r == ST_DONE && (record_error_r || i_dma_err.valid)) ?
-      ST_BUS_ERROR : end_status_r;
+  // the error of the last record reaches the job queue no later than the end of the job
   assign end_word = 32'(job_r.groups) << STATUS_GROUPS_LSB
-      | 32'(end_flags_r) << STATUS_CAUSE_LSB | 32'(settled_status) << STATUS_CODE_LSB;
+      | 32'(i_job_end_flags) << STATUS_CAUSE_LSB | 32'(end_status) << STATUS_CODE_LSB;
 
   // job sequencing
   always_ff @(posedge i_clk) begin
@@ -345,9 +339,6 @@ module sq_jobq
       halted_r <= 1'b0;
       term_r <= 1'b0;
       term_status_r <= ST_PENDING;
-      end_status_r <= ST_PENDING;
-      end_flags_r <= '0;
-      settle_r <= '0;
       record_error_r <= 1'b0;
       err_seen_r <= 1'b0;
       err_chan_r <= CH_NONE;
@@ -362,7 +353,8 @@ module sq_jobq
       report_r <= '0;
       enable_q_r <= i_cfg.enable;
       cycles_r <= cycles_r + 32'd1;
-      if (enable_rise) begin
+      // a halt reported in the cycle ENABLE rises wins, as the CSR clears ENABLE on that report
+      if (enable_rise && !(report_r.valid && report_r.halt)) begin
         halted_r <= 1'b0;
       end
 
@@ -408,33 +400,13 @@ module sq_jobq
             record_error_r <= 1'b1;
           end
           if (i_job_end) begin
-            run_state_r <= R_SETTLE;
-            settle_r <= SETTLE_W'(END_SETTLE);
+            run_state_r <= R_STATUS;
             term_r <= 1'b0;
-            end_status_r <= end_status;
-            end_flags_r <= i_job_end_flags;
+            wr_start_r <= 1'b1;
+            status_word_r <= end_word;
           end else if (!term_r && (bus_error_now || i_abort)) begin
             term_r <= 1'b1;
             term_status_r <= bus_error_now ? ST_BUS_ERROR : ST_ABORTED;
-          end
-        end
-
-        // the bus error of a last record can be reported a few cycles after the end of the job
-        R_SETTLE: begin
-          if (i_dma_err.valid && !err_seen_r) begin
-            err_seen_r <= 1'b1;
-            err_chan_r <= i_dma_err.chan;
-            err_resp_r <= i_dma_err.resp;
-            err_addr_r <= i_dma_err.addr;
-          end
-          if (i_dma_err.valid) begin
-            record_error_r <= 1'b1;
-          end
-          settle_r <= settle_r - SETTLE_W'(1);
-          if (settle_r == '0) begin
-            run_state_r <= R_STATUS;
-            wr_start_r <= 1'b1;
-            status_word_r <= end_word;
           end
         end
 
@@ -530,10 +502,11 @@ module sq_jobq
       i_job_end |-> run_state_r == R_RUN && !o_job_start)
   else $error("sq_jobq: job end without a running job");
 
+  // sq_dma reports a record error two cycles after its response and sq_post ends the job three
+  // cycles after it, so no error of a job can arrive once the job has ended
   dma_error_only_in_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dma_err.valid |-> run_state_r inside {R_RUN, R_SETTLE})
-  else $error("sq_jobq: bus error reported outside a job");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dma_err.valid |-> run_state_r == R_RUN)
+  else $error("sq_jobq: bus error reported outside a running job");
 
   // ring order
   tail_moves_on_completion :

@@ -339,6 +339,26 @@ module sq_post
   assign det_take = i_det_valid && !i_term && i_det.epoch == i_job.epoch && !dl_job;
   assign pre_take = i_pre_valid && !i_term && i_pre.epoch == i_job.epoch && dl_job;
 
+  // The last pass of a job can end after the next job has started. Its beats are dropped, but the
+  // scheduler still counts its output credit as taken, so the pass end returns the credit here. It
+  // waits a cycle when a credit of the beat queue leaves in the same cycle.
+  logic stale_end;
+  logic stale_free_r;
+  logic record_free;
+
+  assign stale_end = !i_term && (i_det_valid && i_det.pass_last && !det_take ||
+      i_pre_valid && i_pre.pass_last && !pre_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_free_r <= 1'b0;
+    end else begin
+      stale_free_r <= !i_term && (stale_end || stale_free_r && record_free);
+    end
+  end
+
+  assign o_out_free = record_free || stale_free_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_term) begin
       det_valid_r <= 1'b0;
@@ -508,7 +528,7 @@ module sq_post
       .o_wr_beat(o_wr_beat),
       .i_wr_beat_ready(i_wr_beat_ready),
       .i_record_ack(i_wr_ack.valid && i_wr_ack.kind == WR_RECORD),
-      .o_out_free(o_out_free),
+      .o_out_free(record_free),
       .o_out_backpressure(o_out_backpressure),
       .o_job_end(o_job_end),
       .o_job_end_flags(o_job_end_flags),
@@ -563,6 +583,10 @@ module sq_post
       1'b1, i_shift.group[TABLE_W-1:0]
   )])
   else $error("sq_post: filter shift of a group without its read-out");
+  stale_credit_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(stale_end && stale_free_r && record_free))
+  else $error("sq_post: credit of a dropped pass end lost");
   dmax_slot_steady :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       i_dmax_valid && dl_job |-> scale_idle || i_dmax.mat_slot != entry_slot_r[scale_index[DL_TABLE_W-1:0]])

@@ -506,15 +506,10 @@ module sq_sched
         smp_landed_e_r <= '0;
         mat_busy_r <= '0;
 
-        // The last pass of the previous job can still be running its empty folds, because the
-        // job ends on its last record. Its entry and output credit stay, emptied, so that its
-        // completion is matched and its credit comes back. The credit count moves by the
-        // difference between the two jobs' credit totals.
+        // A job starts only on an idle array, so no pass is outstanding. The credit count moves
+        // by the difference between the two jobs' credit totals.
         for (int entry = 0; entry < PASS_FIFO; entry++) begin
           pass_q_r[entry] <= '0;
-        end
-        if (pass_retire) begin
-          pass_rd_r <= pass_rd_r + 1;
         end
         out_cred_r <= out_cred_r + CREDIT_W'(i_out_free)
             + CREDIT_W'(i_job.dir == DIR_DL ? DL_OUT_CREDITS : OUT_CREDITS)
@@ -678,7 +673,8 @@ module sq_sched
   assign o_fetch = fetch_r;
   assign o_flush_done = flush_done_r;
   assign o_array_phase = i_pass_done.owner;
-  assign o_idle = (run_r == RUN_IDLE || run_r == RUN_ENDED) && !cmd_v_r && !fetch_v_r;
+  assign o_idle = (run_r == RUN_IDLE || run_r == RUN_ENDED) && !cmd_v_r && !fetch_v_r &&
+      i_array_idle;
 
   // ownership helpers, kept to one expression each so that the proof can use them
   logic [4:0] picks;
@@ -703,6 +699,8 @@ module sq_sched
 `ifdef FORMAL
   formal_one_owner :
   assert property (@(posedge i_clk) !i_rst_n || owner_ok);
+  formal_owner_in_direction :
+  assert property (@(posedge i_clk) !i_rst_n || owner_in_dir);
 `endif
 
 `ifndef SYNTHESIS
@@ -785,6 +783,28 @@ module sq_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(out_cred_r) <= (dl_r ? DL_OUT_CREDITS : OUT_CREDITS))
   else $error("output credit returned twice");
+
+  // no pass in the command register, the array or sq_post, between jobs or inside one
+  logic settled;
+  logic settled_r;
+
+  assign settled = run_r != RUN_FLUSH && !i_term && !i_job_start && !cmd_v_r && i_array_idle &&
+      i_post_idle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= 1'b0;
+    end else begin
+      settled_r <= settled;
+    end
+  end
+
+  // a credit returns up to two cycles after sq_post has emptied
+  credits_home_when_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      settled_r && settled && !i_out_free |->
+      32'(out_cred_r) == (dl_r ? DL_OUT_CREDITS : OUT_CREDITS))
+  else $error("output credits missing with no pass in flight");
 
   pass_fifo_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)

@@ -315,7 +315,8 @@ module sq_top
       .o_term_status(term_status),
       .i_dma_err(dma_err),
       .i_job_end(job_end),
-      .i_job_end_flags(job_end_flags)
+      .i_job_end_flags(job_end_flags),
+      .i_sched_idle(sched_idle)
   );
 
   sq_dma u_dma (

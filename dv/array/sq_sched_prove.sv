@@ -195,4 +195,22 @@ module sq_sched_prove
   one_command_until_its_end :
   assert property (@(posedge i_clk) !i_rst_n || same_command);
 
+  // the commands in the sequencer belong to the running job's direction
+  logic dl;
+  logic queued_in_dir;
+  logic active_in_dir;
+
+  assign dl = u_sched.dl_r;
+  assign queued_in_dir = !u_seq.queued_v_r || (dl ? (u_seq.queued_r.phase == PH_DL_GRAM ||
+      u_seq.queued_r.phase == PH_DL_FILTER || u_seq.queued_r.phase == PH_PRECODE) :
+      (u_seq.queued_r.phase == PH_GRAM || u_seq.queued_r.phase == PH_FILTER ||
+      u_seq.queued_r.phase == PH_DETECT));
+  assign active_in_dir = !u_seq.active_v_r || (dl ? (u_seq.active_r.phase == PH_DL_GRAM ||
+      u_seq.active_r.phase == PH_DL_FILTER || u_seq.active_r.phase == PH_PRECODE) :
+      (u_seq.active_r.phase == PH_GRAM || u_seq.active_r.phase == PH_FILTER ||
+      u_seq.active_r.phase == PH_DETECT));
+
+  sequencer_in_direction :
+  assert property (@(posedge i_clk) !i_rst_n || (queued_in_dir && active_in_dir));
+
 endmodule

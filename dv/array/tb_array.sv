@@ -23,6 +23,7 @@ cint_t b_ref[MAX_GROUPS][MAX_UL_LAYERS][MAX_UL_LAYERS];
   bit coef_loaded[MAX_GROUPS];
   int det_beats_seen;
   int det_beats_exp;
+  int det_cycles_exp;
   int det_passes;
   int flt_cmds;
 
@@ -170,7 +171,10 @@ cint_t b_ref[MAX_GROUPS][MAX_UL_LAYERS][MAX_UL_LAYERS];
       flt_cmds++;
     end
     if (c.phase == PH_DETECT) begin
-      det_beats_exp += D;
+      int folds = det_folds(sh);
+      int held = det_held_folds(c, folds);
+      det_beats_exp += held * D / folds;
+      det_cycles_exp += held * 16 * planes;
       det_passes++;
     end
   endtask
@@ -224,6 +228,7 @@ cint_t b_ref[MAX_GROUPS][MAX_UL_LAYERS][MAX_UL_LAYERS];
     clear_counts();
     det_beats_seen = 0;
     det_beats_exp = 0;
+    det_cycles_exp = 0;
     det_passes = 0;
     flt_cmds = 0;
     base_phase = cycles_phase;
@@ -241,13 +246,13 @@ cint_t b_ref[MAX_GROUPS][MAX_UL_LAYERS][MAX_UL_LAYERS];
     det_cycles  = cycles_phase[PH_DETECT] - base_phase[PH_DETECT];
     check(gram_cycles >= gram_cmds * gram_len(s), $sformatf(
           "gram pass length at least %0d", gram_len(s)));
-    check(det_cycles >= det_passes * det_len(s), $sformatf(
-          "detection pass length at least %0d", det_len(s)));
+    check(det_cycles >= det_cycles_exp, $sformatf(
+          "detection passes at least %0d cycles", det_cycles_exp));
     if (s.exact) begin
       check(gram_cycles == gram_cmds * gram_len(s), $sformatf("gram pass length is %0d", gram_len(s)
             ));
-      check(det_cycles == det_passes * det_len(s), $sformatf(
-            "detection pass length is %0d", det_len(s)));
+      check(det_cycles == det_cycles_exp, $sformatf(
+            "detection passes take %0d cycles", det_cycles_exp));
     end
   endtask
   // stall-free pass lengths of the array chapter
@@ -267,10 +272,17 @@ cint_t b_ref[MAX_GROUPS][MAX_UL_LAYERS][MAX_UL_LAYERS];
     return folds * planes * window;
   endfunction
 
-  function automatic int det_len(shape_t s);
-    int folds;
-    folds = (s.layers <= int'(Q)) ? 1 : (s.layers <= 2 * int'(Q)) ? 2 : 4;
-    return folds * 16 * planes;
+  function automatic int det_folds(shape_t s);
+    return (s.layers <= int'(Q)) ? 1 : (s.layers <= 2 * int'(Q)) ? 2 : 4;
+  endfunction
+
+  // a pass runs the folds up to the last one that holds an element slot
+  function automatic int det_held_folds(array_cmd_t c, int folds);
+    int slots;
+    slots = (int'(c.elem_count) + int'(Q) - 1) / int'(Q);
+    if (c.elem_count_next != 0 && slots < 4) slots += (int'(c.elem_count_next) + int'(Q) - 1) / int'(Q);
+    if (slots > 4) slots = 4;
+    return (slots * folds + 3) / 4;
   endfunction
 
   initial begin

@@ -411,6 +411,10 @@ module tb_gj #(
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "%s stuck", test_name);
     end
+    if (rst_n && retry_event != (retry_valid && retry_ready && !term)) begin
+      check(1'b0, $sformatf("retry event %0d with a retry taken %0d under termination %0d", retry_event,
+                            retry_valid && retry_ready, term));
+    end
     if (rst_n && !term) begin
       lane_sum <= lane_sum + longint'(lanes_busy);
       if (rd_post_valid && rd_post_ready) begin

@@ -115,6 +115,9 @@ module sq_jobq_tb;
   logic irq;
   logic dma_idle;
   logic sched_idle;
+  // the array can run on for a few cycles after the last record
+  int unsigned mock_tail;
+  logic pipe_idle;
   phase_e array_phase;
   logic [2:0] lanes_busy;
   logic retry_event;
@@ -195,7 +198,8 @@ module sq_jobq_tb;
       .o_term_status(term_status),
       .i_dma_err(dma_err),
       .i_job_end(job_end),
-      .i_job_end_flags(job_end_flags)
+      .i_job_end_flags(job_end_flags),
+      .i_sched_idle(pipe_idle)
   );
 
   // results
@@ -369,32 +373,26 @@ module sq_jobq_tb;
   int unsigned plan_error_chan = 0;
   int unsigned plan_error_at = 0;
   logic [1:0] plan_error_resp = AXI_RESP_SLVERR;
-  int unsigned plan_late_error = 0;
-  int unsigned late_left = 0;
+  bit plan_end_error = 0;
   int unsigned mock_left;
   logic mock_active;
   logic mock_term_seen;
   int unsigned mock_age;
   int unsigned jobs_started = 0;
 
+  assign pipe_idle = !mock_active && mock_tail == 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       mock_active <= 1'b0;
+      mock_tail <= 0;
       job_end <= 1'b0;
       job_end_flags <= '0;
       dma_err <= '0;
     end else begin
       job_end <= 1'b0;
       dma_err <= '0;
-
-      // a record error reported after the end of the job
-      if (late_left == 1) begin
-        dma_err.valid <= 1'b1;
-        dma_err.chan  <= CH_REC_WRITE;
-        dma_err.resp  <= AXI_RESP_DECERR;
-        dma_err.addr  <= 64'h0000_00ab_cdef_f000;
-      end
-      if (late_left != 0) late_left <= late_left - 1;
+      if (mock_tail != 0) mock_tail <= mock_tail - 1;
 
       if (job_start) begin
         mock_active <= 1'b1;
@@ -416,8 +414,15 @@ module sq_jobq_tb;
           end
         end else if (mock_left <= 1) begin
           mock_active <= 1'b0;
+          mock_tail <= $urandom % 24;
           job_end <= 1'b1;
-          late_left <= plan_late_error;
+          // the latest a record error can arrive is the cycle of the job end
+          if (plan_end_error) begin
+            dma_err.valid <= 1'b1;
+            dma_err.chan  <= CH_REC_WRITE;
+            dma_err.resp  <= AXI_RESP_DECERR;
+            dma_err.addr  <= 64'h0000_00ab_cdef_f000;
+          end
           job_end_flags <= 8'($urandom % 32);
         end else begin
           mock_left <= mock_left - 1;
@@ -560,16 +565,6 @@ module sq_jobq_tb;
           sb.ended = 1;
           sb.expected_word = {7'd0, sb.job.groups, job_end_flags, code};
         end
-      end
-
-      // a late record error still counts until the status is written
-      if (sb.active && sb.ended && !sb.written && dma_err.valid) begin
-        if (!sb.error_seen) begin
-          sb.error_seen = 1;
-          sb.error_code = {dma_err.resp, dma_err.chan};
-          sb.error_addr = dma_err.addr;
-        end
-        if (sb.expected_word[7:0] == ST_DONE) sb.expected_word[7:0] = ST_BUS_ERROR;
       end
 
       // completion and halt reports

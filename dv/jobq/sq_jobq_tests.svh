@@ -711,18 +711,16 @@ task automatic test_bus_errors();
   end
   plan_error_chan = 0;
 
-  // record error reported a few cycles after the end of the job
-  for (int delay = 1; delay <= 4; delay++) begin
-    plan_late_error = delay;
-    index = head;
-    jobs.delete();
-    jobs.push_back(valid_job());
-    run_batch(jobs);
-    expect_code(index, ST_BUS_ERROR, "job with a late record error");
-    expect_reg(REG_ERR_CODE, 32'h34, "ERR_CODE after a late record error");
-    expect_reg(REG_ERR_ADDR_LO, 32'hcdef_f000, "ERR_ADDR_LO after a late record error");
-  end
-  plan_late_error = 0;
+  // record error reported in the cycle of the end of the job
+  plan_end_error = 1;
+  index = head;
+  jobs.delete();
+  jobs.push_back(valid_job());
+  run_batch(jobs);
+  expect_code(index, ST_BUS_ERROR, "job with a record error at its end");
+  expect_reg(REG_ERR_CODE, 32'h34, "ERR_CODE after a record error at the end");
+  expect_reg(REG_ERR_ADDR_LO, 32'hcdef_f000, "ERR_ADDR_LO after a record error at the end");
+  plan_end_error = 0;
   run_min = 5;
   run_max = 60;
   clear_irq(data);
@@ -957,7 +955,7 @@ task automatic test_random_stream(input int unsigned batches);
     plan_error_chan = ($urandom % 4 == 0) ? 1 + $urandom % 4 : 0;
     plan_error_at = $urandom % 30;
     plan_error_resp = 2'(2 + $urandom % 2);
-    plan_late_error = ($urandom % 5 == 0) ? 1 + $urandom % 4 : 0;
+    plan_end_error = $urandom % 5 == 0;
     set_slot_len(100000 + $urandom % 300000);
     count = 1 + $urandom % (RING_ENTRIES - 1);
     for (int j = 0; j < count; j++) begin
@@ -995,7 +993,7 @@ task automatic test_random_stream(input int unsigned batches);
     clear_irq(data);
   end
   plan_error_chan = 0;
-  plan_late_error = 0;
+  plan_end_error = 0;
   ready_percent = 70;
   read_latency_max = 20;
   write_latency_max = 20;
@@ -1004,6 +1002,57 @@ task automatic test_random_stream(input int unsigned batches);
   set_slot_len(SLOT_LEN_RESET);
   $display("random stream: %0d completions, %0d halts, %0d invalid, %0d refused, %0d started",
            completions, halts, consumed_invalid, consumed_refused, starts);
+  end_test();
+endtask
+
+task automatic test_enable_meets_status_halt();
+  logic [31:0] ctrl;
+  logic [31:0] status;
+  logic [31:0] irq;
+  int unsigned index;
+  int unsigned starts_before;
+
+  begin_test("enable_meets_status_halt");
+  write_latency_max = 0;
+  // a rerun after a late write must not reach its status write before the error is disarmed
+  run_min = 60;
+  run_max = 60;
+  for (int offset = 0; offset < 6; offset++) begin
+    index = head;
+    starts_before = starts;
+    write_error[entry_addr(index)+32] = AXI_RESP_SLVERR;
+    put_desc(head, valid_job());
+    head = (head + 1) % RING_ENTRIES;
+    write_reg(REG_RING_HEAD, head);
+    enable_ring();
+    wait_start();
+    disable_ring();
+
+    // the CTRL write lands from a few cycles before the status write's response to after it
+    while (!u_jobq.wr_start_r) @(posedge clk);
+    wait_cycles(offset);
+    write_reg(REG_CTRL, 32'(1 << CTRL_ENABLE_BIT));
+    wait_cycles(8);
+
+    read_reg(REG_CTRL, ctrl);
+    read_reg(REG_STATUS, status);
+    read_reg(REG_IRQ_STATUS, irq);
+    check(irq[IRQ_HALT_BIT], $sformatf("offset %0d: no halt interrupt", offset));
+    check(stat.ring_tail == index, $sformatf("offset %0d: tail moved", offset));
+    check(status[STATUS_HALTED_BIT] != ctrl[CTRL_ENABLE_BIT],
+          $sformatf("offset %0d: CTRL %h with STATUS %h", offset, ctrl, status));
+
+    // a write after the halt has already restarted the ring
+    write_error.delete();
+    clear_irq(irq);
+    if (!ctrl[CTRL_ENABLE_BIT]) enable_ring();
+    wait_drained();
+    check(starts == starts_before + 2, $sformatf("offset %0d: job not run again", offset));
+    clear_irq(irq);
+  end
+  write_latency_max = 20;
+  run_min = 5;
+  run_max = 60;
   end_test();
 endtask
 
@@ -1024,6 +1073,7 @@ task automatic run_tests();
   test_bus_errors();
   test_desc_read_error();
   test_status_write_error();
+  test_enable_meets_status_halt();
   test_disable_running();
   test_counters();
   test_random_stream(batches);

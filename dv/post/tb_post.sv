@@ -432,7 +432,8 @@ module tb_post;
     end
   endfunction
 
-  // the last beat is one of another job, which is dropped
+  // The last beat ends a pass of another job. Its values are dropped and only its output credit
+  // comes back.
   task automatic end_drain(input bit dl);
     @(negedge clk);
     det_valid = 1'b0;
@@ -440,9 +441,14 @@ module tb_post;
     if (dl) begin
       pre_valid = 1'b1;
       pre.epoch = job.epoch + 1'b1;
+      pre.pass_last = 1'b1;
     end else begin
       det_valid = 1'b1;
       det.epoch = job.epoch + 1'b1;
+      det.pass_last = 1'b1;
+    end
+    if (!term) begin
+      passes_sent++;
     end
     @(negedge clk);
     det_valid   = 1'b0;
