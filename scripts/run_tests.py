@@ -25,6 +25,7 @@ SUITES = {
     "model": "make -s -C dv/model test BUILD={build}/model",
     "fpu": "FPU_BUILD_DIR={build}/fpu bash dv/fpu/run.sh",
     "jobq": "BUILD={build} bash dv/jobq/run.sh",
+    "ram": "BUILD={build} bash dv/gate/ram_check.sh",
     "sinr": "make -s -C dv/model lib BUILD={build}/sinr_model && "
             "SQ_MODEL_LIB={build}/sinr_model/libsq_model.so python3 dv/scripts/sinr_accuracy.py --draws 1000",
 }

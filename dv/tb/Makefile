@@ -19,9 +19,11 @@ RTL_ARGS := $(RTL_SV)
 RTL_DEPS := $(RTL_SV)
 endif
 
+# the properties bound inside the units, which a netlist of the block leaves out
+TB_PROPS ?= $(TB_DIR)/sq_tb_props.sv
 TB_SV := $(TB_DIR)/sq_tb_if.sv $(TB_DIR)/sq_tb_pkg.sv $(TB_DIR)/sq_tb_env.sv $(TB_DIR)/sq_tb_axi_mem.sv \
 	$(TB_DIR)/sq_tb_watchdog.sv $(TB_DIR)/sq_tb_cost_mon.sv $(TB_DIR)/sq_tb_reset_check.sv \
-	$(TB_DIR)/sq_tb_array_mon.sv $(TB_DIR)/sq_tb_top.sv $(TB_DIR)/sq_tb_props.sv
+	$(TB_DIR)/sq_tb_array_mon.sv $(TB_DIR)/sq_tb_fetch_mon.sv $(TB_DIR)/sq_tb_reach_mon.sv $(TB_DIR)/sq_tb_top.sv $(TB_PROPS)
 TB_INCLUDES := $(wildcard $(TB_DIR)/*.svh)
 # the DPI layer includes the generated DPI header, so Verilator compiles it with the model
 TB_CPP := $(TB_DIR)/sq_tb_dpi.cpp

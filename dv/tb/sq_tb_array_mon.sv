@@ -6,7 +6,12 @@ module sq_tb_array_mon (
     input sq_pkg::array_cmd_t i_cmd,
     input sq_pkg::array_dl_cmd_t i_dl_cmd,
     input logic i_norm_valid,
-    input sq_pkg::norm_beat_t i_norm
+    input sq_pkg::norm_beat_t i_norm,
+    input logic i_job_end,
+    input logic i_job_start,
+    input logic [sq_pkg::EPOCH_W-1:0] i_job_epoch,
+    input logic i_seq_valid,
+    input sq_pkg::array_cmd_t i_seq_cmd
 );
   import sq_pkg::*;
   import sq_tb_pkg::*;
@@ -35,6 +40,8 @@ module sq_tb_array_mon (
       norm_beats++;
       norm_group_beats[i_norm.group]++;
     end
+    if (i_rst_n && i_job_end && i_seq_valid && i_seq_cmd.epoch == i_job_epoch) seq_busy_ends++;
+    if (i_rst_n && i_job_start && i_seq_valid) seq_busy_starts++;
   end
 
 endmodule

@@ -342,7 +342,7 @@
       clean_job("job after a status write error");
     endtask
 
-    // an error response to the last record only, which may arrive after the job has ended
+    // an error response to the last record only, reported to the job queue just before the job ends
     task automatic test_err_record_last();
       set_watchdog(3000000);
       bring_up(RING_LOG2);

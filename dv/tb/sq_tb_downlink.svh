@@ -49,6 +49,22 @@
       print_bus_stats();
     endtask
 
+    // one small job each way, short enough for the netlist of the block
+    task automatic test_gate_smoke();
+      sq_tb_job jobs[$];
+      set_watchdog(400000);
+      bring_up(RING_LOG2);
+      use_bus(BUS_STALL_FREE, 3);
+      jobs.push_back(ul_job(MODE_MMSE, 8, 2, 0, 1, 1, 1));
+      jobs.push_back(dl_job(MODE_ZF, 8, 2, 0, 1, 1, 1));
+      foreach (jobs[i]) jobs[i].layout();
+      run_batch(jobs, "gate_smoke UL N=8 L=2 then DL N=8 L=2, PRB 0-1 G=1 S=1");
+      foreach (jobs[i])
+      if (int'(memory.read32(jobs[i].desc + DESC_STATUS) & 32'hff) != STATUS_DONE)
+        fail($sformatf("job %0d status 0x%08h", i, memory.read32(jobs[i].desc + DESC_STATUS)));
+      print_bus_stats();
+    endtask
+
     task automatic test_dl_zf();
       sq_tb_job jobs[$];
       set_watchdog(4000000);
@@ -295,6 +311,7 @@
       string phase_names[6] = '{"CNT_JOB", "CNT_DL_GRAM", "CNT_DL_FILTER", "CNT_ARRAY_IDLE", "CNT_STARVED",
                                 "CNT_BACKPRESSURE"};
       bit [31:0] phase_start[6], phase_stop[6];
+      longint unsigned sample_wait, channel_wait;
       set_watchdog(2000000);
       bring_up(RING_LOG2);
       use_bus(BUS_LATENCY_ONLY, 2);
@@ -311,8 +328,12 @@
         fail($sformatf("S = 12 costs %0d array cycles, expected 177,396", jobs[0].expected_cost(inv)));
       foreach (phase_counters[i]) read_reg(phase_counters[i], phase_start[i]);
       read_reg(REG_CNT_PRECODE, precode_start);
+      sample_wait = sample_wait_cycles;
+      channel_wait = channel_wait_cycles;
       run_batch(jobs, "largest accepted 64 x 16 job at G = 4");
       read_reg(REG_CNT_PRECODE, precode_stop);
+      $display("dl_budget: array idle waiting for samples %0d cycles, for a channel block %0d cycles",
+               sample_wait_cycles - sample_wait, channel_wait_cycles - channel_wait);
       foreach (phase_counters[i]) begin
         read_reg(phase_counters[i], phase_stop[i]);
         $display("dl_budget: %s %0d cycles", phase_names[i], phase_stop[i] - phase_start[i]);
@@ -462,13 +483,14 @@
     endtask
 
     function automatic void list_downlink_tests();
-      $display("dl_smoke dl_zf dl_rzf dl_random dl_layers_one dl_square_8x8_zf dl_zero_group dl_identical_zf");
+      $display("gate_smoke dl_smoke dl_zf dl_rzf dl_random dl_layers_one dl_square_8x8_zf dl_zero_group dl_identical_zf");
       $display("ul_dl_switch dl_abort dl_err_read dl_budget dl_reset_mid_job d4_dl_64x16 d4_dl_shapes");
     endfunction
 
     task automatic run_downlink_test(input string name, output bit found);
       found = 1'b1;
       case (name)
+        "gate_smoke": test_gate_smoke();
         "dl_smoke": test_dl_smoke();
         "dl_zf": test_dl_zf();
         "dl_rzf": test_dl_rzf();

@@ -291,6 +291,7 @@ package sq_tb_pkg;
     longint unsigned max_rd_outstanding;
     longint unsigned max_wr_outstanding;
     longint unsigned interleaved;
+    longint unsigned r_stalled;
   } port_stats_t;
 
   port_stats_t port_stats[PORTS];
@@ -304,11 +305,12 @@ package sq_tb_pkg;
   function automatic void print_bus_stats();
     for (int i = 0; i < PORTS; i++)
     info($sformatf(
-        "port %0d: %0d reads (%0d beats, %0d interleaved), %0d writes (%0d beats), max outstanding %0d/%0d",
+        "port %0d: %0d reads (%0d beats, %0d interleaved, %0d held without RREADY), %0d writes (%0d beats), max outstanding %0d/%0d",
         i,
         port_stats[i].ar,
         port_stats[i].r_beats,
         port_stats[i].interleaved,
+        port_stats[i].r_stalled,
         port_stats[i].aw,
         port_stats[i].w_beats,
         port_stats[i].max_rd_outstanding,
@@ -332,7 +334,26 @@ package sq_tb_pkg;
   longint unsigned array_cmd_at[CMD_KINDS];
   int retry_after[CMD_KINDS];
   longint unsigned norm_beats;
+
+  // landing queue and record builder events, from the reach monitor
+  longint unsigned landing_hits;
+  longint unsigned landing_wait_max;
+  longint unsigned read_age_min = 64'hffff_ffff_ffff_ffff;
+  longint unsigned record_reads;
+  longint unsigned record_read_terms;
+  int record_read_term_group = -1;
   longint unsigned norm_group_beats[512];
+
+  // cycles in which the array is idle and waits for landed data, from the fetch monitor
+  longint unsigned sample_wait_cycles;
+  longint unsigned channel_wait_cycles;
+  longint unsigned matrix_full_cycles;
+  longint unsigned fetch_full_cycles;
+  int fetch_peak;
+
+  // job ends and job starts that found a command of the ending job in the array sequencer
+  int seq_busy_ends;
+  int seq_busy_starts;
 
   // reference model
   typedef struct {
@@ -1288,7 +1309,7 @@ package sq_tb_pkg;
       bins aw = {0}; bins w = {1}; bins ar = {2}; bins r = {3};
     }
     cp_heavy_stalled: coverpoint channel iff (state == 2 && setting == 1) {
-      bins aw = {0}; bins w = {1}; bins ar = {2};
+      bins aw = {0}; bins w = {1}; bins ar = {2}; bins r = {3};
     }
     cp_latency_only_stalled: coverpoint channel iff (state == 2 && setting == 2) {bins r = {3};}
     cp_stall_free_stalled: coverpoint channel iff (state == 2 && setting == 3) {bins r = {3};}
@@ -1536,6 +1557,7 @@ package sq_tb_pkg;
       ar_fire = arvalid && arready;
       b_fire = bvalid && bready;
       r_fire = rvalid && rready;
+      if (rvalid && !rready) port_stats[index].r_stalled++;
       sample_channels(awvalid, wvalid, arvalid, bready, rready);
 
       aw_stalled = awvalid && !awready;

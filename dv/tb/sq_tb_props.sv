@@ -8,7 +8,8 @@ module sq_tb_owner_props
     input phase_e i_cmd_phase,
     input logic i_dl,
     input logic [PLANE_W-1:0] i_win_plane,
-    input phase_e i_win_phase
+    input phase_e i_win_phase,
+    input phase_e i_owner
 );
 
   function automatic logic in_direction(input phase_e phase, input logic dl);
@@ -30,6 +31,32 @@ module sq_tb_owner_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_win_plane != '0 |-> i_dl && i_win_phase == PH_PRECODE)
   else $error("open window outside a downlink precoding command");
+
+  owner_phase_in_direction :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_owner != PH_IDLE |-> in_direction(
+      i_owner, i_dl
+  ))
+  else $error("array owned by a phase of the other direction");
+
+endmodule
+
+module sq_tb_start_props
+  import sq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_job_start,
+    input job_t i_job,
+    input logic i_sched_idle
+);
+
+  job_start_on_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_start |-> i_sched_idle)
+  else $error("job started while the scheduler or the array was busy");
+
+  job_held_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_sched_idle |-> $stable(i_job))
+  else $error("job register changed while the scheduler or the array was busy");
 
 endmodule
 
@@ -268,6 +295,177 @@ module sq_tb_record_props
 
 endmodule
 
+module sq_tb_term_props
+  import sq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_job_start,
+    input logic [GROUP_W-1:0] i_groups,
+    input logic i_term,
+    input logic i_term_seen,
+    input logic i_flush_done,
+    input logic i_job_active,
+    input logic i_job_end,
+    input logic i_idle,
+    input logic [GROUP_W-1:0] i_next_group,
+    input logic i_all_issued,
+    input logic i_record_fire,
+    input logic i_record_ack,
+    input logic [GROUP_W:0] i_acks,
+    input logic i_req_valid,
+    input logic i_req_ready,
+    input logic i_beat_valid,
+    input logic i_beat_ready,
+    input logic i_beats_open
+);
+
+  logic [GROUP_W:0] records_r;
+  logic [GROUP_W-1:0] groups_r;
+  logic unanswered;
+  logic timing_start;
+  logic timing_r;
+  logic waiting;
+  logic [GROUP_W-1:0] base_r;
+  logic [31:0] clock_r;
+  logic [31:0] waited_r;
+
+  assign unanswered = i_acks < records_r;
+  assign timing_start = i_flush_done && (i_term || i_term_seen) && i_job_active && !i_job_start &&
+      !timing_r;
+  assign waiting = (i_req_valid && !i_req_ready) || (i_beat_valid && !i_beat_ready) ||
+      (i_all_issued && !i_req_valid && !i_beats_open && unanswered);
+
+  // records sent, and the cycles from the end of a flush to the job end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_job_start) begin
+      records_r <= '0;
+    end else if (i_record_fire) begin
+      records_r <= records_r + 1'b1;
+    end
+    if (i_job_start) begin
+      groups_r <= i_groups;
+    end
+    if (!i_rst_n || i_job_start || i_job_end) begin
+      timing_r <= 1'b0;
+    end else if (timing_start) begin
+      timing_r <= 1'b1;
+    end
+    if (timing_start) begin
+      base_r   <= i_next_group;
+      clock_r  <= '0;
+      waited_r <= '0;
+    end else if (timing_r) begin
+      clock_r  <= clock_r + 1;
+      waited_r <= waited_r + 32'(waiting);
+    end
+  end
+
+  term_steps_or_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      timing_r |-> clock_r <= 5 * 32'(GROUP_W'(i_next_group - base_r)) + waited_r + 2)
+  else $error("termination records took more than five cycles each beyond their waits");
+
+  // the bound of the proof, while the write channel stays within the proof's stalls and waits
+  logic [31:0] req_stall_r;
+  logic [31:0] beat_stall_r;
+  logic [31:0] ack_wait_r;
+  logic in_bounds_r;
+
+  always_ff @(posedge i_clk) begin
+    req_stall_r  <= (i_req_valid && !i_req_ready) ? req_stall_r + 1 : 0;
+    beat_stall_r <= (i_beat_valid && !i_beat_ready) ? beat_stall_r + 1 : 0;
+    ack_wait_r   <= (unanswered && !i_record_ack) ? ack_wait_r + 1 : 0;
+    if (timing_start) begin
+      in_bounds_r <= 1'b1;
+    end else if (req_stall_r > 2 || beat_stall_r > 2 || ack_wait_r > 3) begin
+      in_bounds_r <= 1'b0;
+    end
+  end
+
+  term_within_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      timing_r && in_bounds_r && req_stall_r <= 2 && beat_stall_r <= 2 && ack_wait_r <= 3 |->
+      clock_r + 2 <= 11 * 32'(GROUP_W'(groups_r - base_r)))
+  else $error("termination records exceeded the proved bound");
+
+  // the assumptions of the termination proof
+  term_job_has_groups :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_start |-> i_groups != '0)
+  else $error("job started without a group");
+
+  term_held_to_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_term_seen && i_job_active && !i_job_start |-> i_term)
+  else $error("termination dropped before the job ended");
+
+  term_flush_end_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush_done && i_job_active |-> i_term_seen && i_idle && !unanswered)
+  else $error("flush ended with the record writer busy or a record unanswered");
+
+endmodule
+
+module sq_tb_status_props (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_job_end,
+    input logic i_running,
+    input logic i_report,
+    input logic i_aw_wait,
+    input logic i_w_wait,
+    input logic i_b_wait
+);
+
+  logic timing_r;
+  logic [31:0] clock_r;
+  logic [31:0] waited_r;
+
+  // cycles from the job end to the report, and those that wait for the descriptor write channel
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_report) begin
+      timing_r <= 1'b0;
+    end else if (i_job_end && i_running) begin
+      timing_r <= 1'b1;
+    end
+    if (i_job_end && i_running) begin
+      clock_r  <= '0;
+      waited_r <= '0;
+    end else if (timing_r) begin
+      clock_r  <= clock_r + 1;
+      waited_r <= waited_r + 32'(i_aw_wait || i_w_wait || i_b_wait);
+    end
+  end
+
+  status_steps_or_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) timing_r |-> clock_r <= 4 + waited_r)
+  else $error("job status took more than four cycles beyond its write channel waits");
+
+  // the bound of the proof, while the write channel stays within the proof's stalls and waits
+  logic [31:0] aw_stall_r;
+  logic [31:0] w_stall_r;
+  logic [31:0] b_wait_r;
+  logic in_bounds_r;
+
+  always_ff @(posedge i_clk) begin
+    aw_stall_r <= i_aw_wait ? aw_stall_r + 1 : 0;
+    w_stall_r  <= i_w_wait ? w_stall_r + 1 : 0;
+    b_wait_r   <= i_b_wait ? b_wait_r + 1 : 0;
+    if (i_job_end && i_running) begin
+      in_bounds_r <= 1'b1;
+    end else if (aw_stall_r > 2 || w_stall_r > 2 || b_wait_r > 3) begin
+      in_bounds_r <= 1'b0;
+    end
+  end
+
+  status_within_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      timing_r && in_bounds_r && aw_stall_r <= 2 && w_stall_r <= 2 && b_wait_r <= 3 |->
+      clock_r <= 9)
+  else $error("job status exceeded the proved bound");
+
+endmodule
+
 bind sq_sched sq_tb_owner_props u_owner_props (
     .i_clk,
     .i_rst_n,
@@ -276,7 +474,16 @@ bind sq_sched sq_tb_owner_props u_owner_props (
     .i_cmd_phase(cmd_r.phase),
     .i_dl(dl_r),
     .i_win_plane(win_plane_r),
-    .i_win_phase(win_cmd_r.phase)
+    .i_win_phase(win_cmd_r.phase),
+    .i_owner(i_pass_done.owner)
+);
+
+bind sq_top sq_tb_start_props u_start_props (
+    .i_clk,
+    .i_rst_n,
+    .i_job_start(job_start),
+    .i_job(job),
+    .i_sched_idle(sched_idle)
 );
 
 bind sq_array_seq sq_tb_seq_props u_seq_props (
@@ -332,4 +539,38 @@ bind sq_post_record sq_tb_record_props u_record_props (
     .i_record_fire(req_fire && req_is_record_r),
     .i_record_group(req_r.group),
     .i_job_end(o_job_end)
+);
+
+bind sq_post_record sq_tb_term_props u_term_props (
+    .i_clk,
+    .i_rst_n,
+    .i_job_start,
+    .i_groups(i_job.groups),
+    .i_term,
+    .i_term_seen(term_seen_r),
+    .i_flush_done,
+    .i_job_active(job_active_r),
+    .i_job_end(o_job_end),
+    .i_idle(o_idle),
+    .i_next_group(next_group_r),
+    .i_all_issued(all_issued),
+    .i_record_fire(req_fire && req_is_record_r),
+    .i_record_ack,
+    .i_acks(acks_r),
+    .i_req_valid(o_wr_req_valid),
+    .i_req_ready(i_wr_req_ready),
+    .i_beat_valid(o_wr_beat_valid),
+    .i_beat_ready(i_wr_beat_ready),
+    .i_beats_open(acc_count_r != '0)
+);
+
+bind sq_jobq sq_tb_status_props u_status_props (
+    .i_clk,
+    .i_rst_n,
+    .i_job_end,
+    .i_running(run_state_r == R_RUN),
+    .i_report (o_report.valid),
+    .i_aw_wait(o_dm_awvalid && !i_dm_awready),
+    .i_w_wait (o_dm_wvalid && !i_dm_wready),
+    .i_b_wait (o_dm_bready && !i_dm_bvalid)
 );

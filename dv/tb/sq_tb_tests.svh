@@ -287,7 +287,8 @@
       sq_tb_job jobs[$];
       longint unsigned start, irq_at;
       int seen;
-      bit [31:0] job_cycles;
+      bit [31:0] job_cycles, starved_before, starved_after;
+      longint unsigned sample_wait, channel_wait;
       set_watchdog(1500000);
       bring_up(RING_LOG2);
       use_bus(bus, kind);
@@ -296,12 +297,19 @@
       memory.clear_counts();
       wlog.delete();
       post(jobs[0]);
+      read_reg(12'h0a8, starved_before);
+      sample_wait = sample_wait_cycles;
+      channel_wait = channel_wait_cycles;
       start = cycle;
       kick();
       wait_ring(1400000, seen, irq_at);
       read_reg(REG_JOB_CYCLES, job_cycles);
+      read_reg(12'h0a8, starved_after);
       $display("%s: JOB_CYCLES %0d, testbench %0d cycles from RING_HEAD write to interrupt, target %0d",
                label, job_cycles, irq_at - start, CYCLE_TARGET);
+      $display("%s: CNT_STARVED %0d cycles, array idle waiting for samples %0d cycles, for a channel block %0d cycles",
+               label, starved_after - starved_before, sample_wait_cycles - sample_wait,
+               channel_wait_cycles - channel_wait);
       $display("%s: model array cycles %0d, inversion cycles %0d", label, jobs[0].model_array,
                jobs[0].model_inv);
       if (seen < 0) return;
@@ -1322,6 +1330,10 @@
     `include "sq_tb_retry.svh"
     `include "sq_tb_cover.svh"
     `include "sq_tb_review.svh"
+    `include "sq_tb_fetch.svh"
+    `include "sq_tb_reach.svh"
+    `include "sq_tb_switch.svh"
+    `include "sq_tb_fold.svh"
 
     function automatic void list_tests();
       $display("smoke regs ul_full ul_full_backpressure ul_antennas ul_layers ul_groups ul_symbols ul_ring");
@@ -1333,6 +1345,10 @@
       list_retry_tests();
       list_cover_tests();
       list_review_tests();
+      list_fetch_tests();
+      list_reach_tests();
+      list_switch_tests();
+      list_fold_tests();
     endfunction
 
     task automatic run_test(input string name, output bit found);
@@ -1375,6 +1391,10 @@
           if (!found) run_retry_test(name, found);
           if (!found) run_cover_test(name, found);
           if (!found) run_review_test(name, found);
+          if (!found) run_fetch_test(name, found);
+          if (!found) run_reach_test(name, found);
+          if (!found) run_switch_test(name, found);
+          if (!found) run_fold_test(name, found);
         end
       endcase
     endtask

@@ -59,10 +59,17 @@ module sq_tb_top #(
   logic m1_arvalid, m1_arready, m1_rlast, m1_rvalid, m1_rready;
 
 
+  // A netlist of the block has its parameters fixed, and a netlist of a unit has no internal nets,
+  // so the monitors that tap them are left out and only the model is given the array size.
+`ifdef SQ_TB_NETLIST
+`define SQ_TB_NO_TAPS
+  sq_top u_dut (
+`else
   sq_top #(
       .D(D),
       .GJ_LANES(GJ_LANES)
   ) u_dut (
+`endif
       .i_clk(clk),
       .i_rst_n(rst_n),
       .i_psel(apb_bus.psel),
@@ -177,6 +184,10 @@ module sq_tb_top #(
       .o_irq(irq)
   );
 
+`ifdef SQ_TB_NO_TAPS
+  import "DPI-C" function void sq_model_set_array_dim(input int dim);
+  initial sq_model_set_array_dim(D);
+`else
   sq_tb_cost_mon #(.D(D), .SET_MODEL_DIM(1'b1)) u_cost_mon (.i_clk(clk), .i_rst_n(rst_n), .i_job(u_dut.job), .i_job_start(u_dut.job_start), .i_slot_valid(u_dut.u_array.u_seq.slot_v), .i_slot_cmd(u_dut.u_array.u_seq.slot_cmd), .i_cost_valid(u_dut.job_start), .i_cost_cycles(u_dut.u_jobq.u_cost.o_array_cycles), .i_retry_max(costed_retry_max(u_dut.job.tag)));
 
   // read-only taps on the array's command and norm ports, for tests timed to a fold
@@ -188,8 +199,55 @@ module sq_tb_top #(
       .i_cmd(u_dut.u_array.i_cmd),
       .i_dl_cmd(u_dut.u_array.i_dl_cmd),
       .i_norm_valid(u_dut.u_array.o_norm_valid),
-      .i_norm(u_dut.u_array.o_norm)
+      .i_norm(u_dut.u_array.o_norm),
+      .i_job_end(u_dut.job_end),
+      .i_job_start(u_dut.job_start),
+      .i_job_epoch(u_dut.job.epoch),
+      .i_seq_valid(u_dut.u_array.u_seq.slot_v),
+      .i_seq_cmd(u_dut.u_array.u_seq.slot_cmd)
   );
+
+  // array waits on landed data, and the fetch table's sample ring
+  sq_tb_fetch_mon u_fetch_mon (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_slot_valid(u_dut.u_array.u_seq.slot_v),
+      .i_cmd_valid(u_dut.u_sched.cmd_v_r),
+      .i_running(u_dut.u_sched.running),
+      .i_groups(u_dut.u_sched.groups_r),
+      .i_det_group(u_dut.u_sched.det_g_r),
+      .i_flt_group(u_dut.u_sched.flt_g_r),
+      .i_det_landed(u_dut.u_sched.det_landed),
+      .i_window_open(u_dut.u_sched.win_plane_r != '0),
+      .i_gram_group(u_dut.u_sched.gram_g_r),
+      .i_chan_landed(u_dut.u_sched.ch_landed_g_r),
+      .i_mat_free(u_dut.u_sched.mat_any),
+      .i_fetch_valid(u_dut.u_sched.o_fetch_valid),
+      .i_fetch_ready(u_dut.u_sched.i_fetch_ready),
+      .i_fetch_kind(u_dut.u_sched.o_fetch.kind),
+      .i_smp_count(8'(u_dut.u_dma.u_fetch_tab.smp_count_r))
+  );
+
+  // read-only taps on the landing queues, the buffer reads and the record builder
+  sq_tb_reach_mon u_reach_mon (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_land_valid(u_dut.u_hbuf.i_dma_wr_valid),
+      .i_land_ready(u_dut.u_hbuf.o_dma_wr_ready),
+      .i_land(u_dut.u_hbuf.i_dma_wr),
+      .i_land_pop(u_dut.u_hbuf.land_pop),
+      .i_land_head(u_dut.u_hbuf.head),
+      .i_ch_rd_en(u_dut.u_hbuf.i_ch_rd_en),
+      .i_ch_rd_slot(u_dut.u_hbuf.i_ch_rd_slot),
+      .i_ch_rd_word(u_dut.u_hbuf.i_ch_rd_word),
+      .i_smp_rd_en(u_dut.u_hbuf.i_smp_rd_en),
+      .i_smp_rd_addr(u_dut.u_hbuf.i_smp_rd_addr),
+      .i_landing_hit(u_dut.u_hbuf.byp_hit),
+      .i_record_reading(u_dut.u_post.u_record.o_sinr_re),
+      .i_record_group(u_dut.u_post.u_record.next_group_r),
+      .i_term(u_dut.u_post.u_record.i_term)
+  );
+`endif
 
   sq_tb_axi_mem #(
       .PORT  (PORT_DM),

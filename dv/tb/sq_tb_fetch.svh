@@ -1,0 +1,172 @@
+    localparam bit [11:0] REG_CNT_JOB = 12'h080;
+
+    typedef struct {
+      string name;
+      bit [11:0] addr;
+    } counter_t;
+
+    localparam int FETCH_COUNTERS = 8;
+
+    function automatic void fetch_counters(output counter_t list[FETCH_COUNTERS]);
+      list = '{
+          '{"CNT_JOB", REG_CNT_JOB},
+          '{"CNT_DL_GRAM", 12'h090},
+          '{"CNT_DL_FILTER", 12'h094},
+          '{"CNT_PRECODE", 12'h098},
+          '{"CNT_ARRAY_IDLE", 12'h09c},
+          '{"CNT_GJ_BUSY", 12'h0a0},
+          '{"CNT_STARVED", 12'h0a8},
+          '{"CNT_BACKPRESSURE", 12'h0ac}
+      };
+    endfunction
+
+    // counters and fetch monitor figures over one batch
+    typedef struct {
+      bit [31:0] count[FETCH_COUNTERS];
+      longint unsigned sample_wait;
+      longint unsigned channel_wait;
+      longint unsigned fetch_full;
+      longint unsigned matrix_full;
+    } fetch_snap_t;
+
+    task automatic fetch_snapshot(output fetch_snap_t snap);
+      counter_t list[FETCH_COUNTERS];
+      fetch_counters(list);
+      foreach (list[i]) read_reg(list[i].addr, snap.count[i]);
+      snap.sample_wait  = sample_wait_cycles;
+      snap.channel_wait = channel_wait_cycles;
+      snap.fetch_full   = fetch_full_cycles;
+      snap.matrix_full  = matrix_full_cycles;
+    endtask
+
+    function automatic void fetch_report(string label, fetch_snap_t opened, fetch_snap_t closed);
+      counter_t list[FETCH_COUNTERS];
+      fetch_counters(list);
+      foreach (list[i]) $display("%s: %s %0d cycles", label, list[i].name, closed.count[i] - opened.count[i]);
+      $display("%s: array idle waiting for samples %0d cycles, for a channel block %0d cycles", label,
+               closed.sample_wait - opened.sample_wait, closed.channel_wait - opened.channel_wait);
+      $display("%s: sample fetch request held by a full fetch table %0d cycles, %0d of its entries in use at most",
+               label, closed.fetch_full - opened.fetch_full, fetch_peak);
+      $display("%s: every Gauss-Jordan matrix slot taken %0d cycles", label,
+               closed.matrix_full - opened.matrix_full);
+    endfunction
+
+    // The downlink shapes with the shortest symbol runs, 3 beats (Ls = 4) or 6 beats (Ls = 8) at
+    // N = 8 and G = 1, over 273 resource blocks at S = 14, the largest S a descriptor can hold.
+    // Admission accepts every S there, so the job is bound by the field check and not the budget.
+    task automatic test_dl_fetch_n8(input int layers, input string label);
+      sq_tb_job jobs[$];
+      fetch_snap_t opened, closed;
+      bit [31:0] job_cycles;
+      longint unsigned array_cycles, inv, array_plain, inv_plain, group_array, group_inv;
+      longint unsigned sample_wait;
+      bit [31:0] status;
+      set_watchdog(3000000);
+      bring_up(RING_LOG2);
+      if (dim < 16) begin
+        fail($sformatf("%s: the measurement is made at D = 16 only", label));
+        return;
+      end
+      use_bus(BUS_LATENCY_ONLY, 2);
+
+      // L = 16 is refused at N = 8 by the layer check (L <= N), so it takes no part
+      jobs.push_back(dl_job(MODE_ZF, 8, 16, 0, 272, 1, 14));
+      jobs.push_back(dl_job(layers == 8 ? MODE_ZF : MODE_RZF, 8, layers, 0, 272, 1, 14));
+      dl_layout(jobs);
+
+      // admitted cost from the Admission and Downlink cost sections of the interface chapter
+      group_array = 16 + 32 + (12 * 14 + 31) / 32 * 16 + 20;
+      group_inv = 20 * layers;
+      array_cycles = jobs[1].expected_cost(inv);
+      sq_tb_model_cost(DIR_DL, 8, layers, 0, 272, 1, 14, 0, array_plain, inv_plain);
+      if (array_plain != 273 * group_array || inv_plain != 273 * group_inv)
+        fail($sformatf("%s: model costs %0d array and %0d inversion cycles without retries, expected %0d and %0d",
+                       label, array_plain, inv_plain, 273 * group_array, 273 * group_inv));
+      if (array_cycles != array_plain + 273 * 32 || inv != 2 * inv_plain)
+        fail($sformatf("%s: model costs %0d array and %0d inversion cycles with a retry per group", label,
+                       array_cycles, inv));
+      if (10 * array_cycles > 9 * longint'(regs.slot_len) || 10 * inv > 9 * longint'(regs.slot_len))
+        fail($sformatf("%s: the job would be refused at SLOT_LEN %0d", label, regs.slot_len));
+
+      fetch_peak = 0;
+      fetch_snapshot(opened);
+      run_batch(jobs, label);
+      fetch_snapshot(closed);
+      read_reg(REG_JOB_CYCLES, job_cycles);
+
+      status = memory.read32(jobs[0].desc + DESC_STATUS);
+      if (int'(status & 32'hff) != STATUS_INVALID || status[9] != 1'b1)
+        fail($sformatf("%s: N = 8, L = 16 status 0x%08h, expected INVALID with the layer check", label, status));
+      status = memory.read32(jobs[1].desc + DESC_STATUS);
+      if (int'(status & 32'hff) != STATUS_DONE) fail($sformatf("%s: status 0x%08h, expected DONE", label, status));
+
+      fetch_report(label, opened, closed);
+      $display("%s: JOB_CYCLES %0d of SLOT_LEN %0d, admitted %0d array and %0d inversion cycles (%0d and %0d without retries)",
+               label, job_cycles, regs.slot_len, array_cycles, inv, array_plain, inv_plain);
+      $display("%s: JOB_CYCLES per group %.1f, admitted per group %0d array and %0d inversion cycles", label,
+               real'(job_cycles) / 273.0, group_array, group_inv);
+      if (job_cycles > regs.slot_len)
+        fail($sformatf("%s: JOB_CYCLES %0d exceeds SLOT_LEN %0d", label, job_cycles, regs.slot_len));
+
+      // the cost counts no wait for landed data, so the array never waits on the fetch
+      sample_wait = closed.sample_wait - opened.sample_wait;
+      if (sample_wait != 0)
+        fail($sformatf("%s: the array waited %0d cycles for symbols", label, sample_wait));
+      print_bus_stats();
+    endtask
+
+    // Three of the N = 8, L = 8 jobs in one slot with RETRY_MAX = 0. Their costs add up to less
+    // than the admission limit, so all three are accepted and must end within SLOT_LEN.
+    task automatic test_dl_n8_slot_shared();
+      sq_tb_job jobs[$];
+      fetch_snap_t opened, closed;
+      longint unsigned array_sum = 0, inv_sum = 0, busy;
+      set_watchdog(4000000);
+      bring_up(RING_LOG2);
+      if (dim < 16) begin
+        fail("dl_n8_slot_shared: the measurement is made at D = 16 only");
+        return;
+      end
+      use_bus(BUS_LATENCY_ONLY, 2);
+      set_param(REG_RETRY_MAX, 0);
+      for (int i = 0; i < 3; i++) begin
+        jobs.push_back(dl_job(MODE_ZF, 8, 8, 0, 272, 1, 14));
+        jobs[i].slot = 5;
+      end
+      dl_layout(jobs);
+      foreach (jobs[i]) begin
+        longint unsigned inv;
+        array_sum += jobs[i].expected_cost(inv);
+        inv_sum += inv;
+      end
+      if (10 * array_sum > 9 * longint'(regs.slot_len) || 10 * inv_sum > 9 * longint'(regs.slot_len))
+        fail($sformatf("dl_n8_slot_shared: %0d array and %0d inversion cycles would be refused", array_sum,
+                       inv_sum));
+
+      fetch_peak = 0;
+      fetch_snapshot(opened);
+      run_batch(jobs, "dl_n8_slot_shared");
+      fetch_snapshot(closed);
+      expect_done(jobs, "dl_n8_slot_shared");
+      fetch_report("dl_n8_slot_shared", opened, closed);
+      busy = longint'(closed.count[0] - opened.count[0]);
+      $display("dl_n8_slot_shared: CNT_JOB %0d of SLOT_LEN %0d, admitted %0d array and %0d inversion cycles",
+               busy, regs.slot_len, array_sum, inv_sum);
+      if (busy > longint'(regs.slot_len))
+        fail($sformatf("dl_n8_slot_shared: the jobs of one slot ran %0d cycles, SLOT_LEN %0d", busy,
+                       regs.slot_len));
+    endtask
+
+    function automatic void list_fetch_tests();
+      $display("dl_fetch_n8_l4 dl_fetch_n8_l8 dl_n8_slot_shared");
+    endfunction
+
+    task automatic run_fetch_test(input string name, output bit found);
+      found = 1'b1;
+      case (name)
+        "dl_fetch_n8_l4": test_dl_fetch_n8(4, "dl_fetch_n8_l4");
+        "dl_fetch_n8_l8": test_dl_fetch_n8(8, "dl_fetch_n8_l8");
+        "dl_n8_slot_shared": test_dl_n8_slot_shared();
+        default: found = 1'b0;
+      endcase
+    endtask
