@@ -21,6 +21,8 @@ proofs=(
   "admission dv/jobq sq_jobq_cost.sby"
   "tag_order dv/formal sq_gj.sby"
   "records dv/formal sq_post_record.sby"
+  "termination dv/formal sq_post_record_term.sby"
+  "status dv/formal sq_jobq_status.sby"
 )
 
 passed=0
