@@ -12,8 +12,9 @@ cuts=$(dirname "$0")/elab_cuts.v
 # Yosys's check pass copies a cell's whole port for every bit-to-bit edge it records, so its time
 # grows with the square of a cell's width. Register arrays are therefore read as registers, as in
 # the flow, and any memory that is still inferred with 1,024 bits or more per word is mapped, and
-# every bitwise cell wider than 64 bits is cut into pieces (elab_cuts.v). These steps keep the
-# driver, the users and the combinational paths of every bit.
+# every bitwise cell wider than 64 bits is cut into 64-bit slices (elab_cuts.v). These steps keep
+# the driver, the users and the combinational paths of every bit. The cut runs as a single techmap
+# iteration, because each further one walks the whole design and no slice needs another cut.
 yosys -q -l "$log" -p "
   read_slang -D SYNTHESIS --no-implicit-memories -f $flist --top $top;
   hierarchy -check -top $top;
@@ -27,7 +28,7 @@ yosys -q -l "$log" -p "
   memory_unpack;
   bwmuxmap;
   demuxmap;
-  techmap -map $cuts r:WIDTH>64 r:Y_WIDTH>64 %u;
+  techmap -max_iter 1 -map $cuts r:WIDTH>64 r:Y_WIDTH>64 %u;
   tee -o $log.cut stat -width;
   check -assert
 "

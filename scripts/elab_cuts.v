@@ -1,4 +1,4 @@
-// halves of wide bitwise cells, for the check pass of elab.sh only
+// 64-bit slices of wide bitwise cells, for the check pass of elab.sh only
 
 (* techmap_celltype = "$mux" *)
 module sq_elab_cut_mux #(
@@ -9,28 +9,24 @@ module sq_elab_cut_mux #(
     input S,
     output [WIDTH-1:0] Y
 );
-  localparam LOW = WIDTH >> 1;
+  localparam PIECE = 64;
 
+  genvar lsb;
   generate
-    if (WIDTH <= 64) begin : g_keep
+    if (WIDTH <= PIECE) begin : g_keep
       wire _TECHMAP_FAIL_ = 1'b1;
     end else begin : g_cut
-      \$mux #(
-          .WIDTH(LOW)
-      ) low (
-          .A(A[LOW-1:0]),
-          .B(B[LOW-1:0]),
-          .S(S),
-          .Y(Y[LOW-1:0])
-      );
-      \$mux #(
-          .WIDTH(WIDTH - LOW)
-      ) high (
-          .A(A[WIDTH-1:LOW]),
-          .B(B[WIDTH-1:LOW]),
-          .S(S),
-          .Y(Y[WIDTH-1:LOW])
-      );
+      for (lsb = 0; lsb < WIDTH; lsb = lsb + PIECE) begin : g_piece
+        localparam SIZE = WIDTH - lsb < PIECE ? WIDTH - lsb : PIECE;
+        \$mux #(
+            .WIDTH(SIZE)
+        ) piece (
+            .A(A[lsb+:SIZE]),
+            .B(B[lsb+:SIZE]),
+            .S(S),
+            .Y(Y[lsb+:SIZE])
+        );
+      end
     end
   endgenerate
 endmodule
@@ -44,28 +40,24 @@ module sq_elab_cut_not #(
     input  [A_WIDTH-1:0] A,
     output [Y_WIDTH-1:0] Y
 );
-  localparam LOW = Y_WIDTH >> 1;
+  localparam PIECE = 64;
 
+  genvar lsb;
   generate
-    if (Y_WIDTH <= 64 || A_WIDTH != Y_WIDTH) begin : g_keep
+    if (Y_WIDTH <= PIECE || A_WIDTH != Y_WIDTH) begin : g_keep
       wire _TECHMAP_FAIL_ = 1'b1;
     end else begin : g_cut
-      \$not #(
-          .A_SIGNED(A_SIGNED),
-          .A_WIDTH (LOW),
-          .Y_WIDTH (LOW)
-      ) low (
-          .A(A[LOW-1:0]),
-          .Y(Y[LOW-1:0])
-      );
-      \$not #(
-          .A_SIGNED(A_SIGNED),
-          .A_WIDTH (Y_WIDTH - LOW),
-          .Y_WIDTH (Y_WIDTH - LOW)
-      ) high (
-          .A(A[Y_WIDTH-1:LOW]),
-          .Y(Y[Y_WIDTH-1:LOW])
-      );
+      for (lsb = 0; lsb < Y_WIDTH; lsb = lsb + PIECE) begin : g_piece
+        localparam SIZE = Y_WIDTH - lsb < PIECE ? Y_WIDTH - lsb : PIECE;
+        \$not #(
+            .A_SIGNED(A_SIGNED),
+            .A_WIDTH (SIZE),
+            .Y_WIDTH (SIZE)
+        ) piece (
+            .A(A[lsb+:SIZE]),
+            .Y(Y[lsb+:SIZE])
+        );
+      end
     end
   endgenerate
 endmodule
@@ -82,34 +74,27 @@ module sq_elab_cut_and #(
     input  [B_WIDTH-1:0] B,
     output [Y_WIDTH-1:0] Y
 );
-  localparam LOW = Y_WIDTH >> 1;
+  localparam PIECE = 64;
 
+  genvar lsb;
   generate
-    if (Y_WIDTH <= 64 || A_WIDTH != Y_WIDTH || B_WIDTH != Y_WIDTH) begin : g_keep
+    if (Y_WIDTH <= PIECE || A_WIDTH != Y_WIDTH || B_WIDTH != Y_WIDTH) begin : g_keep
       wire _TECHMAP_FAIL_ = 1'b1;
     end else begin : g_cut
-      \$and #(
-          .A_SIGNED(A_SIGNED),
-          .B_SIGNED(B_SIGNED),
-          .A_WIDTH (LOW),
-          .B_WIDTH (LOW),
-          .Y_WIDTH (LOW)
-      ) low (
-          .A(A[LOW-1:0]),
-          .B(B[LOW-1:0]),
-          .Y(Y[LOW-1:0])
-      );
-      \$and #(
-          .A_SIGNED(A_SIGNED),
-          .B_SIGNED(B_SIGNED),
-          .A_WIDTH (Y_WIDTH - LOW),
-          .B_WIDTH (Y_WIDTH - LOW),
-          .Y_WIDTH (Y_WIDTH - LOW)
-      ) high (
-          .A(A[Y_WIDTH-1:LOW]),
-          .B(B[Y_WIDTH-1:LOW]),
-          .Y(Y[Y_WIDTH-1:LOW])
-      );
+      for (lsb = 0; lsb < Y_WIDTH; lsb = lsb + PIECE) begin : g_piece
+        localparam SIZE = Y_WIDTH - lsb < PIECE ? Y_WIDTH - lsb : PIECE;
+        \$and #(
+            .A_SIGNED(A_SIGNED),
+            .B_SIGNED(B_SIGNED),
+            .A_WIDTH (SIZE),
+            .B_WIDTH (SIZE),
+            .Y_WIDTH (SIZE)
+        ) piece (
+            .A(A[lsb+:SIZE]),
+            .B(B[lsb+:SIZE]),
+            .Y(Y[lsb+:SIZE])
+        );
+      end
     end
   endgenerate
 endmodule
@@ -126,34 +111,27 @@ module sq_elab_cut_or #(
     input  [B_WIDTH-1:0] B,
     output [Y_WIDTH-1:0] Y
 );
-  localparam LOW = Y_WIDTH >> 1;
+  localparam PIECE = 64;
 
+  genvar lsb;
   generate
-    if (Y_WIDTH <= 64 || A_WIDTH != Y_WIDTH || B_WIDTH != Y_WIDTH) begin : g_keep
+    if (Y_WIDTH <= PIECE || A_WIDTH != Y_WIDTH || B_WIDTH != Y_WIDTH) begin : g_keep
       wire _TECHMAP_FAIL_ = 1'b1;
     end else begin : g_cut
-      \$or #(
-          .A_SIGNED(A_SIGNED),
-          .B_SIGNED(B_SIGNED),
-          .A_WIDTH (LOW),
-          .B_WIDTH (LOW),
-          .Y_WIDTH (LOW)
-      ) low (
-          .A(A[LOW-1:0]),
-          .B(B[LOW-1:0]),
-          .Y(Y[LOW-1:0])
-      );
-      \$or #(
-          .A_SIGNED(A_SIGNED),
-          .B_SIGNED(B_SIGNED),
-          .A_WIDTH (Y_WIDTH - LOW),
-          .B_WIDTH (Y_WIDTH - LOW),
-          .Y_WIDTH (Y_WIDTH - LOW)
-      ) high (
-          .A(A[Y_WIDTH-1:LOW]),
-          .B(B[Y_WIDTH-1:LOW]),
-          .Y(Y[Y_WIDTH-1:LOW])
-      );
+      for (lsb = 0; lsb < Y_WIDTH; lsb = lsb + PIECE) begin : g_piece
+        localparam SIZE = Y_WIDTH - lsb < PIECE ? Y_WIDTH - lsb : PIECE;
+        \$or #(
+            .A_SIGNED(A_SIGNED),
+            .B_SIGNED(B_SIGNED),
+            .A_WIDTH (SIZE),
+            .B_WIDTH (SIZE),
+            .Y_WIDTH (SIZE)
+        ) piece (
+            .A(A[lsb+:SIZE]),
+            .B(B[lsb+:SIZE]),
+            .Y(Y[lsb+:SIZE])
+        );
+      end
     end
   endgenerate
 endmodule
@@ -170,34 +148,27 @@ module sq_elab_cut_xor #(
     input  [B_WIDTH-1:0] B,
     output [Y_WIDTH-1:0] Y
 );
-  localparam LOW = Y_WIDTH >> 1;
+  localparam PIECE = 64;
 
+  genvar lsb;
   generate
-    if (Y_WIDTH <= 64 || A_WIDTH != Y_WIDTH || B_WIDTH != Y_WIDTH) begin : g_keep
+    if (Y_WIDTH <= PIECE || A_WIDTH != Y_WIDTH || B_WIDTH != Y_WIDTH) begin : g_keep
       wire _TECHMAP_FAIL_ = 1'b1;
     end else begin : g_cut
-      \$xor #(
-          .A_SIGNED(A_SIGNED),
-          .B_SIGNED(B_SIGNED),
-          .A_WIDTH (LOW),
-          .B_WIDTH (LOW),
-          .Y_WIDTH (LOW)
-      ) low (
-          .A(A[LOW-1:0]),
-          .B(B[LOW-1:0]),
-          .Y(Y[LOW-1:0])
-      );
-      \$xor #(
-          .A_SIGNED(A_SIGNED),
-          .B_SIGNED(B_SIGNED),
-          .A_WIDTH (Y_WIDTH - LOW),
-          .B_WIDTH (Y_WIDTH - LOW),
-          .Y_WIDTH (Y_WIDTH - LOW)
-      ) high (
-          .A(A[Y_WIDTH-1:LOW]),
-          .B(B[Y_WIDTH-1:LOW]),
-          .Y(Y[Y_WIDTH-1:LOW])
-      );
+      for (lsb = 0; lsb < Y_WIDTH; lsb = lsb + PIECE) begin : g_piece
+        localparam SIZE = Y_WIDTH - lsb < PIECE ? Y_WIDTH - lsb : PIECE;
+        \$xor #(
+            .A_SIGNED(A_SIGNED),
+            .B_SIGNED(B_SIGNED),
+            .A_WIDTH (SIZE),
+            .B_WIDTH (SIZE),
+            .Y_WIDTH (SIZE)
+        ) piece (
+            .A(A[lsb+:SIZE]),
+            .B(B[lsb+:SIZE]),
+            .Y(Y[lsb+:SIZE])
+        );
+      end
     end
   endgenerate
 endmodule
@@ -214,34 +185,27 @@ module sq_elab_cut_xnor #(
     input  [B_WIDTH-1:0] B,
     output [Y_WIDTH-1:0] Y
 );
-  localparam LOW = Y_WIDTH >> 1;
+  localparam PIECE = 64;
 
+  genvar lsb;
   generate
-    if (Y_WIDTH <= 64 || A_WIDTH != Y_WIDTH || B_WIDTH != Y_WIDTH) begin : g_keep
+    if (Y_WIDTH <= PIECE || A_WIDTH != Y_WIDTH || B_WIDTH != Y_WIDTH) begin : g_keep
       wire _TECHMAP_FAIL_ = 1'b1;
     end else begin : g_cut
-      \$xnor #(
-          .A_SIGNED(A_SIGNED),
-          .B_SIGNED(B_SIGNED),
-          .A_WIDTH (LOW),
-          .B_WIDTH (LOW),
-          .Y_WIDTH (LOW)
-      ) low (
-          .A(A[LOW-1:0]),
-          .B(B[LOW-1:0]),
-          .Y(Y[LOW-1:0])
-      );
-      \$xnor #(
-          .A_SIGNED(A_SIGNED),
-          .B_SIGNED(B_SIGNED),
-          .A_WIDTH (Y_WIDTH - LOW),
-          .B_WIDTH (Y_WIDTH - LOW),
-          .Y_WIDTH (Y_WIDTH - LOW)
-      ) high (
-          .A(A[Y_WIDTH-1:LOW]),
-          .B(B[Y_WIDTH-1:LOW]),
-          .Y(Y[Y_WIDTH-1:LOW])
-      );
+      for (lsb = 0; lsb < Y_WIDTH; lsb = lsb + PIECE) begin : g_piece
+        localparam SIZE = Y_WIDTH - lsb < PIECE ? Y_WIDTH - lsb : PIECE;
+        \$xnor #(
+            .A_SIGNED(A_SIGNED),
+            .B_SIGNED(B_SIGNED),
+            .A_WIDTH (SIZE),
+            .B_WIDTH (SIZE),
+            .Y_WIDTH (SIZE)
+        ) piece (
+            .A(A[lsb+:SIZE]),
+            .B(B[lsb+:SIZE]),
+            .Y(Y[lsb+:SIZE])
+        );
+      end
     end
   endgenerate
 endmodule
