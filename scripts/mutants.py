@@ -171,7 +171,7 @@ def draw(args):
             if len([p for p in picked if p[0] == unit and p[3] == kind]) >= 4:
                 continue
             picked.append((unit, path, number, kind, text))
-    start = len(rows) + 1
+    start = max([int(row["id"][1:]) for row in rows], default=0) + 1
     for offset, (unit, path, number, kind, text) in enumerate(picked):
         rows.append({
             "id": "M%02d" % (start + offset),
