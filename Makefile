@@ -7,7 +7,7 @@ RTL_F := rtl/sq_top.f
 RTL_D4_F := rtl/sq_top_d4.f
 VLT_WAIVERS := rtl/sq_lint.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab elab-d16 elab-d4 elab-faults test coverage formal mutants sinr sinr-rtl gj-sweep fpu-sweep synth synth-unit synth-units pnr clean
+.PHONY: all lint lint-verilator lint-slang elab elab-d16 elab-d4 elab-faults test coverage formal mutants sinr sinr-rtl gj-sweep fpu-sweep synth synth-unit synth-units pnr pnr-units gate gate-x gate-netlists clean
 
 # suites or mutants run at once, and the compile jobs and simulations of each
 TEST_PARALLEL ?= 4
@@ -35,9 +35,9 @@ lint-slang:
 
 elab: elab-d16 elab-d4
 
-# The D = 16 elaboration peaks at several GB, so beside the test builds it waits for test and
-# runs with the mutants.
-elab-d16: | $(filter test,$(MAKECMDGOALS))
+# The two elaborations peak at 11 to 12 GB each near their ends, so the D = 16 one waits for the
+# D = 4 one and for test, and runs beside the mutants.
+elab-d16: | $(if $(filter elab,$(MAKECMDGOALS)),elab-d4) $(filter test,$(MAKECMDGOALS))
 	scripts/elab.sh $(RTL_F) $(BUILD)/elab/d16.log
 
 elab-d4:
@@ -84,8 +84,23 @@ gj-sweep:
 fpu-sweep:
 	FPU_SWEEP=1 bash dv/fpu/run.sh
 
-synth synth-unit synth-units synth-top pnr:
+synth synth-unit synth-units synth-top pnr pnr-units:
 	$(MAKE) -f syn/Makefile $@
+
+pnr-unit-%:
+	$(MAKE) -f syn/Makefile $@
+
+# gate-level simulations of the D = 4 build's netlists, outside CI
+GATE_NETLISTS := build/syn/gate/netlists.f
+
+gate-netlists:
+	$(MAKE) -f syn/Makefile gate-netlists GATE_NETLIST_LIST=$(abspath $(GATE_NETLISTS))
+
+gate: gate-netlists
+	BUILD=$(BUILD) bash dv/gate/gate.sh $(GATE_NETLISTS)
+
+gate-x: gate-netlists
+	BUILD=$(BUILD) bash dv/gate/gate_x.sh $(GATE_NETLISTS)
 
 clean:
 	rm -rf $(BUILD)

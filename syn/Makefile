@@ -19,7 +19,8 @@ MEASURE = /usr/bin/time -v
 FLOW = env TMPDIR=/tmp TERM=$(FLOW_TERM) $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
        DESIGN_CONFIG=$(SYN_DIR)/config.mk SQ_RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth synth-report synth-unit synth-units unit-timing synth-glue synth-top top-timing pnr check-flow clean
+.PHONY: synth synth-report synth-unit synth-units unit-timing synth-glue synth-top top-timing pnr pnr-run pnr-units check-flow clean \
+        gate-netlists
 
 # The flow keeps its elaborated design when only the configuration has changed, so a copy older
 # than config.mk is removed first.
@@ -97,13 +98,102 @@ top-timing: synth-glue
 	  RUN_LOG_NAME_STEM=sta_top SQ_MODEL_DIR=$(BUILD)/units/timing SQ_TIMING_DIR=$(TOP_TIMING) \
 	  SQ_UNIT_RESULTS=$(BUILD)/units/results/asap7
 
-# 4 by 4 array, layout to detailed route
-pnr: check-flow
-	$(call drop_stale,$(BUILD)/d4/results)
-	$(FLOW) D=4 WORK_HOME=$(BUILD)/d4 route
-	$(FLOW) D=4 WORK_HOME=$(BUILD)/d4 run RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=sta_route \
-	  SQ_STAGE=route SQ_TIMING_DIR=$(BUILD)/d4/timing SQ_MODEL=0
-	$(SYN_DIR)/report.sh pnr $(BUILD)/d4
+# Netlists of the D = 4 build for the gate-level simulations, in the work folder of make synth. The
+# units without a size parameter are the runs of make synth. The units that take D, and the logic of
+# sq_top with every unit as a black box, are run at D = 4. The array is one run, which keeps its
+# sub-units and reads the multiply-accumulate cell as the netlist of its own run.
+GATE_RUNS ?= sq_csr sq_dma sq_hbuf sq_cvt sq_fpu sq_gj sq_post sq_array_cell
+GATE_RUNS_D4 ?= sq_jobq sq_sched sq_array
+GATE_RESULTS = $(BUILD)/units/results/asap7
+GATE_NETLIST_LIST ?= $(BUILD)/gate/netlists.f
+
+GATE_GLUE = $(dir $(GATE_NETLIST_LIST))sq_top_glue_d4.v
+GATE_PORTS = $(dir $(GATE_NETLIST_LIST))ports.v
+
+# The glue instantiates every black box with the parameters of the RTL, which the unit netlists no
+# longer have, so they are dropped from its copy. The units' ports as empty modules are kept beside
+# the list for simulations that leave a unit out.
+gate-netlists: $(addprefix gate-unit-,$(GATE_RUNS)) $(addprefix gate-unit-d4-,$(GATE_RUNS_D4)) gate-glue-d4
+	mkdir -p $(dir $(GATE_NETLIST_LIST))
+	sed -E -e '/^  sq_[a-z0-9_]+ #\($$/,/^  \) u_[a-z0-9_]+ \($$/{' -e 's/^  (sq_[a-z0-9_]+) #\($$/  \1/' \
+	  -e '/^    \./d' -e 's/^  \) (u_[a-z0-9_]+) \($$/  \1 (/' -e '}' \
+	  $(GATE_RESULTS)/sq_top_glue_d4/base/1_2_yosys.v > $(GATE_GLUE)
+	yosys -q -p "read_rtlil $(GATE_RESULTS)/sq_top_glue_d4/base/1_1_yosys_canonicalize.rtlil; \
+	  select =A:blackbox =sq_* %i; \
+	  write_verilog -blackboxes -selected -noattr $(GATE_PORTS)"
+	printf '%s\n' $(GATE_GLUE) \
+	  $(foreach unit,$(filter-out sq_array_cell,$(GATE_RUNS)),$(GATE_RESULTS)/$(unit)_d16/base/1_2_yosys.v) \
+	  $(foreach unit,$(GATE_RUNS_D4),$(GATE_RESULTS)/$(unit)_d4/base/1_2_yosys.v) > $(GATE_NETLIST_LIST)
+
+gate-unit-%: check-flow
+	$(call drop_stale,$(GATE_RESULTS)/$*_d16)
+	$(FLOW) SQ_TOP=$* SQ_PARAMS= WORK_HOME=$(BUILD)/units $(GATE_RESULTS)/$*_d16/base/1_2_yosys.v
+
+gate-unit-d4-%: check-flow
+	$(call drop_stale,$(GATE_RESULTS)/$*_d4)
+	$(FLOW) SQ_TOP=$* D=4 WORK_HOME=$(BUILD)/units $(GATE_RESULTS)/$*_d4/base/1_2_yosys.v
+
+gate-unit-d4-sq_array: gate-unit-sq_array_cell
+
+gate-glue-d4: check-flow
+	$(call drop_stale,$(GATE_RESULTS)/sq_top_glue_d4)
+	$(FLOW) D=4 SQ_BLACKBOXES="$(filter-out sq_array_cell,$(GATE_RUNS)) $(GATE_RUNS_D4)" \
+	  WORK_HOME=$(BUILD)/units $(GATE_RESULTS)/sq_top_glue_d4/base/1_2_yosys.v
+
+# Layout goes by runs of at most about 40,000 cells, each from the same config and SDC. The array
+# at 4 by 4 is taken as its sub-units, with the multiply-accumulate cell as a hard macro and one
+# quad standing for four. Every other unit is laid out whole where it fits, and otherwise as its
+# sub-units. RUN names a run, and PNR_UNIT_<run> (default the run's name) and PNR_PARAMS_<run>
+# give its top module and parameters.
+PNR_WORK = $(BUILD)/pnr
+PNR_ARRAY_RUNS = sq_array_cell sq_array_quad_d4 sq_array_seq_d4 sq_array_coef_d4 sq_array_drain_d4 \
+                 sq_array_stage_d4
+PNR_UNIT_RUNS = sq_csr sq_sched sq_jobq sq_fp_add sq_fp_mul sq_fp_recip sq_fp_rsqrt sq_cvt_load \
+                sq_cvt_coef sq_dma_fetch_tab sq_dma_gather sq_dma_rd sq_dma_wr sq_dma_wr_port \
+                sq_hbuf_bank sq_hbuf_land sq_gj_slot sq_gj_store sq_gj_pivot sq_gj_rdout sq_gj_mag2 \
+                sq_fp_cmsub sq_post_factor sq_post_scale sq_post_round sq_post_pack sq_post_record
+PNR_UNIT_sq_array_quad_d4 = sq_array_quad
+PNR_PARAMS_sq_array_quad_d4 = Q 2
+$(foreach unit,seq coef drain stage,$(eval PNR_UNIT_sq_array_$(unit)_d4 = sq_array_$(unit)))
+$(foreach unit,seq coef drain stage,$(eval PNR_PARAMS_sq_array_$(unit)_d4 = D 4))
+PNR_PARAMS_sq_post_record = LAYERS 16
+PNR_PARAMS_sq_dma_wr_port = INFO_W 11
+PNR_PARAMS_sq_gj_mag2 = SIDE_W 7
+# reduced size, half the layers of the instance in sq_post
+PNR_PARAMS_sq_post_round = LAYERS 4
+
+# the cell's run ends with its abstract, the LEF and a Liberty model per corner
+PNR_GOAL_sq_array_cell = generate_abstract
+PNR_GOAL = $(or $(PNR_GOAL_$(RUN)),route)
+PNR_TOP = $(or $(PNR_UNIT_$(RUN)),$(RUN))
+
+RUN ?= sq_array_quad_d4
+PNR_TIMING = $(PNR_WORK)/timing/$(RUN)
+pnr-run: check-flow
+	$(call drop_stale,$(PNR_WORK)/results/asap7/$(RUN))
+	mkdir -p $(PNR_TIMING)
+	rm -f $(PNR_TIMING)/*.rpt
+	$(MEASURE) -o $(PNR_TIMING)/time_flow.txt $(FLOW) SQ_LAYOUT=1 SQ_TOP=$(PNR_TOP) \
+	  SQ_PARAMS="$(PNR_PARAMS_$(RUN))" SQ_RUN=$(RUN) WORK_HOME=$(PNR_WORK) $(PNR_GOAL)
+	$(MEASURE) -o $(PNR_TIMING)/time_sta.txt $(FLOW) SQ_LAYOUT=1 SQ_TOP=$(PNR_TOP) \
+	  SQ_PARAMS="$(PNR_PARAMS_$(RUN))" SQ_RUN=$(RUN) WORK_HOME=$(PNR_WORK) run \
+	  RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=sta_route SQ_STAGE=route \
+	  SQ_TIMING_DIR=$(PNR_TIMING) SQ_MODEL=0
+	$(SYN_DIR)/report.sh pnr $(PNR_WORK) $(RUN) $(PNR_TOP)
+
+pnr-unit-%:
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-run RUN=$*
+
+# The runs go one at a time and in order, and the quad needs the cell's abstract.
+pnr:
+	for run in $(PNR_ARRAY_RUNS); do \
+	  $(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-run RUN=$$run; \
+	done
+
+pnr-units:
+	for run in $(PNR_UNIT_RUNS); do \
+	  $(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-run RUN=$$run; \
+	done
 
 clean:
-	rm -rf $(BUILD)/d4 $(BUILD)/units
+	rm -rf $(BUILD)/pnr $(BUILD)/units

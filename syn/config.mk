@@ -40,9 +40,11 @@ export ADDER_MAP_FILE :=
 # must come first, and keep each cell as a module. The front end gives every instance its own
 # module, so a cell read as RTL would be mapped once per instance (over an hour for one quad).
 ifneq ($(filter sq_array_quad sq_array,$(SQ_TOP)),)
+ifneq ($(SQ_LAYOUT),1)
 SQ_CELL_NETLIST = $(WORK_HOME)/results/asap7/sq_array_cell_d16/base/1_2_yosys.v
 export VERILOG_FILES := $(filter-out %/sq_array_cell.sv,$(VERILOG_FILES)) $(SQ_CELL_NETLIST)
 export SYNTH_HIERARCHICAL = 1
+endif
 endif
 
 # corners, slow for optimisation
@@ -53,9 +55,10 @@ export CORNERS = WC BC
 SQ_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram_256x64 fakeram_256x128 \
             fakeram7_256x256 fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(SQ_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(SQ_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+SQ_MACRO_LIBS = $(foreach macro,$(SQ_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LIBS = $(SQ_MACRO_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(SQ_MACRO_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(SQ_MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan and placement
@@ -63,3 +66,33 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# layout runs, each with its own name and reduced sizes in SQ_PARAMS
+SQ_LAYOUT ?= 0
+SQ_RUN ?=
+ifneq ($(SQ_RUN),)
+export DESIGN_NICKNAME = $(SQ_RUN)
+endif
+
+# The multiply-accumulate cell is a hard macro. Its power grid ends on M5 and its routing stays
+# below M6, which the array's grid runs over it.
+ifeq ($(SQ_LAYOUT)$(SQ_TOP),1sq_array_cell)
+export PDN_TCL = $(FLOW_HOME)/platforms/asap7/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
+# The quads and the array place the cells from the abstract views of the cell's run, which must
+# come first. Without its RTL the cell is a black box taken from the Liberty view.
+ifneq ($(filter 1sq_array_quad 1sq_array,$(SQ_LAYOUT)$(SQ_TOP)),)
+SQ_CELL = $(WORK_HOME)/results/asap7/sq_array_cell/base/sq_array_cell
+export VERILOG_FILES := $(filter-out %/sq_array_cell.sv,$(VERILOG_FILES))
+export ADDITIONAL_LEFS += $(SQ_CELL).lef
+export ADDITIONAL_LIBS += $(SQ_CELL)_WC.lib
+export WC_LIB_FILES += $(SQ_CELL)_WC.lib
+export BC_LIB_FILES += $(SQ_CELL)_BC.lib
+export PDN_TCL = $(FLOW_HOME)/platforms/asap7/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export MACRO_ROWS_HALO_X = 2
+export MACRO_ROWS_HALO_Y = 2
+# room for the grid's M5 and M6 rings between core and die
+export CORE_MARGIN = 2
+endif

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: syn/report.sh unit WORK_HOME UNIT | top WORK_HOME | synth WORK_HOME UNIT[:COPIES]... |
-#        pnr WORK_HOME
+#        pnr WORK_HOME RUN TOP
 set -euo pipefail
 
 mode=$1
@@ -41,6 +41,15 @@ usage() {
   wall=$(awk -F': ' '/Elapsed \(wall clock\)/ { print $2 }' "$1")
   [[ -n $rss && -n $wall ]] || { echo "report: no memory or time in $1" >&2; exit 1; }
   awk -v k="$rss" -v w="$wall" 'BEGIN { printf "%.1f GB %s", k / 1048576, w }'
+}
+
+# one metric of the flow's JSON record of a step, or a failure when absent
+metric() {
+  local value
+  need "$1"
+  value=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))[sys.argv[2]])' "$1" "$2" \
+    2>/dev/null) || { echo "report: no $2 in $1" >&2; exit 1; }
+  echo "$value"
 }
 
 # first two levels of an instance path name the unit
@@ -328,19 +337,27 @@ case $mode in
     ;;
 
   pnr)
-    top_name=sq_top
-    nick=sq_top_d4
-    timing=$work/timing
+    nick=${1:?run name}
+    top_name=${2:?top module}
+    timing=$work/timing/$nick
     logs=$work/logs/asap7/$nick/base
-    report_run "$timing" | tee "$work/summary.txt"
+    report_run "$timing" | tee "$timing/summary.txt"
     need "$timing/route.rpt"
-    need "$logs/5_2_route.log"
     unrouted=$(field "$timing/route.rpt" unrouted_nets)
-    drc=$(grep -Eo 'Number of violations = [0-9]+' "$logs/5_2_route.log" | tail -n 1 |
-      grep -Eo '[0-9]+$' || true)
-    [[ -n $drc ]] || { echo "report: no violation count in 5_2_route.log" >&2; exit 1; }
-    { echo; echo "unrouted nets $unrouted"; echo "router drc violations $drc"; } |
-      tee -a "$work/summary.txt"
+    cells=$(metric "$logs/5_1_grt.json" globalroute__design__instance__count__stdcell)
+    macros=$(metric "$logs/5_1_grt.json" globalroute__design__instance__count__macros)
+    utilization=$(metric "$logs/5_1_grt.json" globalroute__design__instance__utilization)
+    drc=$(metric "$logs/5_2_route.json" detailedroute__route__drc_errors)
+    flow_use=$(usage "$timing/time_flow.txt")
+    sta_use=$(usage "$timing/time_sta.txt")
+    {
+      echo
+      echo "standard cells $cells, macros $macros"
+      awk -v u="$utilization" 'BEGIN { printf "utilization %.1f %%\n", 100 * u }'
+      echo "unrouted nets $unrouted"
+      echo "router drc violations $drc"
+      echo "flow $flow_use, timing $sta_use"
+    } | tee -a "$timing/summary.txt"
     [[ $unrouted -eq 0 ]] || fail "$unrouted nets are not routed"
     [[ $drc -eq 0 ]] || fail "$drc router DRC violations"
     for corner in WC BC; do
