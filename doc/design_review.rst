@@ -1,17 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan.
-Each finding was worked through a concrete case. The fixes are part of the specification
-(interface and numerics chapters) and of the microarchitecture. A second reading of the plan
-added the cases S1 to S5, the downlink design added D1 to D9, and the review of the downlink
-specification added S6 to S9. S10 was found by the array's downlink bench. A1 records the retry
-allowance, which closed a gap between the retry and the admission invariant, A2 to A5 come from a
-separate review of that change and from the downlink tests at the layout size, and A6 and A7 from
-a review of the downlink at D = 4.
-
-The last column names the test or run that covers each finding. "Not covered yet" means that no
-test exercises the case today; the case is then in the test plan of the verification chapter.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan,
+and later changes to the architecture were reviewed the same way. Each finding is a concrete
+failing case. The fixes are part of the specification (interface and numerics chapters) and of
+the microarchitecture. Rows R are findings on the plan, S on later readings of the plan and of the
+downlink specification, D on the downlink design, A on the retry allowance and the downlink at
+D = 4, and V on the reading of the whole RTL against the specification before release. The last
+column names the test or run that covers each finding.
 
 .. list-table::
    :header-rows: 1
@@ -81,8 +77,8 @@ test exercises the case today; the case is then in the test plan of the verifica
        drop stale results. An abort while idle only clears ENABLE and discards a fetched
        descriptor.
      - Top-level tests ``abort`` and ``err_sample_read``, job-queue unit tests ``abort_running``,
-       ``abort_sweep`` and ``abort_idle``, top-level tests ``abort_retry`` and ``dl_abort``. No
-       bounded-progress assertion from abort to status exists yet.
+       ``abort_sweep`` and ``abort_idle``, top-level tests ``abort_retry`` and ``dl_abort``. There
+       is no bounded-progress assertion from abort to status.
    * - R7
      - high
      - An error response to a record write had no defined outcome.
@@ -115,7 +111,7 @@ test exercises the case today; the case is then in the test plan of the verifica
        halved the lane rate.
      - One-read one-write register-file banks, the pivot row and multiplier column in
        registers, loading and read-out in free port cycles.
-     - Gauss-Jordan unit batch test (``make -C dv/gj test``): 143.1 cycles per 8 x 8 and 1,020 per
+     - Gauss-Jordan unit batch test (``make -C dv/gj test``): 143.1 cycles per 8 x 8 and 1,019.6 per
        16 x 16 inverse, lane-busy fraction reported.
    * - R11
      - low
@@ -141,7 +137,7 @@ test exercises the case today; the case is then in the test plan of the verifica
      - In DL after a retry with an absolute loading, ``B_jj - lambda s_j`` cancels in binary32
        and the column scale is wrong by 6 dB or the layer is muted.
      - Retry loading is a fraction (RETRY_LOAD) of the largest Gram diagonal. The downlink
-       column norms will be taken from the wide filter accumulators at the drain.
+       column norms are taken from the exact accumulators by the norm pass (D1).
      - Model self-check ``test_dl`` (column power of two identical users after the retry against
        double precision). The retry loading relative to the largest diagonal is exercised at the
        top level by ``ul_singular`` and ``case_ul_identical_columns``.
@@ -186,7 +182,7 @@ test exercises the case today; the case is then in the test plan of the verifica
      - None. The alternative, a per-layer scale of ``s`` at the staging, needs 32 multipliers and
        still a second look at every column. G = 1 stays bound by inversion and G = 4 keeps S =
        11.
-     - Job-queue unit test ``admission`` at the new G = 2 boundary (S = 10 accepted, S = 11
+     - Job-queue unit test ``admission`` at the G = 2 boundary (S = 10 accepted, S = 11
        refused).
    * - D3
      - high
@@ -194,11 +190,9 @@ test exercises the case today; the case is then in the test plan of the verifica
        the beat queue holds four planes, so each command waits until the previous one has left
        the queue and precoding falls to about seven cycles per element.
      - One precoding command per plane, one credit each. A credit returns about 80 cycles after
-       its command, so four credits still held the job to about 83 cycles per window of 64 and
-       took the largest accepted job over its slot (205,062 cycles). Downlink jobs therefore get
-       eight output credits and the beat queue 128 entries.
-     - Top-level test ``dl_budget``: the largest accepted 64 x 16 job in 164,969 cycles, 4.001
-       precoding cycles per element from CNT_PRECODE.
+       its command, so downlink jobs get eight output credits and the beat queue 128 entries.
+     - Top-level test ``dl_budget``: the largest accepted 64 x 16 job in 165,121 cycles
+       (JOB_CYCLES, seed 1), 4.001 precoding cycles per element from CNT_PRECODE.
    * - D4
      - high
      - At L > 8 the coefficients of one group fill all four coefficient banks. A norm load of
@@ -284,8 +278,8 @@ test exercises the case today; the case is then in the test plan of the verifica
        differently, and the written columns carry -3.5 dB to +3.9 dB over 20 draws (-1.0 dB to
        +1.5 dB at 2^-12 ``G_00``), with no flag.
      - A layer is floored when ``en_j <= 2^42 * dmax``, which mutes a column whose useful part is
-       below about 64 coefficient LSBs. The accuracy text no longer claims unit power for such
-       columns.
+       below about 64 coefficient LSBs. The numerics chapter (Accuracy) claims unit power only
+       for columns above the floor.
      - Model self-check ``test_dl`` (small RZF regularization with identical users floored, two
        identical ZF users after the retry not floored, Rayleigh groups never floored).
    * - S9
@@ -300,8 +294,7 @@ test exercises the case today; the case is then in the test plan of the verifica
      - A 64 x 16 job of five groups of 24 elements has an odd number of eight-element chunks, so
        its last precoding window holds one chunk but still takes 16 cycles per plane. The array
        ran 512 precoding cycles against 480 admitted.
-     - The last group of a downlink job was charged one more chunk at N >= 16 and three more at
-       N = 8. A3 replaced this charge by whole windows for every group.
+     - Every group is charged whole windows (A3).
      - Array bench ``tb_array_dl`` (pass lengths against the admitted cycles), array bench
        ``tb_cost`` and model self-check ``test_dl_jobs`` (cost of the job queue against the model).
    * - A1
@@ -345,7 +338,7 @@ test exercises the case today; the case is then in the test plan of the verifica
      - Every group is charged whole windows (``ceil(E_g / 16)`` at N >= 16, ``ceil(E_g / 32)`` at
        N = 8) and a gate allowance of 20 cycles, as at D = 4, and the job's extra window is
        dropped.
-     - Cost monitor of the top-level testbench, which now holds every downlink group at D = 16
+     - Cost monitor of the top-level testbench, which holds every downlink group at D = 16
        to its cost as well, array bench ``tb_array_dl`` (every group against its bound at both
        sizes), ``tb_cost`` and model self-checks ``test_jobs`` and ``test_dl_jobs``.
    * - A4
@@ -361,28 +354,90 @@ test exercises the case today; the case is then in the test plan of the verifica
      - low
      - The array, scheduler, numerics and job-queue chapters still described retries as outside
        the admission cost, and the downlink record flags lacked RETRY_DENIED.
-     - The chapters were brought in line with the Admission section.
+     - The chapters follow the Admission section.
      - None needed (text).
    * - A6
      - high
      - At D = 4 and L > 8 a filter pass runs several folds over the same coefficient columns, but
        the array chapter released the coefficient store when the drain of the last plane started,
        so the next group's load could overwrite rows that later folds still read.
-     - The store is released when the drain of the last fold of the last plane starts, which is
-       what the array does (its release follows the command's last fold). The chapter now says
-       so.
+     - The store is released when the drain of the last fold of the last plane starts, as the
+       array does and the array chapter states.
      - Array bench ``tb_array_dl`` at D = 4 (N = 64 with L = 16 and L = 9, random coefficient
        stalls), top-level test ``d4_dl_64x16``.
    * - A7
      - medium
      - No bench drives a downlink retry, abort or reset at D = 4 at a chosen fold, for example an
        abort in the cycle after the first fold of a norm word fills the drain hold.
-     - None yet. The top-level tests ``dl_identical_zf`` (retries), ``dl_abort`` and
-       ``dl_reset_mid_job`` run at D = 4 with the assertions ``half_hold_pairs`` and
-       ``stage_bank_free`` on, at the cycles that their jobs reach.
+     - No change to the design. Tests time an abort, a reset and a retry to the folds, with the
+       assertions ``half_hold_pairs`` and ``stage_bank_free`` on.
      - Top-level tests ``d4_dl_fold_abort`` and ``d4_dl_fold_reset`` at L = 3 and L = 9, with an
        abort in every cycle, or a reset in every second cycle, from ``L + 16`` cycles before the
        first norm beat of group 1 to four cycles after it. By the fold timing of the array chapter
        the window starts before the first fold of that norm word fills the drain hold.
        ``d4_dl_fold_retry`` runs 16 retries at L = 2, 3, 4 and 9 and requires a retry after a
        norm pass, a write pass and a precoding command. All three are in the D = 4 list.
+   * - V1
+     - medium
+     - An ENABLE write whose APB access ends in the cycle of a failing status write response
+       raises ENABLE in the cycle the halt is reported, and the rise cleared HALTED. ENABLE and
+       HALTED both read 0 after the halt, against the interface chapter (the halt wins).
+     - A rise of ENABLE in the cycle of a halt report no longer clears HALTED.
+     - Job-queue unit test ``enable_meets_status_halt`` (the write swept across the response).
+   * - V2
+     - low
+     - A retry taken in the first cycle of a termination pulsed the retry event, so CNT_RETRY
+       counted a retry whose Gram pass never ran.
+     - The event is gated with the termination, and CNT_RETRY counts retries whose Gram pass was
+       issued (interface chapter, Registers).
+     - Gauss-Jordan unit bench, which checks the event against the handshake in every cycle.
+   * - V3
+     - high
+     - At D = 4 a detection pass whose last folds hold no elements still ran them after its job
+       had ended. The next job started, ``sq_post`` dropped the old pass end by its epoch and
+       never returned its output credit. After four such job changes no detection pass could
+       issue and the ring hung (ten 64 x 6 uplink jobs of one 12-element group, stall-free bus).
+     - A detection pass ends at its last fold that holds elements, ``sq_post`` returns the
+       credit of a dropped pass end, and the job queue takes the next descriptor only while
+       ``sq_sched`` is idle, which includes an idle array. ``credits_home_when_quiet`` checks the
+       credits.
+     - Top-level tests ``d4_fold_credit``, ``d4_fold_invalid``, ``d4_switch_fold_tail`` (D = 4),
+       unit bench ``tb_post``, ownership proof with ``formal_owner_in_direction``.
+   * - V4
+     - medium
+     - A running command took its planes, layers and folds from the live job register, so a
+       command of one job that ran on under the next used the next job's shape (29 extra folds
+       after a 64 x 6 job followed by a 64 x 2 job).
+     - A command keeps the job shape it was accepted with (assertion ``cmd_shape_held``), and no
+       job starts on a busy array (V3).
+     - Top-level test ``d4_fold_shrink`` (D = 4).
+   * - V5
+     - low
+     - The loading reference and the largest diagonal were picked by comparing the bit patterns
+       of binary32 values, so a negative loaded diagonal (RETRY_LOAD = -0.5) won over a positive
+       one and a retried group was delivered singular, against the numerics chapter and the
+       model.
+     - Both are picked by a binary32 compare.
+     - Top-level test ``ul_retry_negative_load`` at both sizes.
+   * - V6
+     - low
+     - PSLVERR was driven from its register in the first reset cycle after power-on, before the
+       register had been reset.
+     - PSLVERR is gated with ``i_rst_n``, like PREADY.
+     - Reset checker ``sq_tb_reset_check`` at every seed.
+   * - V7
+     - low
+     - The read-select flop of the macro branch of the RAM wrappers has no reset.
+     - No change. It loads ``i_re`` (or the enable) in every cycle, which is low in reset, so it is
+       known after the first reset cycle, and the read data before the first read is undefined
+       as for any RAM.
+     - ``make gate-x`` (not run on the whole netlist, verification chapter, Gate level).
+   * - V8
+     - medium
+     - Admission charges a downlink group its array and inversion cycles, but at N = 8 a group
+       holds its matrix slot through its norm pass until the second read-out of its inverse, so
+       the eight slots bound the rate. Three 273-group 8 x 8 jobs admitted to one slot at
+       RETRY_MAX = 0 take 236,697 cycles against SLOT_LEN 184,320 (``make test``, suite ``tb``).
+     - Not fixed. Charging the slot hold time in admission changes the interface chapter, the
+       model, the cost unit and its proof. Listed as a known issue.
+     - Top-level test ``dl_n8_slot_shared`` (a known failure).

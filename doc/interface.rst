@@ -300,10 +300,11 @@ counter lags its event by two cycles.
      - Gauss-Jordan lane cycles (the number of busy lanes is added every cycle).
    * - 0x0a4
      - CNT_RETRY
-     - Inversions retried with added loading.
+     - Retries whose Gram pass was issued. A retry dropped by a termination before its pass is not counted.
    * - 0x0a8
      - CNT_STARVED
-     - Cycles in which the array waits for sample or channel data.
+     - Cycles in which a read burst is ready to issue and neither sample manager has a free read
+       tag (read-starved cycles).
    * - 0x0ac
      - CNT_BACKPRESSURE
      - Cycles in which output writes are held back by the sample managers.
@@ -353,7 +354,7 @@ Concurrent events
      - ENABLE is cleared and any fetched descriptor is discarded. Nothing else changes.
    * - ABORT after the cycle of the last record's write response, before the status write
      - Either status ABORTED or the status the job has without the abort, depending on when the
-       end of the job is seen inside the block, which is at least seven cycles before the status
+       end of the job is seen inside the block, which is at least two cycles before the status
        write is issued. ENABLE is cleared and any fetched descriptor is discarded in both cases.
    * - ABORT while the status write of a job is outstanding
      - The status already issued stands. ENABLE is cleared and any fetched descriptor is
@@ -535,7 +536,7 @@ fewer than ``M`` groups of its job before it failed their first inversion. Other
 delivered as after a second failure, with zero outputs and the flags SINGULAR and RETRY_DENIED
 (record format), without RETRIED. Its loading is that of its first inversion. A group at the
 reference floor is never inverted and does not count. The grant does not depend on the order in
-which the engine finishes its inversions. CNT_RETRY counts granted retries only. At the reset
+which the engine finishes its inversions. CNT_RETRY counts granted retries whose Gram pass was issued. At the reset
 value of RETRY_MAX every failing group is retried. A smaller value lets larger jobs fit at the
 cost of RETRY_DENIED groups beyond the allowance.
 

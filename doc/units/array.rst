@@ -141,6 +141,12 @@ detection pass. The fields of ``array_cmd_t`` are used as follows.
 
 The two counts together must not exceed 2D (32 in the product, 8 at D = 4).
 
+The sequencer takes the shape of the job (N, P, L and the fold counts, layer shift and
+write-pass plane length that follow from them) from ``i_job`` when it accepts a command, and the
+command keeps that shape until its last issue slot. ``i_job`` may already hold the next job while
+the last command of a job is still issuing, and the command still runs with the folds, planes and
+layers of its own job.
+
 ``o_pass_done.valid`` is high for one cycle per command, when the last issue slot of the command
 reaches the operand tap. By then every buffer read of the command has returned, so its channel
 slot, its sample words and (for the last pass of a group) its filter slot may be reused. The drain
@@ -237,6 +243,13 @@ Two gates can hold the start of a fold (or of a filter plane) and so lengthen it
   27 cycles after its last issue slot, so the gate holds a pass for at most ``max(0, 27 - V)``
   cycles.
 
+A detection pass runs only the folds that hold elements. With ``S`` element slots of ``Q``
+elements in use (those of ``group`` and of ``group_next``, at most 4), it runs folds 0 to
+``F' - 1`` with ``F' = ceil(S * F / 4)`` and ends after fold ``F' - 1``, whose last drain beat
+carries ``pass_last``. At D = 16 every uplink pass has ``F = F' = 1``. At D = 4 a short last pass
+of a group is shorter, for example two of four folds for the last four elements of a group of 12
+at L > 4.
+
 The folds of one command never wait for each other, so only the first fold of a command can wait
 on the drain of the command before it. After its last issue slot a command leaves at most
 ``B = max(min(L, Q) - 1, D / F_detect - 17 + A)`` drain beats for the next one to wait on.
@@ -257,14 +270,15 @@ The array cycles of one group of ``E`` resource elements are then:
      - ``F * P * L``
      - ``F * P * L + max(0, B + 1 - L)``
    * - Detection
-     - ``F * 16 * P`` per pass
+     - ``F' * 16 * P`` per pass
      - ``ceil(E / 2D) * F * 16 * P + 2 * max(0, 27 - V)``
 
 A pass counts for the group in its command. A detection pass that straddles two groups counts for
 the first, and it still takes ``min(2D, rest)`` elements of that group, so a group has at most
 ``ceil(E / 2D)`` passes of its own. At most two of them wait on the filter-store gate: the first,
 for the group's own filter, and the last, for the filter of the next group it straddles into.
-Admission charges exactly the upper bound (interface chapter, Admission).
+Admission charges exactly the upper bound (interface chapter, Admission). A pass with
+``F' < F`` takes fewer cycles than the bound counts for it.
 
 .. list-table::
    :header-rows: 1
@@ -378,8 +392,9 @@ Drain and rounding
        ``elem + 1``, exact in 48 bits. Layers ``k >= L`` are 0.
 
 A 96-bit value holds I in bits 47:0 and Q in bits 95:48, both two's complement. Every detection
-pass drains exactly D beats (16 in the product), ``D / F`` after each fold, including beats whose
-elements are not valid, and ``pass_last`` marks the last beat of the last fold. At D = 4 and
+pass drains ``D / F`` beats after each fold it runs, including beats whose elements are not valid,
+so D beats (16 in the product) when it runs all its folds, and ``pass_last`` marks the last beat
+of its last fold. At D = 4 and
 N >= 16 the filter words of the first column half are held in the drain (512 bits) and written
 together with the second half, because the filter store has no write mask. ``group`` and ``elem`` of a beat are those of the quadrant that
 holds it. ``elem_valid`` is never 2'b10.
@@ -453,6 +468,11 @@ Assertions
      - Property
    * - ``cmd_handshake_stable``
      - A command is held unchanged until accepted.
+   * - ``cmd_shape_held``
+     - The job shape of the active command does not change before its last issue slot.
+   * - ``det_fold_in_range``
+     - A detection pass issues no fold beyond its last fold that holds elements, which is below
+       its fold count.
    * - ``cmd_phase_known``, ``det_pass_fits``
      - Only known phases, and detection counts within the pass size.
    * - ``shape_supported``
@@ -481,11 +501,14 @@ cover every N, L of 1 to 5, 7 and 8 (every fold count at D = 4), partial last gr
 passes, ring wrap, random coefficient stalls, extreme row shifts and a full-scale negative channel
 coefficient. Where a shape never waits on a gate, the Gram and detection cycles must equal the
 pass lengths above.
+
 ``dv/array/tb_core.sv`` runs the scheduler and the array against behavioural DMA, inversion and
 output models, with the cost monitor described in the scheduler chapter. ``dv/array/tb_cost.sv``
 compares the cost of ``sq_jobq_cost`` with the reference model for every uplink and downlink shape
-and 300 random uplink ranges. ``make -C dv/array`` runs these three and the downlink bench of
-section Downlink at D = 16 and D = 4.
+and 300 random uplink ranges. ``make -C dv/array`` runs these three, ``tb_sched_rate`` (the
+scheduler's command rate into a ready array) and the downlink bench of section Downlink at D = 16
+and D = 4. ``make test`` runs the same benches as the suites ``array`` (D = 16) and ``array4``
+(D = 4).
 
 The benches of both directions share their setup and drivers through include files in
 ``dv/array``, so that each piece is written once.
@@ -528,18 +551,14 @@ each bench.
    * - Array shapes, D = 16
      - 1,435 checks passed
    * - Array shapes, D = 4
-     - 1,044 checks passed
+     - 1,036 checks passed
    * - Scheduler and array, D = 16, seven jobs, an abort, a reset and eight random jobs
      - 7,623 checks passed, no group over its admitted array cycles
    * - Scheduler and array, D = 4, four jobs (up to N = 64, L = 8), two aborts, a reset and
        eight random jobs
      - 380 checks passed, no group over its admitted array cycles
-   * - Admission cost against the reference model, D = 16
-     - 564 descriptors equal
-   * - Admission cost against the reference model, D = 4
-     - 396 uplink descriptors equal. The 168 downlink descriptors fail, because the reference
-       model still scales the D = 16 downlink cost by 16. All 168 equal a separate evaluation of
-       the Downlink cost formulas of the interface chapter.
+   * - Admission cost against the reference model, D = 16 and D = 4
+     - 564 descriptors equal at each size (396 uplink, 168 downlink)
    * - Reference job, N = 64, L = 8, 273 groups, G = 1, S = 12, one retry
      - 97,757 cycles to the last detection beat (target 110,592)
 
@@ -550,13 +569,8 @@ Limitations
   transpose 16 Kbit, Gram transpose 8 Kbit, channel delay 2 Kbit, coefficients 8 Kbit) and about
   45 Kbit at D = 4, where the sample transpose holds 8 Kbit, the filter hold 0.5 Kbit and the
   downlink column-half hold 1.5 Kbit.
-* The array has been mapped at D = 4 with Yosys and ABC, but not placed. Without buffering its
-  select nets have fanouts above 800, so the timing report of that netlist says nothing. The
-  longest logic path found runs from the drain beat counter through the shadow row select into
-  the filter rounding shifter, which is why the filter drain has its own select stage. At D = 16
-  the array's sub-units and one quad are synthesized and timed one by one by ``make synth``
-  (implementation chapter), but the array is not placed and no path between its sub-units is
-  timed.
+* At D = 16 the array is synthesized as its sub-units and one quad and timed within the whole
+  design by ``make synth`` (implementation chapter). It is not placed at that size.
 
 Downlink
 --------
@@ -1056,6 +1070,7 @@ The setup, the Gram and filter word checks and the drivers are those of ``tb_arr
      - exact
 
 The precoding figures at D = 4 include the gate allowance of 20 cycles per group. The run checks
-5,089 values, counts and cycle bounds at D = 16 and 2,978 at D = 4, and none fails (seed 3).
+5,139 values, counts and cycle bounds at D = 16 and 2,978 at D = 4, and none fails (suites
+``array`` and ``array4`` of ``make test``).
 Because every group at N >= 16 holds a multiple of four elements, windows straddle two groups at
 D = 4 only at N = 8, which the shapes of N = 8 cover.

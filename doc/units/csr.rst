@@ -53,7 +53,7 @@ Configuration registers
 
 SLOT_LEN, PIVOT_THRESH, RETRY_LOAD, MMSE_FLOOR, REF_FLOOR and RETRY_MAX go to the other units
 through ``o_cfg`` straight from their registers, and none of them is checked. RETRY_MAX keeps only
-bits 8:0 (reset value 8), and its upper bits read as 0. The job queue samples it once per
+bits 8:0 (reset value 511), and its upper bits read as 0. The job queue samples it once per
 descriptor, when the descriptor is checked and costed, so a write applies to descriptors read
 after it and never changes the allowance of a job that is pending or running.
 

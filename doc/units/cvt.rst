@@ -118,7 +118,9 @@ cycles. Because a Gram is only issued into a free slot, the storage can never ov
 drain needs no ready.
 
 The diagonal element of each row is converted on arrival by its own ``fix2f``. The result goes
-into a 128-word diagonal memory and into a running maximum, ``dmax``. The last row of a matrix
+into a 128-word diagonal memory and into a running maximum, ``dmax``, which takes a new value
+only when it is larger as a binary32 value (subnormals as zero, a NaN never larger), as in the
+numerics chapter (Loading). The last row of a matrix
 pushes the slot, group, epoch, retry flag and ``dmax`` into an eight-entry matrix queue.
 
 Header engine
@@ -141,7 +143,9 @@ the operator port. The operations run in this order, each waiting for the result
      - ``fmul(ref, ref)``, then ``fmul(PIVOT_THRESH, ref2)``
 
 ``lambda0`` is the flushed noise for MMSE and +0 for ZF. The loaded diagonal is written into a
-second 128-word memory and compared into ``ref`` as the results return. The header then holds:
+second 128-word memory and compared into ``ref`` as the results return, row 0 first, with the same
+binary32 compare as ``dmax``. A negative RETRY_LOAD can make loaded diagonal elements negative,
+and the largest of them by value, not by bit pattern, becomes ``ref``. The header then holds:
 
 .. list-table::
    :header-rows: 1
@@ -158,7 +162,7 @@ second 128-word memory and compared into ``ref`` as the results return. The head
    * - ``thresh``, ``lambda``
      - ``fmul(PIVOT_THRESH, ref2)`` and the loading applied.
 
-In the unit testbench the header of an 8 x 8 matrix is ready 37 to 47 cycles after its last Gram
+In the unit testbench (suite ``cvt`` of ``make test``) the header of an 8 x 8 matrix is ready 37 to 47 cycles after its last Gram
 row when nothing else holds it up, with the other client of the operator port active. It is worked
 out while the previous matrix is being streamed, which takes 64 cycles.
 
@@ -193,8 +197,8 @@ before the row's last element is known. Two ``f2fix`` converters with shift ``e_
 an eight-entry output queue.
 
 The path takes one element per cycle. The last coefficient of an 8 x 8 group leaves 17 cycles
-after its last read-out beat when the array takes every coefficient at once (measured by the unit
-testbench).
+after its last read-out beat when the array takes every coefficient at once (suite ``cvt`` of
+``make test``).
 
 Converters
 ----------

@@ -354,11 +354,12 @@ with ``JOBS`` compile jobs (all cores when not set) and runs the seeds listed in
 (default 1 to 5), printing the cases passed and failed. Each seed runs 44 cases, and a seed that
 ends without its closing line counts as a failure.
 
-In the read bandwidth case the two managers together return 1.53 to 1.70 read beats per cycle
-over the whole job (seeds 1 to 5, fill and tail included). The 768-word sample buffer of the
-testbench's scheduler is full for most of that job, because it holds only 16 sample fetches of
-48 words while each waits up to 200 cycles for its slowest burst. Both managers reach 32 reads
-outstanding only while the buffer fills at the start.
+In the read bandwidth case the two managers together return 1.53 to 1.70 read beats per cycle over
+the whole job (seeds 1 to 5 of ``dv/dma/run.sh``, which is the suite ``dma`` of ``make test``, fill
+and tail included). The 768-word sample buffer of the testbench's scheduler is full for most of
+that job, because it holds only 16 sample fetches of 48 words while each waits up to 200 cycles for
+its slowest burst. Both managers reach 32 reads outstanding only while the buffer fills at the
+start.
 
 Downlink
 --------
@@ -396,5 +397,44 @@ The smallest symbol fetches can be bound by the fetch table rather than by the b
 and G = 1 precoding consumes two elements per cycle, which is 0.5 read beats per cycle at
 Ls = 4 and 1 beat at Ls = 8. A symbol fetch is then 3 or 6 beats, so the 32 sample entries of
 the fetch table hold at most 96 or 192 beats, which covers 200 cycles of read latency only up to
-0.48 or 0.96 beats per cycle. These figures are computed from the sizes above and were not
-measured.
+0.48 or 0.96 beats per cycle while precoding runs. Precoding takes only part of a group's time,
+however, and landed symbols wait in the sample buffer, so the table has to cover the average rate
+only. At S = 14 a group is admitted 164 array cycles, of which 96 are precoding, so even a job
+that runs at its array cost reads 42 or 84 beats per 164 cycles (0.26 or 0.51 beats per cycle),
+about half of what the table covers. L = 16 cannot occur at N = 8, because the descriptor's layer
+check refuses L above N.
+
+The top-level tests ``dl_fetch_n8_l4`` and ``dl_fetch_n8_l8`` measure this with 273 resource
+blocks, G = 1, S = 14 (the largest S a descriptor holds, which admission accepts at both L) and
+random read latency up to 200 cycles, and check every output bit for bit. The testbench counts
+the cycles in which the array has no command and the next precoding pass has its filter but not
+its symbols, and each test fails on any such cycle or when JOB_CYCLES exceeds SLOT_LEN. The
+figures below are from ``make test`` (suite tb) at seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 30 16 16 14
+
+   * - L
+     - JOB_CYCLES
+     - Admitted array and inversion cycles (without retries)
+     - Fetch request held by a full table
+     - Array waiting for symbols
+     - CNT_STARVED
+   * - 4
+     - 50,719
+     - 53,508 and 43,680 (44,772 and 21,840)
+     - 1,872 cycles
+     - 0 cycles
+     - 0
+   * - 8
+     - 78,930
+     - 53,508 and 87,360 (44,772 and 43,680)
+     - 558 cycles
+     - 0 cycles
+     - 0
+
+The sample ring of the table fills at times, but the array never waits for symbols. Both jobs are
+bound by the Gauss-Jordan matrix slots instead, all eight of which are taken for 95 % (L = 4) and
+96 % (L = 8) of the job, because a downlink group keeps its slot until the second read-out of its
+inverse, after its norm pass.

@@ -404,25 +404,24 @@ In the uplink the routing is unchanged: pass 0 leaves on ``i_rd_post_ready`` alo
 check that an element goes to both consumers, or is taken by one of them only, in a downlink pass
 0 alone.
 
-The unit testbench drives ``i_job`` as an uplink job, and its functional tests pass with the new
-read-out. The routing of both directions is tested on ``sq_gj_rdout``
-alone by ``dv/array/tb_gj_rdout_dl.sv`` (run by ``dv/array/run_sched_dl.sh``). It reads out
-matrices of 1 to 16 rows through random permutations, with both consumers always ready, with
-random readiness, with either consumer ready one cycle in ten, with a zero inverse, and an uplink
-read-out after a downlink one. Every element is checked at each consumer for its position and its
-value, pass 0 must reach both consumers of a downlink read-out, and the direction must hold from
-the start of a retirement even when ``i_dl`` changes after it. The whole engine has not been run
-in the downlink.
+The unit testbench drives ``i_job`` as an uplink job. The routing of both directions is tested on
+``sq_gj_rdout`` alone by ``dv/array/tb_gj_rdout_dl.sv`` (run by ``dv/array/run_sched_dl.sh``). It
+reads out matrices of 1 to 16 rows through random permutations, with both consumers always ready,
+with random readiness, with either consumer ready one cycle in ten, with a zero inverse, and an
+uplink read-out after a downlink one. Every element is checked at each consumer for its position
+and its value, pass 0 must reach both consumers of a downlink read-out, and the direction must hold
+from the start of a retirement even when ``i_dl`` changes after it. The whole engine runs downlink
+jobs only in the top-level tests.
 
 Verification
 ------------
 
 The unit testbench (``dv/gj``) plays the conversion unit, the scheduler, the job queue and both
 consumers. Every inverse is compared bit for bit with ``sq_model_gj`` of the reference model over
-DPI, including a zero inverse after a second failure, and every read-out element is checked for
-its order, tag, group, epoch, flags and ``lambda``. The testbench grants retries itself from the
-allowance rule of the interface chapter (``+retry_max``, 8 unless given), expects a denied group
-as a zero inverse with ``singular`` set and ``retried`` clear, and fails on a retry request for a
+DPI, including a zero inverse after a second failure, and every read-out element is checked for its
+order, tag, group, epoch, flags and ``lambda``. The testbench grants retries itself from the
+allowance rule of the interface chapter (``+retry_max``, 8 unless given), expects a denied group as
+a zero inverse with ``singular`` set and ``retried`` clear, and fails on a retry request for a
 denied group.
 
 .. list-table::

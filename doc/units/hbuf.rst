@@ -20,26 +20,25 @@ Organization
      - Words
      - Banks
      - Wrapper instances
-     - Macros at present
+     - Macros
    * - channel slots
      - 16 x 64
      - one per slot
      - 32 ``sq_ram_sp`` 64 x 256
-     - 128 ``fakeram7_128x64``
+     - 32 ``fakeram7_64x256``
    * - sample buffer
      - 768
      - 12
      - 24 ``sq_ram_sp`` 64 x 256
-     - 96 ``fakeram7_128x64``
+     - 24 ``fakeram7_64x256``
    * - filter ping-pong
      - 2 x 64
      - one copy of both slots per read port
      - 2 ``sq_ram_1r1w`` 128 x 512
      - 16 ``fakeregfile_128x64``
 
-The buffers hold 128 KB, and the second filter copy (8 KB) is the only redundancy. Each 64 x 256
-instance matches ``fakeram7_64x256``, but the wrapper picks the tiling by macro area, and its
-present rule maps such an instance to four ``fakeram7_128x64`` with half their rows unused.
+The buffers hold 128 KB, and the second filter copy (8 KB) is the only redundancy. The macro
+counts are those of ``make synth`` (implementation chapter).
 
 The channel slots and the sample buffer use one-port macros because their banking already
 separates DMA writes from array reads, and one-read one-write register files would need the same

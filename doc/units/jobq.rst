@@ -39,7 +39,9 @@ the read returns without error the descriptor enters the check register together
 RETRY_MAX, and the cost pipeline starts one cycle later. READY holds the descriptor until its cost decision is known and the run
 side takes it.
 
-The run side moves through IDLE, RUN, SETTLE and STATUS.
+The run side moves through IDLE, RUN and STATUS. It takes a pending descriptor only
+while ``i_sched_idle`` is high, which ``sq_sched`` raises when no job work is left and the array is
+idle, so ``o_job`` never changes under a command of the previous job.
 
 .. list-table::
    :header-rows: 1
@@ -56,10 +58,10 @@ The run side moves through IDLE, RUN, SETTLE and STATUS.
    * - accepted
      - Load ``o_job`` with the next epoch, pulse ``o_job_start``, commit the slot sums, go to RUN.
 
-In RUN the job waits for ``i_job_end`` from ``sq_post``. SETTLE then waits five cycles before the
-status word is formed, because the bus error of the last record write can reach ``i_dma_err`` a
-few cycles after ``sq_post`` has seen the write response. In STATUS the status word is written
-and, on an OKAY response, RING_TAIL advances and the report is sent with ``done`` or ``fail``.
+In RUN the job waits for ``i_job_end`` from ``sq_post``, and the status word is formed in that
+cycle, because no bus error of the job can arrive later (Record errors at the end of a job,
+below). In STATUS the status word is written and, on an OKAY response, RING_TAIL advances and the
+report is sent with ``done`` or ``fail``.
 An error response halts the ring with channel 6 instead and RING_TAIL stays, so the same entry is
 fetched and run again after ENABLE is set.
 
@@ -148,14 +150,33 @@ While a job is in RUN, the first of these events sets ``o_term`` in the next cyc
 If both arrive in the same cycle the status is BUS_ERROR. ``o_term`` and ``o_term_status`` then
 hold until ``i_job_end`` and drop in the following cycle. A record write error does not terminate
 the job. It is remembered and turns a status of DONE into BUS_ERROR at the end, also when it
-arrives during SETTLE. The first ``i_dma_err`` of the job, record writes included, is kept for
-ERR_CODE and ERR_ADDR.
+arrives in the cycle of ``i_job_end``. The first ``i_dma_err`` of the job, record writes included,
+is kept for ERR_CODE and ERR_ADDR.
 
 An abort or a terminating bus error in the same cycle as ``i_job_end`` still decides the status
 but raises no ``o_term``. From the next cycle on an abort only clears ENABLE and discards the
 pending descriptor.
 
 The status word of an accepted job is ``groups << 16 | i_job_end_flags << 8 | code``.
+
+Record errors at the end of a job
+---------------------------------
+
+The error response of the last record write reaches ``i_dma_err`` no later than ``i_job_end``. Both
+come from the same write response, which ``sq_dma_wr`` sees in cycle t, one cycle after the B
+handshake. ``sq_dma`` holds the first record error of the job in ``rec_pend_r`` in t + 1 and drives
+it on ``o_err`` in t + 2. The acknowledgement ring counts the response in t + 1 and sends the
+acknowledgement in t + 2, and ``sq_post_record`` raises ``o_job_end`` one cycle after the
+acknowledgement of the last record, in t + 3. In ``sq_dma`` a terminating read or sample write
+error of the same cycle goes first and delays the record error by one cycle, to t + 3, which is
+still the cycle of ``i_job_end``. Such an error cannot coincide with the last record anyway,
+because a record is issued only after the reads and the acknowledged sample writes of its group,
+and a terminated job writes its records only after the flush. A record that crosses a 4 KB page is
+two bursts with one acknowledgement after the later response, so neither response can be reported
+after it. Acknowledgements are sent in request order, which can only delay the job end.
+
+The assertion ``dma_error_only_in_job`` accepts ``i_dma_err`` only in RUN, so every top-level test
+checks this timing.
 
 Report timing
 -------------
@@ -168,19 +189,17 @@ Report timing
      - Cycle
    * - ``i_job_end`` high
      - n
-   * - SETTLE
-     - n + 1 to n + 5
    * - status write request to ``sq_jobq_axi``
-     - n + 6
+     - n + 1
    * - AWVALID and WVALID
-     - n + 7
+     - n + 2
    * - B handshake
      - m, after the AW and W handshakes
    * - RING_TAIL, ``o_report``, ``o_job_active`` low
      - m + 2
    * - IRQ_STATUS set, ``o_irq``
      - m + 3
-   * - next ``o_job_start`` if the next descriptor is ready
+   * - next ``o_job_start`` if the next descriptor is ready and ``i_sched_idle`` is high
      - m + 3
 
 JOB_CYCLES counts from the cycle of ``o_job_start`` to the cycle of the report.
@@ -204,10 +223,10 @@ Unit testbench
 ``dv/jobq`` holds a testbench of ``sq_csr`` and ``sq_jobq`` together, with a behavioural
 descriptor memory (random latency and ready, error injection by address), an APB driver and a
 stand-in for the rest of the block that ends each job after a random time and can report bus
-errors. Expected status words of INVALID and REFUSED descriptors and every admission decision come
-from the C reference model, called in the order in which the block takes descriptors. The model
-has no retry allowance yet, so these comparisons run with RETRY_MAX written to 0 after the
-register test. Separately, the cost of every descriptor that passes its checks is compared with
+errors, a record error at the latest in the cycle of the job end. Expected status words of INVALID and REFUSED descriptors and every admission decision come
+from the C reference model, called in the order in which the block takes descriptors. These
+comparisons run with RETRY_MAX written to 0 after the register test, and the tests at other values
+check their admission codes themselves. Separately, the cost of every descriptor that passes its checks is compared with
 the model's cost plus the retry charge of the interface chapter, computed in the testbench from
 the descriptor and its sampled RETRY_MAX. The testbench runs directed tests of the registers, the
 ring, every field check, the admission boundaries of the design review, the retry allowance, abort

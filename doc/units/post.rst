@@ -54,7 +54,8 @@ Ports
    * - ``o_out_free``
      - out
      - 1
-     - One pulse per detection pass whose outputs have all been handed to the DMA.
+     - One pulse per detection pass whose outputs have all been handed to the DMA, and one per
+       dropped beat that ends a pass (``pass_last``) outside a termination.
    * - ``o_wr_req_valid``, ``o_wr_req``, ``i_wr_req_ready``
      - out
      - ``wr_req_t``
@@ -211,6 +212,12 @@ leaves a marker in the beat queue. The marker is never written and only returns 
 credit once every earlier beat has gone. Record beats do not come from the beat queue, so a marker
 can leave it while a record is being sent, but never between two beats of a sample burst.
 
+The last pass of a job can still drain after the next job has started (scheduler chapter, Job
+switch and end). Its beats then carry another epoch or direction and are dropped. The beat that
+ends such a pass returns the pass's output credit one cycle later, past the beat queue, unless the
+job is being terminated. When a credit of the beat queue leaves in that cycle, the dropped pass's
+credit follows one cycle later, so ``o_out_free`` never carries two credits at once.
+
 The bytes of a closed beat always form one range, because only consecutive pieces of one run merge
 into a beat. A beat entry therefore keeps the first and the last byte of the range instead of 64
 strobes, and the strobes are rebuilt at the queue output.
@@ -310,6 +317,8 @@ Assertions
        refer to groups present in the table.
    * - ``response_once``, ``response_expected``
      - Every operator response answers one outstanding request.
+   * - ``stale_credit_kept``
+     - No credit of a dropped pass end is lost while an earlier one waits.
 
 Verification
 ------------
@@ -323,7 +332,8 @@ with the model's Gauss-Jordan routine, feeds that inverse as the read-out, and c
 factor, every output byte (padding layers included, no byte written twice or outside the layout)
 and every record word. Jobs cover layer counts 1, 2, 3, 4, 5 and 8, MMSE and ZF, group sizes 1, 2
 and 4 with partial last groups, 1 to 14 symbols, all-zero, duplicated-column and weak channels,
-empty drain beats (some of them ending a pass), error responses to records, four terminations
+empty drain beats (some of them ending a pass), a dropped beat of another epoch that ends a pass
+at the end of every job, whose credit must return, error responses to records, four terminations
 (one before any record, three at random points) with both termination statuses, and two resets in
 the middle of a job, each followed by a clean job. In a terminated job no termination record may
 be requested before ``i_flush_done``, which the testbench holds back until the unit is idle.
@@ -339,14 +349,14 @@ Run it with ``dv/post/run.sh``.
 Known limitations
 -----------------
 
-The inversion engine sends the first and the second read-out of a group on one port, one after
-the other, so the factor latency adds to the time that port is busy. In the unit testbench, with
-the next group held back in the same way and the other client of the operator port active, the
-last factor of an 8 x 8 group leaves 185 cycles after its first read-out element, and a group
-passes every 244 cycles (360 are budgeted). Four row contexts are the limit: the read-out stalls
-while all four rows wait for their programs. With read-outs back to back the engine finishes one
-8 x 8 group every 158 cycles. The table keeps
-eight layers per uplink group, which is the uplink maximum.
+The inversion engine sends the first and the second read-out of a group on one port, one after the
+other, so the factor latency adds to the time that port is busy. In the unit testbench (suite
+``post`` of ``make test``), with the next group held back in the same way and the other client of
+the operator port active, the last factor of an 8 x 8 group leaves 185 cycles after its first
+read-out element, and a group passes every 244 cycles (360 are budgeted). Four row contexts are the
+limit: the read-out stalls while all four rows wait for their programs. With read-outs back to back
+the engine finishes one 8 x 8 group every 158 cycles. The table keeps eight layers per uplink
+group, which is the uplink maximum.
 
 Downlink
 --------

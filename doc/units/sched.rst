@@ -87,7 +87,8 @@ Ports
    * - ``o_idle``
      - out
      - 1
-     - No job work in flight and no request held.
+     - No job work in flight, no request held and ``i_array_idle`` high. ``sq_jobq`` takes the
+       next descriptor, and so starts a job or changes ``i_job``, only while it is high.
 
 Stages and credits
 ------------------
@@ -176,9 +177,10 @@ group ends at once without work.
 Results
 -------
 
-The scheduler and the array were run against behavioural models of ``sq_dma`` (random latency of
-40 to 200 cycles, two beats per cycle shared), of the inversion path (420 cycles from the last
-Gram row, one inverse per 160 cycles, in group order, one retry) and of the output path.
+``dv/array/tb_core.sv`` runs the scheduler and the array against behavioural models of ``sq_dma``
+(random latency of 40 to 200 cycles, two beats per cycle shared), of the inversion path (420
+cycles from the last Gram row, one inverse per 160 cycles, in group order, one retry) and of the
+output path. The figures below are those of the suite ``array`` of ``make test`` (D = 16).
 
 .. list-table::
    :header-rows: 1
@@ -211,55 +213,32 @@ by the modelled inversion rate (273 x 160 cycles). The same testbench checks eve
 every detected element bit for bit, a retry in the middle of the reference job, an abort and a
 reset in the middle of a job, and a job started after each.
 
-At the top level, with the real neighbours, the reference job was run by the testbench test
-``ul_full`` (random AXI latency up to 200 cycles, no other throttling).
-``dv/array/sq_sched_mon.sv`` can be bound into that build (``EXTRA_VFLAGS``) to split the issue
-slot by owner and the idle cycles by cause.
+At the top level the reference job is the test ``ul_full`` (AXI latency up to 200 cycles, no other
+throttling). ``dv/array/sq_sched_mon.sv`` can be bound into that build (``EXTRA_VFLAGS``) to split
+the issue slot by owner and the idle cycles by cause. In such a run at seed 1 (``make -C dv/tb
+EXTRA_VFLAGS=dv/array/sq_sched_mon.sv``, then ``bash dv/tb/run.sh ul_full``) the issue slot was
+owned for 8,736 Gram, 10,872 filter and 79,878 detection cycles and idle for 1,834, and the job took
+1,248 detection passes against 1,229 at the minimum.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 52 24 24
-
-   * - Quantity
-     - Before the hold
-     - With the hold
-   * - ``JOB_CYCLES``
-     - 102,230
-     - 101,055
-   * - Gram, filter, detection cycles
-     - 8,736, 10,864, 80,969
-     - 8,736, 10,864, 79,817
-   * - Idle issue slot
-     - 1,273
-     - 1,319
-   * - Detection passes (1,229 at the minimum)
-     - 1,265
-     - 1,247
-
-The first detection pass starts 1,325 cycles after the job start, and 1,053 of the idle cycles fall
+The first detection pass starts 1,765 cycles after the job start, and 1,493 of the idle cycles fall
 before it, waiting for the first channel blocks and for the coefficients of group 0. A sample fetch
-of one symbol (48 words) takes 245 cycles on average from request to completion, so the 768-word
-sample ring runs only about 1.3 groups ahead of detection. The passes that still end a group short
-are those whose next-group samples land after the array queue has drained. The filter cycles
-include the 2,128 cycles in which a filter plane waits for the drain of the preceding detection
+of one symbol (48 words) takes 243 cycles on average from request to completion, so the 768-word
+sample ring runs only about 1.3 groups ahead of detection. The passes that end a group short are
+those whose next-group samples land after the array queue has drained. The filter cycles
+include the 2,136 cycles in which a filter plane waits for the drain of the preceding detection
 pass, which the admission cost bounds by its drain term (8 cycles per group at this shape).
 
-With 70 % ready and valid on every AXI channel as well (``ul_full_backpressure``) the job takes
-125,754 cycles. The two read ports then carry at most 1.4 beats per cycle, while the job reads
-about 166,000 beats (608 per group), so read bandwidth alone bounds it near 119,000 cycles.
+With 70 % ready and valid on every AXI channel as well (``ul_full_backpressure``, seed 1 of ``make
+test``) the job takes 125,672 cycles (JOB_CYCLES). The two read ports then carry at most 1.4 beats
+per cycle, while the job reads about 166,000 beats (608 per group), so read bandwidth alone bounds
+it near 119,000 cycles.
 
-The same testbench checks the admission bound group by group. It also runs eight uplink jobs of
-random shape (N, L from 1 to 8, G, S, first resource block and a retry in one job of three) at
-each size, and ``dv/tb/sq_tb_cost_mon.sv`` counts every cycle in which the array issue slot is
-owned for the group of the owning command. A retry Gram is charged to the job's retry allowance.
-The monitor fails when a group owns more cycles than its admitted bound (interface chapter,
-Admission), when the retries exceed the allowance, or when the bounds of a job and the allowance do
-not add up to the cost computed by ``sq_jobq_cost``. The top-level testbench instantiates
-the same monitor.
+``tb_core`` also runs eight uplink jobs of random shape (N, L from 1 to 8, G, S, first resource
+block and a retry in one job of three) at each size, and checks the admission bound group by group
+with the cost monitor ``dv/tb/sq_tb_cost_mon.sv`` of the top-level testbench (verification
+chapter, Monitors).
 
-Before the downlink was added, ``sq_sched`` alone was mapped with Yosys and ABC to the ASAP7
-slow-corner library. Its worst register-to-register path was 2.04 ns before placement, against
-the 2.71 ns cycle. The downlink section gives the figure with the downlink.
+The timing of ``sq_sched`` is given in the implementation chapter (``make synth``).
 
 Limitations
 -----------
@@ -367,13 +346,21 @@ so at a switch from uplink to downlink (or back) the scheduler receives ``i_job_
 the previous job's last record response. Output backpressure then only delays that start, and the
 new job starts from empty pointers, so nothing of either job is lost.
 
-The record response can still come before the completion of the previous job's last pass. On a
-folded pass at D = 4 the element slots of a short last pass are done after the first folds, while
-the later folds still run over empty slots. The pass queue and the output credits are therefore
-kept at ``i_job_start``, and every queue entry is cleared. The completion of such a pass then takes
-its emptied entry, which returns no sample words and ends no group of the new job, and its drain
-returns its output credit as usual. The assertion
-``sample_space_back_at_end`` checks that every sample word has been returned when a job ends.
+The record response can still come before the previous job's last pass has left the array. A
+detection pass ends at its last fold that holds elements (array chapter, Passes), but a precoding
+command at D = 4 and N = 8 runs all four folds, and a pass can still be draining its last beats.
+``o_idle`` therefore waits for ``i_array_idle``, and the next job starts only when the last pass
+has drained, so no command of one job runs under the next. The top-level test
+``d4_switch_fold_tail`` ends three uplink jobs whose last pass has folds without elements, each
+followed by a downlink job, and fails if a job starts with a command in the sequencer. At
+``i_job_start`` the pass queue is empty, its entries are cleared and the output credits move by
+the difference between the two directions' totals. ``sq_post`` drops a drain beat whose epoch or
+direction is not that of the running job and returns the pass's output credit when it drops the
+beat that ends the pass, so the credit account does not depend on the epoch filter. The assertion
+``sample_space_back_at_end`` checks that every sample word has been returned when a job ends, and
+``credits_home_when_quiet`` checks that every output credit of the direction is back whenever no
+pass has been in the command register, ``sq_array`` or ``sq_post`` for two cycles, between jobs or
+inside one, outside a termination.
 Termination is the uplink flush, with ``sq_post``'s column-scale state among the idle conditions.
 
 ``o_array_phase`` reports ``PH_DL_GRAM``, ``PH_DL_FILTER`` (both passes) and ``PH_PRECODE``, which
@@ -395,9 +382,10 @@ passes by k-induction at depth 4. Without the window term the induction step fai
 with an open window in an uplink job, which no reset sequence reaches. The verification chapter
 (Formal proofs) gives the assumptions.
 
-``owner_in_direction`` checks in simulation that ``i_pass_done.owner`` is idle or a phase of the
-running job's direction. It is not proved, because it depends on when the previous job's last
-command leaves the array (verification chapter, Formal proofs).
+``formal_owner_in_direction`` proves in the same run that ``i_pass_done.owner`` is idle or a
+phase of the running job's direction, with the strengthening assertion that the queued and the
+active command of the sequencer belong to that direction. It holds because a job starts only on
+an idle array (Job switch and end). ``owner_in_direction`` is the same check in simulation.
 
 Downlink results
 ~~~~~~~~~~~~~~~~
@@ -445,17 +433,13 @@ Every command and fetch is checked when it is accepted:
    * - Termination of a 64 x 16 job after 6,000 cycles, then a 32 x 16 job
      - 15 windows issued, one flush pulse, nothing issued after it
    * - Uplink 16 x 4 under output backpressure, then downlink 64 x 8
-     - Downlink started 654 cycles after the uplink job end, when its last credit had returned
+     - Downlink started 769 cycles after the uplink job end, when its last credit had returned
 
 At D = 4 the model's downlink Gram and filter passes take 16 times their D = 16 length, as the
 folded array does. The D = 4 run has a 64 x 16 job of 8 groups with a retry of group 3, whose
 Gram was served 855 cycles after the request (bound 4,096), a 16 x 12 job with G = 2 and S = 2,
 and the other shapes above with ``L <= 4``, including a 32 x 4 job of 20 groups with ``S = 14``
-(6,720 plane commands, ring wrapped). Both sizes pass every check (13,227 and 62,997 checks).
-The other retries of the bench are served one cycle after the request, because the command
-register is free when it arrives. Cycle counts of this bench come from its models and are not
-performance figures.
-
-With the downlink added, ``sq_sched`` alone was mapped again with Yosys and ABC to the ASAP7 RVT
-slow-corner library and timed with OpenSTA without wire loads. Its worst register-to-register
-path is 2.25 ns, against the 2.71 ns cycle.
+(6,720 plane commands, ring wrapped). Both sizes pass every check (13,227 and 62,997 checks, suite
+``sched_dl`` of ``make test``). The other retries of the bench wait 1 to 7 cycles at D = 16 and up
+to 151 cycles at D = 4. Cycle counts of this bench come from its models and are not performance
+figures.

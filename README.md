@@ -36,10 +36,10 @@ to memory. The block runs on one clock at 368.64 MHz (ASAP7 reference flow).
 | --- | --- |
 | `rtl/` | SystemVerilog RTL; `sq_top.f` (product, D = 16) and `sq_top_d4.f` (layout build, D = 4) |
 | `doc/` | `interface.rst` (ports, registers, descriptor, memory layouts), `numerics.rst`, `microarchitecture.rst`, `design_review.rst`, `verification.rst`, `implementation.rst` |
-| `dv/` | C reference model, unit and top-level testbenches, test inputs in `dv/tests/cases/`, mutant table |
+| `dv/` | C reference model, unit and top-level testbenches, formal proofs, macro simulation models and gate-level benches (`dv/gate`), test inputs in `dv/tests/cases/`, mutant table |
 | `sw/sq_regs.h` | C register header for software; the testbench keeps its own register package written from the interface chapter |
 | `syn/` | OpenROAD flow configuration and constraints |
-| `scripts/` | test runner, mutant runner, elaboration check, seed-table generator, area of a synthesized netlist by register array |
+| `scripts/` | test runner, mutant runner, elaboration check, seed-table generator |
 
 ## Running the checks
 
@@ -57,13 +57,14 @@ Yices and Bitwuzla on the PATH, as on the reference machine image, and fails if 
 | target | content |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the D = 16 and the D = 4 build; waivers in `rtl/sq_lint.vlt` and next to the code, each with its reason |
-| `make test` | every suite through `scripts/run_tests.py`: reference model self-checks, unit testbenches (operators, Gauss-Jordan engine, DMA and buffers, job queue and registers, array and scheduler, conversion, factor and output unit), the SINR measurement, and the top-level testbench at D = 16 and its D = 4 list |
+| `make test` | every suite through `scripts/run_tests.py`: reference model self-checks, unit testbenches (operators, Gauss-Jordan engine, DMA and buffers, job queue and registers, array and scheduler, conversion, factor and output unit), the SINR measurement, the RAM wrappers on the macro models against their flop branch, and the top-level testbench at D = 16 and its D = 4 list |
 | `make elab` | Yosys with `read_slang` on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net. `make elab-faults` runs it on planted faults, each of which must fail it (not part of CI) |
 | `make coverage` | line and branch coverage of the RTL and the cover points of the test plan, merged over the top-level lists at D = 16 and D = 4 (`scripts/coverage.sh`); fails below 90 % lines or branches or on an unhit bin. Exclusions, each with its reason, are in `dv/coverage/exclude.vlt`. Given with `test`, it reads the files of that run |
-| `make formal` | four SymbiYosys proofs by k-induction (`dv/formal/run.sh`): one phase owns the array, admission never accepts a slot over budget, tags retire from the Gauss-Jordan engine in order, one record per group in order across an abort; each property also runs as a concurrent assertion in every top-level test |
-| `make mutants` | the 30 one-line mutants of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies), each against its unit's test, or proved equivalent with eqy where the table's `proof` column names a module; needs eqy, sby and Yices |
+| `make formal` | six SymbiYosys proofs by k-induction (`dv/formal/run.sh`): one phase of the running job's direction owns the array, admission never accepts a slot over budget, tags retire from the Gauss-Jordan engine in order, one record per group in order across an abort, the records of a terminated job end it within a bound, and the job end reaches the status report within a bound; each property also runs as a concurrent assertion in every top-level test |
+| `make mutants` | the 31 one-line mutants of `dv/mutants/table.tsv` (32 drawn, one line gone) (deliberate test bugs, applied to copies), each against its unit's test, or proved equivalent with eqy where the table's `proof` column names a module; needs eqy, sby and Yices |
 | `make sinr`, `make sinr-rtl` | post-detection SINR against double-precision MMSE on the model and on the RTL, 1,000 draws per level |
-| `make synth`, `make synth-unit`, `make synth-top`, `make pnr` | the OpenROAD flow (implementation chapter). The whole top at D = 16 does not fit one synthesis run, so `make synth` synthesizes it as a split (every unit, the array as its sub-units and one quad counted four times) from the same config and SDC, synthesizes the logic of `sq_top` and `sq_array` with the runs as black boxes, and times the whole design in one OpenSTA run against a timing model of every run (the drain and the operand staging as netlists); it fails on negative setup slack of a run or of the whole design. `make synth-unit UNIT=<unit>` runs one unit, `make synth-top` the whole-design timing alone; `make pnr` runs the array at 4 by 4 from the same config. None is part of CI |
+| `make synth`, `make synth-unit`, `make synth-top`, `make pnr`, `make pnr-units` | the OpenROAD flow (implementation chapter). The whole top at D = 16 does not fit one synthesis run, so `make synth` synthesizes it as a split (every unit, the array as its sub-units and one quad counted four times) from the same config and SDC, synthesizes the logic of `sq_top` and `sq_array` with the runs as black boxes, and times the whole design in one OpenSTA run against a timing model of every run (the drain and the operand staging as netlists); it fails on negative setup slack of a run or of the whole design. `make synth-unit UNIT=<unit>` runs one unit, `make synth-top` the whole-design timing alone. `make pnr` runs the array at 4 by 4 from the same config and SDC, as the layout runs of the array below, `make pnr-units` lays out every other unit whole or by its sub-units, and `make pnr-unit-<run>` makes one run. None is part of CI |
+| `make gate`, `make gate-x` | the synthesized netlists of the D = 4 build (verification chapter, Gate level): `gate_smoke` on the top-level testbench in Verilator, and the control outputs known from reset in Icarus starting from X. `make gate-netlists` runs the synthesis steps they read. `GATE_UNITS` takes only the named units as netlists in the RTL, `GATE_X_STUBS` leaves units out of the Icarus run. Neither is part of CI |
 
 A test or a surviving mutant listed in `dv/tests/known_issues.txt` is still run and reported but
 does not fail the run.
@@ -99,8 +100,10 @@ Working and tested at the top level:
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,423 cycles (JOB_CYCLES, seed 1) | `make test` (suite tb, test `ul_full`) |
-| largest accepted downlink job (64 x 16, 273 RB, G = 4, S = 11, AXI latency up to 200) | within SLOT_LEN, 184,320 cycles | 165,061 cycles (JOB_CYCLES, seed 1), precoding 4.001 array cycles per resource element | `make test` (suite tb, test `dl_budget`) |
+| reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,397 cycles (JOB_CYCLES, seed 1); CNT_STARVED 311 cycles, array idle waiting for samples 227 cycles | `make test` (suite tb, test `ul_full`) |
+| largest accepted downlink job (64 x 16, 273 RB, G = 4, S = 11, AXI latency up to 200) | within SLOT_LEN, 184,320 cycles | 165,121 cycles (JOB_CYCLES, seed 1), precoding 4.001 array cycles per resource element; CNT_STARVED 463 cycles, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_budget`) |
+| downlink 8 x 4, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 50,719 cycles (JOB_CYCLES, seed 1) against 53,508 array and 43,680 inversion cycles admitted (44,772 and 21,840 without the retry allowance); CNT_STARVED 0, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_fetch_n8_l4`) |
+| downlink 8 x 8, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 78,930 cycles (JOB_CYCLES, seed 1) against 53,508 array and 87,360 inversion cycles admitted (44,772 and 43,680 without the retry allowance); CNT_STARVED 0, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_fetch_n8_l8`) |
 | 8 x 8 inverse, batch | 1 per 160 cycles | 1 per 143.1 cycles | `make -C dv/gj test` |
 | 16 x 16 inverse, batch | 1 per 1,200 cycles | 1 per 1,019.6 cycles | `make -C dv/gj test` |
 | worst `||XG - I||_F / sqrt(n)`, n = 1 to 16, condition number up to 100 | 2^-12 (2.4e-4) | 5.3e-6 | `make -C dv/gj test` |
@@ -111,28 +114,93 @@ Working and tested at the top level:
 | reciprocal, reciprocal square root error over all normal inputs | none stated | 1.98 ulp, 2.16 ulp | `make fpu-sweep` |
 | setup slack of the whole full-size design at 368.64 MHz (2,712.7 ps), before placement, every path between units and the glue of `sq_top` and `sq_array` included | no negative slack at WC and BC | WC +433.0 ps, BC +1,286.5 ps, TNS 0 (worst path inside `sq_array_drain`; worst path between two units +784.7 ps, drain to `sq_cvt`) | `make synth` |
 | setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +433.0 ps, `sq_array_drain` at WC) | `make synth` |
-| cells and area at D = 16 (split and glue) | none stated | 3,620,167 cells and 555,978 um2, of which 141 macros take 108,350 um2; operand staging 42,848 um2 (55,972 before), drain 30,451 um2 (43,875 before) | `make synth` |
-| line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.9 % of lines (1,199 of 1,212), 97.7 % of branches (1,679 of 1,718), 246 of 246 cover bins | `make coverage` |
-| formal proofs at small sizes | ownership, admission, tag order | four properties proved by k-induction (depth 3 or 4), the record order across an abort included | `make formal` |
+| cells and area at D = 16 (split and glue) | none stated | 3,620,167 cells and 555,978 um2, of which 141 macros take 108,350 um2; operand staging 42,848 um2, drain 30,451 um2 | `make synth` |
+| line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.9 % of lines (1,201 of 1,214), 98.1 % of branches (1,688 of 1,720), 247 of 247 cover bins | `make coverage` |
+| formal proofs at small sizes | ownership, admission, tag order | six proofs by k-induction (depth 3 or 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), and the status report within 10 cycles of the job end, with write channels that stall at most 2 cycles per handshake and answer within 4 | `make formal` |
+
+CNT_STARVED counts the cycles in which a read burst waits for a free read tag. The cycles in
+which the array waits for samples are counted by the testbench: the array has no command queued
+or running, and the next detection or precoding pass has its filter but not its samples. In the
+reference uplink job the read tags run out for 311 cycles and the array waits 227 cycles for
+samples, so waiting for samples, from the shortfall of the DMA testbench or from latency, costs
+that job at most 0.2 % of its cycles.
 
 `make sinr-rtl` runs the draws through the RTL with the scoreboard on, reads the filter back from
 the outputs and compares each layer's SINR with NumPy's double-precision MMSE. Timing figures of
 the synthesized units and of the whole design are in the implementation chapter (`make synth`).
-The figures of `make synth` come from unit runs of this tree's RTL. The runs of `sq_gj` and
-`sq_post` were made before `FORMAL`-only assertion blocks were added to them, which the flow does
-not read.
+The figures of `make synth`, `make sinr-rtl` and `make fpu-sweep` were measured on the RTL before
+the fixes of the design review's V rows and were not run again on this tree (Known issues). Those
+fixes leave the binary32 operators unchanged, and change the conversion only where a loaded
+diagonal is negative, which the SINR draws never have. The figures of `make test` (the inversion
+batch figures included, which its `gj` suite reproduced), `make coverage` and `make formal` are
+from this tree.
+
+## Layout
+
+Layout goes by runs, each meant to stay under 40,000 cells, from the config and SDC of synthesis, to
+detailed route and timing at WC and BC with extracted parasitics (implementation chapter, Layout).
+`make pnr` runs the array at 4 by 4 as the first six runs below, with the multiply-accumulate cell
+as a hard macro that the quad run places four times and one quad standing for four.
+`make pnr-units` runs the others, each unit whole where it fits and otherwise as its sub-units at
+the parameters that the unit passes to them. `make pnr-unit-<run>` makes one run. Cells are from a
+quick Yosys synthesis (flow synthesis where marked), before layout. A run over 40,000 cells is
+not made (Known issues).
+
+| run | top and parameters | cells | copies | result |
+| --- | --- | --- | --- | --- |
+| `sq_array_cell` | `sq_array_cell`, hard macro | 8,401 (flow) | 16 in the array | passes (`make pnr`): setup +455.3 / +1,221.3 ps, hold +7.9 / +20.5 ps at WC / BC, no DRC, 8,817 cells |
+| `sq_array_quad_d4` | `sq_array_quad`, `Q = 2`, four cell macros | 1,151 and 4 macros (flow) | 4 | fails hold in clock-tree synthesis (-308.9 ps), not routed (known issues) |
+| `sq_array_seq_d4` | `sq_array_seq`, `D = 4` | 3,395 | 1 | passes (`make pnr`): setup +685.5 / +1,314.7 ps, hold +9.3 / +23.5 ps at WC / BC, no DRC, 5,379 cells |
+| `sq_array_coef_d4` | `sq_array_coef`, `D = 4` | 50,734 | 1 | not run |
+| `sq_array_drain_d4` | `sq_array_drain`, `D = 4` | not measured | 1 | not run |
+| `sq_array_stage_d4` | `sq_array_stage`, `D = 4` | 166,751 | 1 | not run |
+| `sq_csr` | `sq_csr`, whole | 3,683 | 1 | passes (`make pnr-units`): setup +809.3 / +946.2 ps, hold +3.8 / +17.4 ps at WC / BC, no DRC, 6,075 cells |
+| `sq_sched` | `sq_sched`, whole, `D = 16` | 4,439 | 1 | not run |
+| `sq_jobq` | `sq_jobq`, whole, `D = 16` | 12,636 | 1 | not run |
+| `sq_fp_add` | `sq_fp_add` of `sq_fpu` | 1,314 | 2 | not run |
+| `sq_fp_mul` | `sq_fp_mul` of `sq_fpu` | 3,273 | 3 | not run |
+| `sq_fp_recip` | `sq_fp_recip` of `sq_fpu` | 16,549 | 1 | not run |
+| `sq_fp_rsqrt` | `sq_fp_rsqrt` of `sq_fpu` | 23,844 | 1 | not run |
+| `sq_cvt_load` | `sq_cvt_load` of `sq_cvt` | 22,392 | 1 | not run |
+| `sq_cvt_coef` | `sq_cvt_coef` of `sq_cvt` | 33,902 | 1 | not run |
+| `sq_dma_fetch_tab` | `sq_dma_fetch_tab` of `sq_dma` | 2,631 | 1 | not run |
+| `sq_dma_gather` | `sq_dma_gather` of `sq_dma` | 3,600 | 1 | not run |
+| `sq_dma_rd` | `sq_dma_rd` of `sq_dma` | 14,515 | 2 | not run |
+| `sq_dma_wr` | `sq_dma_wr` of `sq_dma` | 2,738 | 1 | not run |
+| `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma`, `INFO_W = 11` | 7,801 | 2 | not run |
+| `sq_hbuf_bank` | `sq_hbuf_bank` of `sq_hbuf` | 2,058 and 2 macros | 28 (16 channel, 12 sample) | not run |
+| `sq_hbuf_land` | `sq_hbuf_land` of `sq_hbuf` | 3,687 | 2 | not run |
+| `sq_gj_slot` | `sq_gj_slot` of `sq_gj` | 6,725 | 8 | not run |
+| `sq_gj_store` | `sq_gj_store` of `sq_gj` | 18,916 | 1 | not run |
+| `sq_gj_pivot` | `sq_gj_pivot` of `sq_gj` | 25,262 | 1 | not run |
+| `sq_gj_rdout` | `sq_gj_rdout` of `sq_gj` | 1,827 | 1 | not run |
+| `sq_gj_mag2` | `sq_gj_mag2` of `sq_gj`, `SIDE_W = 7` | 8,342 | 2 | not run |
+| `sq_fp_cmsub` | `sq_fp_cmsub` of `sq_gj` | 18,624 | 4 | not run |
+| `sq_post_factor` | `sq_post_factor` of `sq_post` | 39,578 | 1 | not run |
+| `sq_post_scale` | `sq_post_scale` of `sq_post` | 17,158 | 1 | not run |
+| `sq_post_round` | `sq_post_round` of `sq_post`, `LAYERS = 4` (8 in `sq_post`) | 23,175 (46,319 at `LAYERS = 8`) | 1 | not run |
+| `sq_post_pack` | `sq_post_pack` of `sq_post` | 15,330 | 1 | not run |
+| `sq_post_record` | `sq_post_record` of `sq_post`, `LAYERS = 16` | 5,378 | 1 | not run |
 
 ## Known issues
 
+Release 1.0 is not declared. Every feature of the requirements is in the RTL and tested at the
+top level, and no known issue below is data corruption or a hang, but a release also passes
+`make pnr` and the gate-level checks of the synthesized netlist, and neither has been completed
+(rows below).
+
 | item | reason |
 | --- | --- |
+| `make synth` figures predate the release fixes | The figures of `make synth` were measured on the RTL before the fixes of the design review's V rows (job queue, scheduler, array sequencer, `sq_post`, `sq_cvt_load`). The sequencer now keeps the job shape of each command, which adds registers and a select in front of its plane and layer paths. `make synth` has not been run on this tree. |
 | Downlink capacity at the reset value of RETRY_MAX | Admission charges a retry for every group by default, which doubles the inversion cycles. A 273-block 64 x 16 downlink job then fits a slot only at G = 4 (S up to 11), and at most 69 groups at G = 1. Software can lower RETRY_MAX to fit larger jobs, and a group that fails beyond the allowance is delivered singular with RETRY_DENIED (interface chapter, Admission). |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
-| One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 25 of 30 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
+| One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 26 of the 31 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
 | `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
-| `make pnr` not completed | Even the D = 4 build is far over 40,000 cells because every buffer keeps its full size; the layout needs a split by unit that is not defined yet. |
+| Gate level of the whole netlist not run | The whole D = 4 netlist (1.4 million cells) needs about 14 GB to compile in Icarus and more in Verilator, over the 5 GB that was available, so `make gate` and `make gate-x` have not been run whole. Two mixed runs (`sq_csr` and `sq_dma`, then `sq_jobq`, `sq_sched` and `sq_hbuf`, as netlists in the RTL) pass `gate_smoke`, and the Icarus check with five units left out is undecided (verification chapter, Gate level). |
+| `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is. Of its runs, the cell macro and the sequencer pass, and the quad fails hold in clock-tree synthesis after two attempts (best: hold WNS -308.9 ps, TNS -33,360 ps before route, from the input ports into the operand registers). Clock-tree synthesis balances the register tree against the cells, whose models carry their own insertion delay and whose clock wires are long, so the miss is taken to be the register clock latency against the 40 ps minimum input delay of the SDC; the hold repair reaches its buffer limit. The coefficient unit (50,734 cells at D = 4) and the operand staging (166,751 cells) are over 40,000 cells with no size parameter but D and no sub-units, so they need to be split in the RTL before they can be laid out. The drain at D = 4 is not measured and not run, and the glue of `sq_array` is not laid out. |
+| `make pnr-units` incomplete | The split of the other units is defined (table above), but only `sq_csr` has been laid out. The logic of a split unit outside its sub-units is not laid out, and for `sq_hbuf` that is 73,236 cells (bank arbitration and word multiplexers), over 40,000 with no sub-unit to take it (35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is laid out at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
-| Downlink symbol fetch at N = 8 | At N = 8 and G = 1 the 32 sample entries of the fetch table cover 200 cycles of read latency only at 0.48 (L <= 4) or 0.96 (L = 8) beats per cycle against the 0.5 or 1 needed. The figures are computed, not measured (DMA chapter). |
-| Formal proofs and coverage | The proofs do not cover that the array's owner is always a phase of the running job's direction (`owner_in_direction` runs in simulation only, because its induction fails on a state with the previous job's command still in the sequencer, which was not shown to be reachable), nor progress within a bound (the retry bound and abort-to-status run only as simulation assertions). Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: an error response after a job has ended in `sq_jobq`, a termination while a record is being read in `sq_post_record`, a read from the landing queue of `sq_hbuf`, and an R-channel stall under heavy backpressure (left out of the cover plan with its reason). |
-| CI time | The last run of `.ci/run` on a clean clone of this tree passed in 2,090 seconds on 8 cores, above the half-hour aim. `test`, `coverage`, `formal` and `mutants` finish after about 20 minutes, and the two elaborations bound the run (`elab-d16` 1,622 seconds, `elab-d4` 1,650). The check pass that bounded it before is now cheap (its cause, a cell port copied for every bit edge, is in the verification chapter, CI), but with the register arrays read as registers the cuts before the check take most of the time. Two attempts: mapping the memories after the front end ran out of memory at D = 16 with the in-place sample transpose, and reading arrays as registers is correct but slow. The D = 16 elaboration waits for `test` in CI because of its memory. |
+| Downlink at N = 8 bound by the matrix slots | At N = 8 and G = 1 the array never waits for layer symbols (`dl_fetch_n8_l4`, `dl_fetch_n8_l8`), but every Gauss-Jordan matrix slot is taken for about 95 % of the job, because a downlink group holds its slot through its norm pass until the second read-out of its inverse. An 8 x 8 job then takes about 289 cycles per group against the 164 array and 160 inversion cycles that admission charges. A single job fits its slot, but at RETRY_MAX = 0 three 273-group 8 x 8 jobs are admitted to one slot and take 236,697 cycles against SLOT_LEN 184,320 (`dl_n8_slot_shared`, a known failure of the test suite). |
+| `make elab-faults` at D = 16 | The product fault rows E01 to E04 were caught at D = 4 with the present elaboration script, and at D = 16 only with its former cut, which halved wide cells level by level. They have not been run at D = 16 with the present script (`python3 scripts/elab_faults.py --sizes 16 E01 E02 E03 E04`, about 14 minutes each). |
+| Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself (from the abort to the end of the flush) is bounded only by the testbench watchdog, and the retry bound only by the simulation assertion `retry_served_in_bound`. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: a read served from a landing queue of `sq_hbuf`. The array reads a landed word at the earliest six cycles after its landing write (seven for a sample word), and a sample word waits that long in its queue only when array reads of its bank and turns of the other manager on the same bank follow one another. In the top-level lists no read was served from a queue, the longest wait was seven cycles and the youngest word read had been landed eleven cycles earlier (`make test`, suites tb and tb4, whose logs end with these figures). The wait has no bound by construction, so the queue read stays in the design. |
