@@ -11,174 +11,103 @@ through layout (``make pnr``).
 Flow
 ----
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
+``syn/`` holds the flow configuration (``config.mk``), the SDC (``constraint.sdc``), the timing
+scripts of a run (``sta.tcl``, the flow's OpenROAD) and of the whole design (``top.tcl``,
+OpenSTA), the report script (``report.sh``) and the targets (``Makefile``). ``D`` (default 16)
+selects the array size, ``SQ_TOP`` a unit to run on its own and ``SQ_PARAMS`` its parameters.
+The targets take ``NUM_CORES`` and ``RTL_DIR``.
 
-   * - File
-     - Content
-   * - ``syn/config.mk``
-     - Flow configuration for both sizes, selected by ``D`` (default 16). ``SQ_TOP`` names a unit
-       to be synthesized on its own, ``SQ_PARAMS`` replaces the top-level parameters and
-       ``SQ_RTL_DIR`` names another RTL folder.
-   * - ``syn/constraint.sdc``
-     - Clock and port constraints.
-   * - ``syn/sta.tcl``
-     - Timing of a synthesized or routed database at both corners in the flow's OpenROAD. For a
-       synthesized unit it also writes a timing model per corner and the slack between the
-       unit's own registers and macros.
-   * - ``syn/top.tcl``
-     - Timing of the whole design at both corners in OpenSTA, run through the flow's ``run``
-       target.
-   * - ``syn/report.sh``
-     - Collects the figures into ``summary.txt`` and fails when a report, a section or a figure
-       is missing or a check below fails.
-   * - ``syn/Makefile``
-     - The targets below.
+=========================  ==============================================================================
+Command                    Steps
+=========================  ==============================================================================
+``make synth``             D = 16: every run of the split (``synth-units``), the glue and the
+                           whole-design timing (``synth-top``), then ``build/syn/units/summary.txt``
+``make synth-unit``        one unit (``UNIT=``) at its parameter defaults, which are those of the
+                           D = 16 build, its timing at WC and BC and its two timing models
+``make synth-top``         the glue synthesis and the whole-design timing from runs already made
+``make pnr``               the layout runs of the array at D = 4 (Layout), work folder ``build/syn/pnr``
+``make pnr-units``         the layout runs of the other units; ``make pnr-unit-<run>`` makes one
+=========================  ==============================================================================
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Command
-     - Steps
-   * - ``make synth``
-     - D = 16: ``synth-units``, then ``synth-top``, then one summary of every run and of the
-       whole design (slack, cells and area by unit with the quad counted four times, macros, peak
-       memory, worst paths between units) in ``build/syn/units/summary.txt``.
-   * - ``make synth-units``
-     - ``synth-unit`` for every unit of the split (``UNITS``).
-   * - ``make synth-unit UNIT=<unit>``
-     - One module as the top at its parameter defaults, which are those of the D = 16 build, then
-       ``make -f syn/Makefile unit-timing UNIT=<unit>`` (timing at WC and BC, two models,
-       summary in ``build/syn/units/timing/<unit>``).
-   * - ``make synth-top``
-     - The glue synthesis and the timing of the whole design from runs already made, reports in
-       ``build/syn/units/timing/sq_top``. ``make -f syn/Makefile synth-report`` adds the
-       summary.
-   * - ``make pnr``, ``make pnr-units``
-     - The layout runs of the array at D = 4 and of the other units (see Layout). Work folder
-       ``build/syn/pnr``.
-
-``make synth`` fails when a run has negative setup slack between its own registers and macros at
-WC or BC, when a run has no model, when the whole design has negative setup slack at WC or BC, and
-when a report, a section or a figure is missing. Hold slack before clock-tree synthesis is
-reported but does not fail the target, because the flow repairs hold only once the clock tree is
-built. ``make pnr`` passes when every signal net is routed, the detailed router reports no DRC
-violation, and the worst setup and hold slacks are non-negative at WC and BC.
-
-The targets take ``NUM_CORES`` (default ``nproc``) and ``RTL_DIR``. They run the flow with
-``TMPDIR=/tmp`` and a terminal type other than ``dumb``, because yosys-abc hangs otherwise, and
-with ``-j1``, because under a parallel make the flow starts one Yosys run per Yosys output. Each
-target deletes an elaborated copy older than ``syn/config.mk``, which the flow would reuse.
+``make synth`` fails on negative setup slack between the registers and macros of a run or in the
+whole design at WC or BC, on a run without a model, and on a missing report, section or figure.
+Hold before clock-tree synthesis is reported but not judged, because the flow repairs hold after
+the clock tree is built. ``report.sh`` reads every figure and fails when one cannot be parsed.
+The flow runs with ``TMPDIR=/tmp`` and a terminal type other than ``dumb``, because yosys-abc
+hangs otherwise, and with ``-j1``, because a parallel make starts one Yosys run per Yosys
+output. An elaborated copy older than ``config.mk`` is deleted first, since the flow would
+reuse it.
 
 Configuration
 -------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 32 68
 
    * - Setting
      - Value and reason
    * - ``SYNTH_HDL_FRONTEND``
      - ``slang``, for the packages and packed structs of the RTL.
    * - ``SYNTH_ARGS``
-     - ``-noabc``. The flow still maps the logic with ABC after Yosys's own synthesis.
+     - ``-noabc``. The flow still maps the logic with ABC.
    * - ``SYNTH_SLANG_ARGS``
-     - ``--no-implicit-memories``, so every register array stays flops. Otherwise slang makes a
-       memory of every unpacked array, and the operand staging (up to 32,768 bits) fails the
-       memory limit.
+     - ``--no-implicit-memories``, so that register arrays stay flops. Otherwise slang infers a
+       memory from the operand staging (up to 32,768 bits), which fails the memory limit.
    * - ``VERILOG_FILES``, ``SYNTH_HIERARCHICAL``
-     - For ``sq_array_quad`` and ``sq_array`` the cell is read as the netlist of the
-       ``sq_array_cell`` run, which must come first, with ``SYNTH_HIERARCHICAL`` 1, because the
-       front end gives every instance its own module.
+     - The quad and the array read the cell as the netlist of the ``sq_array_cell`` run with
+       hierarchy kept, because the front end gives every instance its own module.
    * - ``SYNTH_MEMORY_MAX_BITS``
-     - Flow default of 4,096 bits. Only the three 1,024-bit seed tables of the reciprocal and
-       reciprocal square root are inferred as read-only memories.
+     - Flow default, 4,096 bits. Only the three 1,024-bit seed tables are inferred as memories.
    * - ``ADDER_MAP_FILE``
      - Empty, so the platform's adder cells are not used.
    * - ``CORNER``, ``CORNERS``
-     - ``WC`` for optimization, timing reported at ``WC`` and ``BC``.
-   * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
-     - The platform's NLDM libraries of the corner plus ``ADDITIONAL_LIBS``.
-   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
-     - Every macro the RAM wrappers can select.
-   * - ``GDS_ALLOW_EMPTY``
-     - ``fake.*``, because the platform's fake macros have no layout.
-   * - ``MACRO_PLACE_HALO``
-     - 2 um by 2 um.
-   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-     - 40 % and 0.60.
+     - ``WC`` for optimization, timing at ``WC`` and ``BC``.
+   * - ``ADDITIONAL_LEFS``, ``*_LIB_FILES``
+     - Every macro that the RAM wrappers can select. ``GDS_ALLOW_EMPTY`` is ``fake.*``, as the
+       fake macros have no layout.
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``, ``MACRO_PLACE_HALO``
+     - 40 %, 0.60 and 2 um.
 
 Constraints
 -----------
 
 One clock, ``i_clk``, is defined at 368.64 MHz (2,712.7 ps). Every other input, the synchronous
-reset ``i_rst_n`` included, has input delays relative to ``i_clk``, and every output has output
-delays. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs load 2 fF.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Port delay
-     - Maximum
-     - Minimum
-   * - Input delay
-     - 813.8 ps (30 % of the period)
-     - 40 ps
-   * - Output delay
-     - 813.8 ps (30 % of the period)
-     - 0 ps
-
-The port delays are a budget for the ports of the block and are assumptions, since no SoC budget
-is given. Every unit run reads the same SDC, so its own ports carry them too, but in the
+reset included, has a maximum input delay of 813.8 ps (30 % of the period) and a minimum of
+40 ps, and every output a maximum output delay of 813.8 ps and a minimum of 0 ps. Inputs are
+driven by ``BUFx2_ASAP7_75t_R`` and outputs load 2 fF. No SoC budget is given, so the port delays
+are assumptions. Every run reads the same SDC, so its own ports carry them too, but in the
 whole-design timing they stand only at the ports of ``sq_top``.
 
 Timing exceptions
 ~~~~~~~~~~~~~~~~~
 
-The SDC contains no timing exception and the clock period is never changed. The timing scripts
-add the following.
+The SDC has no timing exception and the clock period is never changed. The timing scripts add
+the following.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 24 48
-
-   * - Exception
-     - Where
-     - Reason
-   * - False path from ``i_rst_n``
-     - ``sta.tcl`` and ``top.tcl``, synthesized netlists only, and the models written from them
-     - Before placement the reset net drives every control register of a unit without a buffer,
-       so its transition would set the worst slack of every unit without saying anything about
-       the logic. The routed netlist is timed with the reset paths.
-   * - Paths from and to the ports of a run cut
-     - ``sta.tcl``, after the models are written
-     - A run is judged on the paths between its own registers and macros. Its port paths are
-       timed in the whole design against the logic that drives and receives them.
-   * - Ports of ``sq_top`` cut
-     - ``top.tcl``, second report only
-     - Reports the paths between units on their own.
+===================================  ===============================  ============================================
+Exception                            Where                            Reason
+===================================  ===============================  ============================================
+false path from ``i_rst_n``          ``sta.tcl`` and ``top.tcl``,     before placement the reset net drives every
+                                     synthesized netlists and their   control register unbuffered, so its slope
+                                     models only                      would set every unit's worst slack; routed
+                                                                      netlists are timed with the reset paths
+ports of a run cut                   ``sta.tcl``, after the models    a run is judged on its internal paths; its
+                                     are written                      port paths are timed in the whole design
+ports of ``sq_top`` cut              ``top.tcl``, second report only  reports the paths between units on their own
+===================================  ===============================  ============================================
 
 RAMs
 ----
 
-The flow refuses an inferred memory over 4,096 bits. The configuration therefore defines
-``SQ_ASAP7_MACROS``, and with it the wrappers ``sq_ram_sp`` and ``sq_ram_1r1w`` build every array
-of 4,096 bits or more from the platform's macros. Simulation, lint and ``elab`` do not define it
-and use the flop model. Each wrapper chooses, among the macros of its kind, the tiling with the
-fewest macros and then the least macro area, side by side for width and stacked for depth.
-
-The macros do not hold their read data after a write or an idle cycle, so each mapped wrapper
-adds a register of its width that keeps the last word read (about 19,600 flops in all). A
-one-read one-write macro read and written at one address in one cycle is assumed to return the
-old word, as the flop model does.
-
-A macro's area is the product of the ``SIZE`` line of its LEF view: ``fakeram7_64x256``
-1,556.1 um2, ``fakeregfile_128x64`` 280.9 um2 and ``fakeregfile_64x64`` 234.1 um2. The counts are
-those of ``make synth``, and the reason for each size is given in the chapter of its unit.
+The flow refuses an inferred memory over 4,096 bits, so the configuration defines
+``SQ_ASAP7_MACROS``, with which the wrappers ``sq_ram_sp`` and ``sq_ram_1r1w`` build every array of
+4,096 bits or more from the platform's macros, choosing the tiling with the fewest macros and
+then the least area. Simulation, lint and ``elab`` use the flop model. The macros do not hold
+their read data after a write or an idle cycle, so a mapped wrapper keeps the last word read in
+a register (about 19,600 flops in all). A one-read one-write macro read and written at one
+address in one cycle is taken to return the old word, as the flop model does. Macro areas are
+from the ``SIZE`` line of the LEF view.
 
 .. table:: RAMs built from macros (``make synth``)
 
@@ -197,25 +126,12 @@ those of ``make synth``, and the reason for each size is given in the chapter of
    Request queue (``u_post.u_pack.u_req_queue``)  64 x 64       1         1 fakeregfile_64x64    234
    =============================================  ============  ========  =====================  ==========
 
-The 141 macros take 108,350 um2, of which the two buffers of ``sq_hbuf`` take 87,142 um2. The
-three 128 x 32 stores use half of their macros. The loaded diagonal needs two matrices at a time,
-but a store of two matrices (1,024 bits) would stay in flops and take more area than the macro.
-The request queue needs 32 entries, and 64 is the smallest depth that maps to a macro at 64
-bits.
-
-Smaller arrays stay in flops: the queues of 8 to 64 words, the address stores of ``sq_dma``
-(32 x 64 per read manager, 16 x 64 per write manager), and the operand staging of the array,
-which is written as register arrays. At 0.29 um2 per bit an array in flops takes more area than
-one ``fakeregfile_64x64`` from about 800 bits on.
-
-=======================================  ============  =============================================
-Register array of ``sq_array`` (D = 16)  Banks x bits  Content
-=======================================  ============  =============================================
-``u_stage.smp_r``                        1 x 16,384    Sample transpose, written in place
-``u_stage.flt_r``                        2 x 8,192     Filter transpose, downlink channel delay line
-``u_stage.gram_r``                       2 x 4,096     Gram transpose
-``u_coef.value_r``                       4 x 2,048     Filter coefficients
-=======================================  ============  =============================================
+The 141 macros take 108,350 um2, 87,142 um2 of it in ``sq_hbuf``. The three 128 x 32 stores use
+half of their macros, because a store of two matrices (1,024 bits) would stay in flops and take
+more area. The request queue needs 32 entries, and 64 is the smallest depth that maps at 64 bits.
+Smaller arrays stay in flops (queues of 8 to 64 words, the address stores of ``sq_dma``), and so
+does the operand staging of the array (Operand staging and drain), which is read many words at a time. At 0.29 um2
+per bit a flop array is larger than one ``fakeregfile_64x64`` from about 800 bits on.
 
 Synthesis split
 ---------------
