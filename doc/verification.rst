@@ -464,7 +464,8 @@ Cover bins     every bin  247 of 247
 The unhit points are infinities, NaNs and saturation in the conversions (Q1.15 inputs never produce
 them), range checks whose failing arm neither size takes, events inside windows of a few cycles in
 ``sq_post_record``, ``sq_jobq`` and ``sq_post_pack``, a read from a landing queue of ``sq_hbuf``, a
-retry header waiting for the operator in ``sq_cvt_load``, and stall arms.
+retry header waiting for the operator in ``sq_cvt_load``, and stall arms of the scheduler and the
+Gauss-Jordan engine.
 
 Accuracy
 --------
