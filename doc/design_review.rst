@@ -441,3 +441,22 @@ column names the test or run that covers each finding.
      - Not fixed. Charging the slot hold time in admission changes the interface chapter, the
        model, the cost unit and its proof. Listed as a known issue.
      - Top-level test ``dl_n8_slot_shared`` (a known failure).
+   * - V9
+     - medium
+     - A downlink inverse row with an infinite or NaN part (biased exponent 255) had three norm
+       exponents. The numerics chapter gave ``e0_j = 126 - 255 = -129``, the conversion unit
+       clamped its row shift to -128 as the conversion chapter states, and the model stored
+       -129 in an 8-bit field, which wraps to +127. The column scale
+       ``fmul(rsqrt(en_j), pow2(30 + e0_j))`` then used ``2^-99``, ``2^-98`` and infinity (a
+       floored layer in the model only).
+     - The two chapters disagreed, so the specification was fixed first. The numerics chapter
+       (Norm coefficients, Column scale) defines the 8-bit field ``e0c_j = max(e0_j, -128)``
+       that the column scale uses, while ``Bq0`` keeps ``e0_j``, which is what the RTL does.
+       The model clamps before it stores the field. Its other 8-bit exponent fields (uplink
+       output and filter shifts, downlink filter shifts, word exponents) cannot wrap, because
+       the rules keep them within -46 to 80.
+     - Conversion bench ``tb_cvt`` (L = 1, 4 and 16) and output bench ``tb_post`` (L = 4 and 16)
+       with groups whose inverse holds +inf in ``B[0][0].re``, a NaN in ``B[1][0].re`` and -inf
+       in ``B[2][0].im`` on a weak channel, checked against the model run from that inverse
+       (``sq_model_dl_chain``). At least one group must keep a nonzero ``c_0``, which the
+       wrapped field floors.

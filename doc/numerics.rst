@@ -217,6 +217,10 @@ parts of the row (after flushing). ``e0_j = 0`` if ``emax0_j = 0``, otherwise ``
 emax0_j``, and ``Bq0[j][l] = f2fix(B[j][l], e0_j + 15)`` for each part. These are the uplink
 coefficients with ``d_j = 1``.
 
+The column scale receives the norm exponent as an 8-bit signed field, ``e0c_j = max(e0_j, -128)``.
+Only a row with an infinite or NaN part reaches the clamp (``emax0_j = 255`` gives ``e0_j = -129``
+and ``e0c_j = -128``), and its coefficients still take ``e0_j``.
+
 Norm pass
 ~~~~~~~~~
 
@@ -243,7 +247,7 @@ For every layer ``j < L``:
 * Otherwise, if ``en_j <= fmul(dmax, 2^42)`` (binary32 compare, ``dmax`` of the loading rules),
   ``c_j = 0`` and the layer is floored (record flag LAYER_FLOOR and bit ``j`` of the floor mask).
   This includes ``en_j = 0``.
-* Otherwise ``c_j = fmul(rsqrt(en_j), pow2(30 + e0_j))``, where ``pow2(k)`` is the binary32 value
+* Otherwise ``c_j = fmul(rsqrt(en_j), pow2(30 + e0c_j))``, where ``pow2(k)`` is the binary32 value
   ``2^k`` for ``-126 <= k <= 127``, +0 below and +inf above. If ``c_j`` is zero or infinite, the
   layer is floored as above and ``c_j = 0``.
 

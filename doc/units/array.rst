@@ -732,7 +732,7 @@ Drain
        last plane
      - The word exponent ``x`` from the bit count of the largest of the ``2A`` parts, each part
        rounded by ``x`` with saturation, then the exact sum of the squares in ``energy``.
-       ``coef_exp`` is the row shift of the coefficient store, which carries ``e0_j`` in this
+       ``coef_exp`` is the row shift of the coefficient store, which carries ``e0c_j`` in this
        pass. Nothing is written to the filter store.
    * - Write pass
      - ``o_flt_wr_*``, word ``p * L + j`` of slot ``group[0]``
@@ -762,7 +762,7 @@ For ``L <= 8`` banks 0 and 1 form the two uplink slots. For ``L > 8`` the four b
 slot, coefficient ``(j, l)`` in bank ``2 * (j / 8) + l / 8``, and the column read returns rows 0
 to 7 for quadrants 0 and 1 and rows 8 to 15 for quadrants 2 and 3. ``o_coef_ready`` then stays low
 from the last coefficient of a load until the filter command that uses it starts the drain of the
-last fold of its last plane. Each group loads the store twice, ``e0_j`` as the row shift of the norm load and
+last fold of its last plane. Each group loads the store twice, ``e0c_j`` as the row shift of the norm load and
 ``sh_j`` of the write load.
 
 D = 4

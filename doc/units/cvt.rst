@@ -295,7 +295,7 @@ the write load. ``i_term`` and ``i_job_start`` reset that order to a norm load.
    * - Norm
      - None, taken as 1 (no wait on ``i_fac``)
      - ``Bq0 = f2fix(B, e0_j + 15)``
-     - ``e0_j`` clamped to [-128, 127]
+     - ``e0c_j = max(e0_j, -128)``
    * - Write
      - ``c_j`` from ``sq_post`` (``scale``), ``filter_exp`` 0
      - ``Bq1 = f2fix(cscale(B, c_j), e1_j + 15)``
@@ -355,7 +355,7 @@ Verification
 The unit testbench builds each downlink group from a random channel with the helper
 ``dv/cvt/tb_dl_group.c``. The helper forms the Gram, the loading, the inversion with the retry,
 ``Bq0``, the drain words, ``en_j``, ``Bq1`` and ``Wq`` from the numerics chapter and the model's
-operators, and it fails the group unless ``e0_j``, the word exponents, ``en_j``, ``c_j``, ``sh_j``,
+operators, and it fails the group unless ``e0c_j``, the word exponents, ``en_j``, ``c_j``, ``sh_j``,
 the flags, ``lambda`` and ``Wq`` equal those of ``sq_model_dl_filter``. The testbench then drives
 the group's Gram rows (twice after a retry), both read-outs and ``c_j``, and checks every header,
 element, ``dmax``, coefficient, row shift, done pulse and filter shift. The downlink runs use the
@@ -375,6 +375,11 @@ uplink runs.
        (retry), nearly identical users, and a last layer 72 dB down (floored by ``2^42 * dmax``)
    * - Singular after the retry
      - Two identical users with RETRY_LOAD = 0
+   * - Infinite and NaN parts
+     - L = 1, 4 and 16, every second group with a weak channel and an inverse with +inf in
+       ``B[0][0].re`` and, where L allows, a NaN in ``B[1][0].re`` and -inf in ``B[2][0].im``,
+       so that the norm row shift is clamped to -128. At least one such group must keep a
+       nonzero ``c_0``.
    * - Termination
      - Between the norm and the write load of a group at L = 8 and 16, followed by a run without
        reset that must start with a norm load

@@ -468,7 +468,7 @@ the table:
      - the product
      - None
 
-The beats carry ``e0_j`` in ``coef_exp`` (equal for every plane of a layer). The engine counts
+The beats carry ``e0c_j`` in ``coef_exp`` (equal for every plane of a layer). The engine counts
 operator requests in flight and drops their responses after a termination.
 
 Output path
@@ -546,7 +546,7 @@ Assertions
 Verification
 ~~~~~~~~~~~~
 
-The unit testbench runs thirteen downlink jobs after the uplink jobs, with groups built by the same
+The unit testbench runs fifteen downlink jobs after the uplink jobs, with groups built by the same
 helper as the conversion testbench, which checks every group against ``sq_model_dl_filter``. For
 each group it sends ``dmax``, the read-out, the norm beats (planes back to back or up to two
 cycles apart), the filter shifts after the group's ``c_j`` and the precoding drain in windows that
@@ -575,6 +575,10 @@ them only in their drains and expected outputs.
      - Two jobs move one column of every group onto ``fmul(dmax, 2^42)``, one unit in the last
        place above it, or to three quarters of it. The helper works out ``c_j``, the flags, the
        mask and ``sh_j`` again by the numerics rules, and each case must occur.
+   * - Infinite and NaN parts
+     - Two jobs (L = 4 and 16) in which every second group has a weak channel and an inverse
+       with +inf in ``B[0][0].re``, a NaN in ``B[1][0].re`` and -inf in ``B[2][0].im``, so that
+       ``coef_exp`` carries -128. At least one such group must keep a nonzero ``c_0``.
    * - Termination
      - Two jobs terminated at a random point, with one record per group in order and the
        termination records only after the flush

@@ -787,9 +787,11 @@ module tb_cvt;
   int dl_singular;
   int dl_floored;
   int dl_zero;
+  int dl_inf_scaled;
 
   task automatic run_dl(input int n, input int antennas, input mode_e mode, input int unsigned rho,
-                        input int count, input int stall, input int burst, input bit fresh = 1);
+                        input int count, input int stall, input int burst, input bit fresh = 1,
+                        input int special = 0);
     int mats;
     int kind;
     if (fresh) begin
@@ -804,9 +806,12 @@ module tb_cvt;
     mats = 0;
     for (int g = 0; g < count; g++) begin
       kind = g % 7 == 3 ? 1 : g % 7 == 5 ? 4 : g % 7 == 6 ? 2 : g % 11 == 9 ? 5 : 0;
+      if (special != 0 && g % 2 == 1) kind = special;
       check(tbd_make(
             g, kind, int'(mode), antennas, n, rho, cfg.pivot_thresh, cfg.retry_load, cfg.ref_floor
             ) == 0, $sformatf("group %0d worked out against the model", g));
+      // the infinite part must leave a nonzero scale, so that e0 = -128 is seen in c_0
+      if (kind == 6 && tbd_singular(g) == 0) dl_inf_scaled += tbd_scale(g, 0) != 0;
       mats += tbd_attempts(g);
       dl_retried += tbd_retried(g);
       dl_singular += tbd_singular(g) != 0 && tbd_ref_floor(g) == 0;
@@ -976,6 +981,12 @@ module tb_cvt;
     cfg.retry_load = RETRY_LOAD_RESET;
     run_dl_term(8);
     run_dl_term(16);
+    // read-outs with infinite and NaN parts
+    dl_inf_scaled = 0;
+    run_dl(1, 8, MODE_ZF, 32'h0, 6, 10, 1, 1, 6);
+    run_dl(4, 16, MODE_ZF, 32'h0, 8, 10, 1, 1, 6);
+    run_dl(16, 64, MODE_RZF, 32'h3800_0000, 6, 0, 0, 1, 6);
+    check(dl_inf_scaled > 0, "an infinite part with a nonzero column scale");
     run_config(8, MODE_MMSE, 32'h3a83_126f, 8, 10, 1);
     $display(
         "downlink groups: %0d retried, %0d singular after the retry, %0d all-zero, %0d with a floored column",

@@ -94,7 +94,8 @@ static int mismatch(int g, const char *what, long got, long want)
 }
 
 /* kind: 0 random, 1 all-zero, 2 two identical columns, 3 weak channel, 4 last layer 72 dB down,
-   5 two nearly identical columns. mode is 1 for ZF, 2 for RZF. Returns 0, or -1 when the chain
+   5 two nearly identical columns, 6 weak channel whose inverse gets +inf in B[0][0].re, a NaN in
+   B[1][0].re and -inf in B[2][0].im (the model then runs from that inverse). mode is 1 for ZF, 2 for RZF. Returns 0, or -1 when the chain
    worked out here differs from the reference model. */
 int tbd_make(int g, int kind, int mode, int antennas, int layers, uint32_t rho, uint32_t pivot_thresh,
              uint32_t retry_load, uint32_t ref_floor)
@@ -113,7 +114,7 @@ int tbd_make(int g, int kind, int mode, int antennas, int layers, uint32_t rho, 
   plane_ant = antennas < 16 ? antennas : 16;
   t->planes = antennas / plane_ant;
   t->mode = mode;
-  attenuation = kind == 3 ? 10 : (int)(rnd() % 4);
+  attenuation = kind == 3 || kind == 6 ? 10 : (int)(rnd() % 4);
   for (a = 0; a < antennas; a++)
     for (l = 0; l < n; l++) {
       int16_t re = kind == 1 ? 0 : sample(attenuation), im = kind == 1 ? 0 : sample(attenuation);
@@ -185,14 +186,30 @@ int tbd_make(int g, int kind, int mode, int antennas, int layers, uint32_t rho, 
       t->b[i][j][0] = t->singular ? 0 : inverse[2 * (i * n + j)];
       t->b[i][j][1] = t->singular ? 0 : inverse[2 * (i * n + j) + 1];
     }
+  if (kind == 6 && !t->singular) {
+    t->b[0][0][0] = 0x7f800000u;
+    if (n > 1)
+      t->b[1][0][0] = 0x7fc00000u;
+    if (n > 2)
+      t->b[2][0][1] = 0xff800000u;
+    for (i = 0; i < n; i++)
+      for (j = 0; j < n; j++) {
+        inverse[2 * (i * n + j)] = t->b[i][j][0];
+        inverse[2 * (i * n + j) + 1] = t->b[i][j][1];
+      }
+    if (sq_model_dl_chain(antennas, n, t->h, inverse, 0, t->dmax, t->w, &t->grp) != 0)
+      return mismatch(g, "model arguments", 0, 0);
+  }
 
   /* norm coefficients, drain words and column energy */
   floor_value = sq_fmul(t->dmax, pow2f(42));
   for (j = 0; j < n; j++) {
     uint32_t en = 0, c = 0;
-    t->e0[j] = row_exp(t->b[j], n);
+    int e0 = row_exp(t->b[j], n);
+    /* the coefficients take the exponent as it is, the 8-bit field stops at -128 */
+    t->e0[j] = e0 < -128 ? -128 : e0;
     for (l = 0; l < n; l++)
-      t->bq0[j][l] = pack16(sq_f2fix(t->b[j][l][0], t->e0[j] + 15), sq_f2fix(t->b[j][l][1], t->e0[j] + 15));
+      t->bq0[j][l] = pack16(sq_f2fix(t->b[j][l][0], e0 + 15), sq_f2fix(t->b[j][l][1], e0 + 15));
     for (p = 0; p < t->planes; p++) {
       int64_t v[16][2];
       int m = 0, x;

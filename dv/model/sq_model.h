@@ -124,6 +124,11 @@ typedef struct {
 int sq_model_dl_filter(const sq_model_regs_t *regs, int mode, int antennas, int layers, uint32_t rho,
                        const uint32_t *h, uint32_t *w, sq_model_dl_group_t *group);
 
+/* the chain of sq_model_dl_filter from a given inverse (2 * L * L words, row-major, taken as zero
+   when singular) and the dmax of its loading. Only the layer floor flag of group->flags changes. */
+int sq_model_dl_chain(int antennas, int layers, const uint32_t *h, const uint32_t *inverse, int singular,
+                      uint32_t dmax, uint32_t *w, sq_model_dl_group_t *group);
+
 /* precoding of one element: s has L words, z gets N words (Q1.15) */
 void sq_model_dl_precode(int antennas, int layers, const uint32_t *w, const uint32_t *s, uint32_t *z);
 

@@ -78,26 +78,19 @@ static void filter_pass(int antennas, int layers, const uint32_t *h, int16_t coe
     }
 }
 
-static int dl_filter(const sq_model_regs_t *regs, int mode, int antennas, int layers, uint32_t rho,
-                     int retry_allowed, const uint32_t *h, uint32_t *w, sq_model_dl_group_t *group)
+/* norm pass, column scale and write pass of one inverse (2 * L * L words, row-major) */
+static void dl_chain(int antennas, int layers, const uint32_t *h, const uint32_t *result, int singular,
+                     uint32_t dmax, uint32_t *w, sq_model_dl_group_t *group)
 {
   sq_cf_t inverse[MAX_LAYERS][MAX_LAYERS], scaled[MAX_LAYERS];
-  uint32_t result[2 * MAX_LAYERS * MAX_LAYERS];
   int16_t coef_re[MAX_LAYERS][MAX_LAYERS], coef_im[MAX_LAYERS][MAX_LAYERS];
   int64_t acc_re[MAX_ANT][MAX_LAYERS], acc_im[MAX_ANT][MAX_LAYERS];
-  uint32_t lambda = 0, dmax;
-  int n = layers, plane_ant, planes, i, j, l, a, p, singular;
+  int n = layers, plane_ant, planes, i, j, l, a, p;
 
-  if (antennas != 8 && antennas != 16 && antennas != 32 && antennas != 64)
-    return -1;
-  if (layers < 1 || layers > MAX_LAYERS || layers > antennas || (mode != 1 && mode != 2))
-    return -1;
-  memset(group, 0, sizeof *group);
   plane_ant = antennas < PLANE_ANT ? antennas : PLANE_ANT;
   planes = antennas / plane_ant;
-  singular = sq_model_group_inverse(regs, h, antennas, n, mode == 2 ? sq_flush(rho) : 0,
-                                    retry_allowed, &dmax, &lambda, &group->flags, result);
-  group->lambda = lambda;
+  group->flags &= ~SQ_FLAG_LAYER_FLOOR;
+  group->floor_mask = 0;
 
   for (i = 0; i < n; i++)
     for (j = 0; j < n; j++) {
@@ -107,10 +100,13 @@ static int dl_filter(const sq_model_regs_t *regs, int mode, int antennas, int la
 
   /* norm coefficients */
   for (j = 0; j < n; j++) {
-    group->norm_exp[j] = (int8_t)row_exponent(inverse[j], n);
+    int e0 = row_exponent(inverse[j], n);
+
+    /* a row with an infinite or NaN part gives -129, and the 8-bit field holds -128 */
+    group->norm_exp[j] = (int8_t)(e0 < -128 ? -128 : e0);
     for (l = 0; l < n; l++) {
-      coef_re[j][l] = sq_f2fix(inverse[j][l].re, group->norm_exp[j] + 15);
-      coef_im[j][l] = sq_f2fix(inverse[j][l].im, group->norm_exp[j] + 15);
+      coef_re[j][l] = sq_f2fix(inverse[j][l].re, e0 + 15);
+      coef_im[j][l] = sq_f2fix(inverse[j][l].im, e0 + 15);
     }
   }
 
@@ -177,6 +173,35 @@ static int dl_filter(const sq_model_regs_t *regs, int mode, int antennas, int la
     for (j = 0; j < n; j++)
       w[a * n + j] = pack16(sq_round_sat16(acc_re[a][j], group->filter_shift[j]),
                             sq_round_sat16(acc_im[a][j], group->filter_shift[j]));
+}
+
+static int dl_filter(const sq_model_regs_t *regs, int mode, int antennas, int layers, uint32_t rho,
+                     int retry_allowed, const uint32_t *h, uint32_t *w, sq_model_dl_group_t *group)
+{
+  uint32_t result[2 * MAX_LAYERS * MAX_LAYERS];
+  uint32_t lambda = 0, dmax;
+  int singular;
+
+  if (antennas != 8 && antennas != 16 && antennas != 32 && antennas != 64)
+    return -1;
+  if (layers < 1 || layers > MAX_LAYERS || layers > antennas || (mode != 1 && mode != 2))
+    return -1;
+  memset(group, 0, sizeof *group);
+  singular = sq_model_group_inverse(regs, h, antennas, layers, mode == 2 ? sq_flush(rho) : 0,
+                                    retry_allowed, &dmax, &lambda, &group->flags, result);
+  group->lambda = lambda;
+  dl_chain(antennas, layers, h, result, singular, dmax, w, group);
+  return 0;
+}
+
+int sq_model_dl_chain(int antennas, int layers, const uint32_t *h, const uint32_t *inverse, int singular,
+                      uint32_t dmax, uint32_t *w, sq_model_dl_group_t *group)
+{
+  if (antennas != 8 && antennas != 16 && antennas != 32 && antennas != 64)
+    return -1;
+  if (layers < 1 || layers > MAX_LAYERS || layers > antennas)
+    return -1;
+  dl_chain(antennas, layers, h, inverse, singular, dmax, w, group);
   return 0;
 }
 

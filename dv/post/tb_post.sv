@@ -1033,6 +1033,7 @@ module tb_post;
   int dl_kind[64];
   int dl_floored;
   int dl_singular;
+  int dl_inf_scaled;
   int unsigned z_expected[longint];
   int edge_cases[3];
 
@@ -1210,7 +1211,7 @@ module tb_post;
   task automatic run_dl_job(input int layers, input mode_e mode, input int unsigned rho,
                             input int first, input int last, input int gsize, input int syms,
                             input int ants, input int stall_pct, input bit abort,
-                            input bit floor_edges = 0);
+                            input bit floor_edges = 0, input int special = 0);
     plane_ant = ants < 16 ? ants : 16;
     planes = ants / plane_ant;
     set_shape(layers, mode, rho, first, last, gsize, syms, ants, stall_pct);
@@ -1223,6 +1224,7 @@ module tb_post;
     for (int g = 0; g < groups; g++) begin
       int kind;
       kind = g % 7 == 3 ? 1 : g % 7 == 5 ? 4 : g % 9 == 6 ? 2 : 0;
+      if (special != 0 && g % 2 == 1) kind = special;
       check(tbd_make(
             g, kind, int'(mode), ants, layers, rho, cfg.pivot_thresh, cfg.retry_load, cfg.ref_floor
             ) == 0, $sformatf("group %0d worked out against the model", g));
@@ -1234,6 +1236,7 @@ module tb_post;
       end
       dl_floored += tbd_floor_mask(g) != 0;
       dl_singular += tbd_singular(g) != 0;
+      if (kind == 6 && tbd_singular(g) == 0) dl_inf_scaled += tbd_scale(g, 0) != 0;
     end
     reset_dut();
     z_expected.delete();
@@ -1332,6 +1335,11 @@ module tb_post;
     $display("floor edges: %0d on the floor, %0d just above, %0d at three quarters", edge_cases[0],
              edge_cases[1], edge_cases[2]);
     check(edge_cases[0] > 0 && edge_cases[1] > 0 && edge_cases[2] > 0, "floor edges reached");
+    // read-outs with infinite and NaN parts, whose norm exponent reaches the -128 clamp
+    dl_inf_scaled = 0;
+    run_dl_job(4, MODE_ZF, 32'h0, 0, 9, 1, 2, 16, 10, 0, 0, 6);
+    run_dl_job(16, MODE_RZF, 32'h3800_0000, 0, 7, 1, 1, 64, 10, 0, 0, 6);
+    check(dl_inf_scaled > 0, "an infinite part with a nonzero column scale");
     $display("downlink groups: %0d singular, %0d with a floored column", dl_singular, dl_floored);
     check(dl_singular > 0 && dl_floored > 0, "downlink corner cases reached");
     $display("%0d passed, %0d failed", passed, failed);
