@@ -460,3 +460,69 @@ column names the test or run that covers each finding.
        in ``B[2][0].im`` on a weak channel, checked against the model run from that inverse
        (``sq_model_dl_chain``). At least one group must keep a nonzero ``c_0``, which the
        wrapped field floors.
+   * - V10
+     - medium
+     - ``o_mat_ready`` of ``sq_gj`` ignored the retry bit of the header. A retry header for a
+       free slot was loaded, the first-outcome pointer never took it and its tag never retired,
+       so the engine hung, against the Gauss-Jordan chapter (Loading).
+     - A first-attempt header is taken only by a free slot and a retry header only by a slot
+       whose retry was accepted. ``header_only_for_open_slot`` checks the same rule.
+     - Gauss-Jordan unit test ``mismatched_header`` (a retry header for a free slot from the
+       first cycle after reset, held off for 24 cycles, then a job).
+   * - V11
+     - low
+     - ``sq_gj`` and ``sq_top`` accepted any lane count, although the lane operations and the
+       bank layout exist for 2 and 4 lanes only.
+     - Elaboration checks on ``LANES`` in ``sq_gj`` and on ``GJ_LANES`` in ``sq_top``, as
+       ``sq_gj_rr`` checks its size.
+     - ``make lint`` on both builds. An elaboration with 3 or 8 lanes stops with the message.
+   * - V12
+     - low
+     - The tag-order helper registers of ``sq_gj``, read only by assertions and the formal
+       proof, were built by synthesis.
+     - They are built when ``SYNTHESIS`` is undefined or ``FORMAL`` is defined, because the
+       proof reads the RTL with both defined.
+     - ``make formal`` (tag order proved). A read with ``SYNTHESIS`` alone has none of them.
+   * - V13
+     - low
+     - ``issue_index_unused`` in ``sq_gj`` was declared and never used.
+     - Removed.
+     - ``make lint``.
+   * - V14
+     - low
+     - The last Newton-Raphson step of ``sq_fp_rsqrt`` delayed ``x`` over 15 flops and the special
+       flag over three flops more than it needs, for outputs that nothing read.
+     - Only the steps before the last delay ``x``, and the last step holds the flag for its
+       final multiply only. ``halving_exact`` sits at the end of the module.
+     - Operator suite and its exhaustive sweep (``FPU_SWEEP=1``), same results.
+   * - V15
+     - low
+     - ``sq_post_scale`` and ``sq_post`` encoded the latencies of ``sq_cvt_fix2f`` (3) and
+       ``sq_post_round`` (2) as vector widths, and the widths of the request counter of
+       ``sq_post_scale`` and the lane work counter of ``sq_gj_slot`` had no stated bound.
+     - ``CVT_FIX2F_LAT`` and ``POST_ROUND_LAT`` in the package set both, and each of the two
+       units asserts its own latency. The request counter holds at most two requests per layer
+       (32) and the lane work counter at most the lane latency (20), each with an elaboration
+       check of its width and an assertion (``outstanding_bounded``,
+       ``inflight_within_latency``).
+     - Unit suites of the output, conversion and Gauss-Jordan units, top-level tests.
+   * - V16
+     - low
+     - ``sq_gj_pipe`` had no assertions, ``sq_fp_cmsub`` and ``sq_fp_rsqrt`` did not check that
+       a valid result is known, ``sq_fp_cmsub`` did not check for a result without operands,
+       ``operators_aligned`` of ``sq_gj_mag2`` compared the square valids of a later operation
+       with the sum valid, and ``sq_gj_store`` did not check for a lane read of a word written in
+       the same cycle.
+     - Assertions added: ``valid_known``, ``latency_matches`` and ``flush_empties`` in
+       ``sq_gj_pipe``, ``result_known`` in both operators, ``no_spurious_result`` in
+       ``sq_fp_cmsub``, ``squares_aligned`` and ``operators_aligned`` on the cycle of the squares
+       in ``sq_gj_mag2``, ``lane_read_not_written`` in ``sq_gj_store``.
+     - Unit suites of the operators and the Gauss-Jordan engine, top-level tests.
+   * - V17
+     - low
+     - ``sq_post_scale``, ``sq_post_factor`` and ``sq_cvt_load`` had their own binary32 compare
+       beside the one of the Gauss-Jordan package.
+     - One set in the package (``fp_flush``, ``fp_is_nan``, ``fp_le``, ``fp_lt``) implements the
+       compare rule of the numerics chapter for every unit.
+     - Unit suites of the output, conversion and Gauss-Jordan units (bit-exact against the
+       model), top-level tests.

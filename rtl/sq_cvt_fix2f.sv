@@ -124,4 +124,15 @@ module sq_cvt_fix2f
     $error("sq_cvt_fix2f: IN_W and FRAC give results outside the normal range");
   end
 
+`ifndef SYNTHESIS
+  latency_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##CVT_FIX2F_LAT o_valid)
+  else $error("sq_cvt_fix2f result missing at CVT_FIX2F_LAT");
+  no_spurious_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(
+      i_valid, CVT_FIX2F_LAT
+  ))
+  else $error("sq_cvt_fix2f result without operand");
+`endif
+
 endmodule

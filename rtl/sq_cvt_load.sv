@@ -97,42 +97,6 @@ module sq_cvt_load
     STREAM_DRAIN
   } stream_state_e;
 
-  function automatic logic [FP_W-1:0] fp_flush(input logic [FP_W-1:0] x);
-    return x[FP_W-2-:FP_EXP_W] == '0 ? {x[FP_W-1], {(FP_W - 1) {1'b0}}} : x;
-  endfunction
-
-  function automatic logic fp_is_nan(input logic [FP_W-2:0] magnitude);
-    return magnitude[FP_W-2-:FP_EXP_W] == FP_EXP_MAX && magnitude[FP_FRAC_W-1:0] != '0;
-  endfunction
-
-  // a <= b with subnormals as zeros and nan unordered
-  function automatic logic fp_le(input logic [FP_W-1:0] a, input logic [FP_W-1:0] b);
-    logic [FP_W-1:0] fa;
-    logic [FP_W-1:0] fb;
-    logic a_zero;
-    logic b_zero;
-    fa = fp_flush(a);
-    fb = fp_flush(b);
-    a_zero = fa[FP_W-2:0] == '0;
-    b_zero = fb[FP_W-2:0] == '0;
-    if (fp_is_nan(fa[FP_W-2:0]) || fp_is_nan(fb[FP_W-2:0])) begin
-      return 1'b0;
-    end else if (a_zero && b_zero) begin
-      return 1'b1;
-    end else if (fa[FP_W-1] != fb[FP_W-1]) begin
-      return fa[FP_W-1];
-    end else if (fa[FP_W-1]) begin
-      return fa[FP_W-2:0] >= fb[FP_W-2:0];
-    end else begin
-      return fa[FP_W-2:0] <= fb[FP_W-2:0];
-    end
-  endfunction
-
-  // a < b, also false when either is nan
-  function automatic logic fp_lt(input logic [FP_W-1:0] a, input logic [FP_W-1:0] b);
-    return fp_le(a, b) && !fp_le(b, a);
-  endfunction
-
   // Rows of the upper half sit in word r from column r on. Rows of the lower half are stored
   // reversed (column c at position 15 - c) in the banks an upper row leaves free. An even row keeps
   // its raw diagonal and an odd row starts right of it, so every row writes whole bank pairs and

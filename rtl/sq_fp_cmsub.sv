@@ -137,6 +137,12 @@ module sq_fp_cmsub
   latency_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##FP_CMSUB_LAT o_valid)
   else $error("sq_fp_cmsub result missing");
+  no_spurious_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(i_valid, FP_CMSUB_LAT))
+  else $error("sq_fp_cmsub result without operands");
+  result_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_y))
+  else $error("sq_fp_cmsub result unknown");
 `endif
 
 endmodule

@@ -79,9 +79,9 @@ module sq_fp_rsqrt
   localparam int unsigned HALF_LAT = FP_MUL_LAT;
 
   logic [STEPS:0] step_valid;
-  logic [FP_W-1:0] step_x[STEPS+1];
+  logic [FP_W-1:0] step_x[STEPS];
   logic [FP_W-1:0] step_y[STEPS+1];
-  side_t step_side[STEPS+1];
+  side_t step_side[STEPS];
 
   assign step_valid[0] = seed_valid_r;
   assign step_x[0] = seed_x_r;
@@ -89,9 +89,11 @@ module sq_fp_rsqrt
   assign step_side[0] = seed_side_r;
 
   for (genvar step = 0; step < STEPS; step++) begin : g_step
-    logic [FP_W-1:0] x_hold_r[STEP_LAT];
+    // the last step needs neither x nor the special flag after its final multiply
+    localparam int unsigned SIDE_HOLD = step == STEPS - 1 ? Y_HOLD : STEP_LAT;
+
     logic [FP_W-1:0] y_hold_r[Y_HOLD];
-    side_t side_hold_r[STEP_LAT];
+    side_t side_hold_r[SIDE_HOLD];
     logic [FP_W-1:0] half_hold_r[HALF_LAT];
     logic [HALF_LAT-1:0] half_valid_r;
 
@@ -128,14 +130,6 @@ module sq_fp_rsqrt
 
     assign prod_exp = prod_xyy[FP_W-2-:FP_EXP_W];
     assign half = {prod_xyy[FP_W-1], prod_exp - FP_EXP_W'(1), prod_xyy[FP_FRAC_W-1:0]};
-
-`ifndef SYNTHESIS
-    halving_exact :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        prod_xyy_valid && !side_hold_r[2*FP_MUL_LAT-1].special |->
-        prod_exp inside {FP_EXP_W'(FP_BIAS - 1), FP_EXP_W'(FP_BIAS)})
-    else $error("sq_fp_rsqrt x * y * y is far from one");
-`endif
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -183,10 +177,8 @@ module sq_fp_rsqrt
     );
 
     always_ff @(posedge i_clk) begin
-      x_hold_r[0] <= step_x[step];
       side_hold_r[0] <= step_side[step];
-      for (int i = 1; i < STEP_LAT; i++) begin
-        x_hold_r[i] <= x_hold_r[i-1];
+      for (int i = 1; i < SIDE_HOLD; i++) begin
         side_hold_r[i] <= side_hold_r[i-1];
       end
       y_hold_r[0] <= step_y[step];
@@ -199,8 +191,20 @@ module sq_fp_rsqrt
       end
     end
 
-    assign step_x[step+1] = x_hold_r[STEP_LAT-1];
-    assign step_side[step+1] = side_hold_r[STEP_LAT-1];
+    // x and the special flag to the next step
+    if (step < STEPS - 1) begin : g_pass
+      logic [FP_W-1:0] x_hold_r[STEP_LAT];
+
+      always_ff @(posedge i_clk) begin
+        x_hold_r[0] <= step_x[step];
+        for (int i = 1; i < STEP_LAT; i++) begin
+          x_hold_r[i] <= x_hold_r[i-1];
+        end
+      end
+
+      assign step_x[step+1] = x_hold_r[STEP_LAT-1];
+      assign step_side[step+1] = side_hold_r[STEP_LAT-1];
+    end
   end
 
   assign o_valid = step_valid[STEPS];
@@ -221,6 +225,17 @@ module sq_fp_rsqrt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid == valid_shadow_r[FP_RSQRT_LAT-1])
   else $error("sq_fp_rsqrt result count differs from operand count");
+  result_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_y))
+  else $error("sq_fp_rsqrt result unknown");
+
+  for (genvar step = 0; step < STEPS; step++) begin : g_step_check
+    halving_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_step[step].prod_xyy_valid && !g_step[step].side_hold_r[2*FP_MUL_LAT-1].special |->
+        g_step[step].prod_exp inside {FP_EXP_W'(FP_BIAS - 1), FP_EXP_W'(FP_BIAS)})
+    else $error("sq_fp_rsqrt x * y * y is far from one");
+  end
 `endif
 
 endmodule

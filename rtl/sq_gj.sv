@@ -45,6 +45,10 @@ module sq_gj
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned WORD_W = $clog2(GJ_MAX_N * GJ_MAX_N / LANES);
 
+  if (LANES != 2 && LANES != 4) begin : g_lanes_check
+    $error("sq_gj needs 2 or 4 lanes");
+  end
+
   typedef struct packed {
     logic [MAT_SLOT_W-1:0] slot;
     logic [MAT_IDX_W-1:0] row;
@@ -111,7 +115,6 @@ module sq_gj
   cand_tag_t load_mag_tag;
 
   // lanes
-  logic [GRP_W-1:0] issue_index_unused;
   logic [MAT_SLOT_W-1:0] issue_slot;
   logic issue_any;
   lane_op_t issue_op;
@@ -241,7 +244,7 @@ module sq_gj
 
     assign slot_thresh[slot] = slot_hdr[slot].thresh;
     assign slot_free[slot] = (slot_state[slot] == SLOT_FREE);
-    assign slot_open[slot] = slot_free[slot] || (slot_state[slot] == SLOT_RELOAD);
+    assign slot_open[slot] = i_mat.retry ? slot_state[slot] == SLOT_RELOAD : slot_free[slot];
     assign hdr_valid[slot] = mat_accept && (i_mat.mat_slot == MAT_SLOT_W'(slot));
     assign elem_valid[slot] = elem_accept && (i_elem.mat_slot == MAT_SLOT_W'(slot));
     assign retire[slot] = (retire_valid && (retire_slot == MAT_SLOT_W'(slot))) || pivrow_we[slot];
@@ -657,7 +660,15 @@ module sq_gj
 
   assign o_idle = engine_empty;
 
-  // tag order helpers, kept for the formal proof
+  // tag order helpers for the assertions and the formal proof, which reads with SYNTHESIS
+`ifdef FORMAL
+  `define SQ_GJ_ORDER_HELPERS
+`endif
+`ifndef SYNTHESIS
+  `define SQ_GJ_ORDER_HELPERS
+`endif
+
+`ifdef SQ_GJ_ORDER_HELPERS
   logic outcome_valid_r;
   logic [GTAG_W-1:0] outcome_tag_r;
   logic [RETRY_MAX_W-1:0] retries_taken_r;
@@ -720,6 +731,8 @@ module sq_gj
       retries_taken_r <= retries_taken_r + 1'b1;
     end
   end
+  `undef SQ_GJ_ORDER_HELPERS
+`endif
 
 `ifdef FORMAL
   // tag window helpers
@@ -870,7 +883,7 @@ module sq_gj
   header_only_for_open_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
     i_mat_valid |-> slot_open[i_mat.mat_slot])
-  else $error("sq_gj header for a slot that was not freed");
+  else $error("sq_gj header does not match the state of its slot");
   element_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
     elem_accept |-> (MAT_DIM_W'(i_elem.row) < slot_hdr[i_elem.mat_slot].dim) &&

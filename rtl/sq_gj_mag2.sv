@@ -88,8 +88,13 @@ module sq_gj_mag2
   );
 
 `ifndef SYNTHESIS
+  squares_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) im_sq_valid == re_sq_valid)
+  else $error("sq_gj_mag2 squares out of step");
   operators_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> sum_valid && (im_sq_valid == re_sq_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> sum_valid && $past(
+      re_sq_valid && im_sq_valid, FP_ADD_LAT
+  ))
   else $error("sq_gj_mag2 operator latency differs from FP_MUL_LAT + FP_ADD_LAT");
 `endif
 

@@ -36,4 +36,28 @@ module sq_gj_pipe #(
     $error("sq_gj_pipe needs a depth of at least 2");
   end
 
+`ifndef SYNTHESIS
+  valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(valid_r))
+  else $error("sq_gj_pipe valid unknown");
+
+  // valid in, DEPTH cycles to valid out, unless flushed
+  logic [DEPTH-1:0] valid_shadow_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      valid_shadow_r <= '0;
+    end else begin
+      valid_shadow_r <= {valid_shadow_r[DEPTH-2:0], i_valid};
+    end
+  end
+
+  latency_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == valid_shadow_r[DEPTH-1])
+  else $error("sq_gj_pipe output count differs from input count");
+  flush_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> valid_r == '0)
+  else $error("sq_gj_pipe valid survived a flush");
+`endif
+
 endmodule

@@ -63,6 +63,9 @@ module sq_gj_slot
   localparam int unsigned GRP_MAX = GJ_MAX_N / LANES;
   localparam int unsigned GRP_W = $clog2(GRP_MAX);
   localparam int unsigned LANE_W = $clog2(LANES);
+  // one grant per cycle, retired 20 cycles later (three lane stages, the operator, write-back
+  // and the candidate magnitude), so at most 20 operations are in flight
+  localparam int unsigned INFLIGHT_MAX = 4 + FP_CMSUB_LAT + GJ_MAG2_LAT;
   localparam int unsigned INFLIGHT_W = 6;
   localparam int unsigned DRAIN_W = $clog2(LOAD_DRAIN + 1);
 
@@ -326,6 +329,10 @@ module sq_gj_slot
   assign o_invperm = invperm_r;
   assign o_pivrow = pivrow_r;
 
+  if (INFLIGHT_MAX >= 2 ** INFLIGHT_W) begin : g_inflight_check
+    $error("sq_gj_slot: INFLIGHT_W too narrow for the lane latency");
+  end
+
 `ifndef SYNTHESIS
   header_only_when_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
@@ -362,6 +369,10 @@ module sq_gj_slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
     !(i_retire && (inflight_r == '0)) && !(inflight_r == '1))
   else $error("sq_gj_slot lane work count out of range");
+  inflight_within_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+    inflight_r <= INFLIGHT_W'(INFLIGHT_MAX))
+  else $error("sq_gj_slot more lane work in flight than the lane latency allows");
   lanes_idle_outside_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
     (inflight_r != '0) |-> (state_r == SLOT_NORM) || (state_r == SLOT_ELIM))

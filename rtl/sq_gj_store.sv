@@ -106,6 +106,22 @@ module sq_gj_store
   no_write_conflict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (lane_whit & load_whit) == '0)
   else $error("sq_gj_store lane write-back and load meet on one bank");
+
+  // a 1r1w macro returns old or undefined data for a word written in the read cycle
+  logic [GJ_SLOTS-1:0][LANES-1:0] lane_read_written;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < GJ_SLOTS; slot++) begin
+      for (int unsigned bank = 0; bank < LANES; bank++) begin
+        lane_read_written[slot][bank] = lane_rhit[slot][bank] && we[slot][bank] &&
+            (waddr[slot][bank] == i_lane_raddr);
+      end
+    end
+  end
+
+  lane_read_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_read_written == '0)
+  else $error("sq_gj_store lane read of a word written in the same cycle");
 `endif
 
 endmodule

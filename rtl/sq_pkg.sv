@@ -90,6 +90,10 @@ package sq_pkg;
   localparam int unsigned FPU_MAG2_LAT = FP_MAG2_LAT + 2;
   localparam int unsigned FPU_MAX_LAT = FPU_RSQRT_LAT;
 
+  // fixed point to binary32, and the output rounding of sq_post
+  localparam int unsigned CVT_FIX2F_LAT = 3;
+  localparam int unsigned POST_ROUND_LAT = 2;
+
   // array values
   localparam int unsigned SAMPLE_W = 16;
   localparam int unsigned ACC_W = 48;
@@ -568,5 +572,30 @@ package sq_pkg;
     logic [FPU_TAG_W-1:0] tag;
     logic [FP_W-1:0] y;
   } fpu_rsp_t;
+
+  // binary32 compare of the numerics chapter, with subnormals read as zeros of their sign and
+  // nan unordered
+  function automatic logic [FP_W-1:0] fp_flush(input logic [FP_W-1:0] x);
+    return x[FP_W-2-:FP_EXP_W] == '0 ? {x[FP_W-1], {(FP_W - 1) {1'b0}}} : x;
+  endfunction
+
+  // the sign bit takes no part in the test
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic fp_is_nan(input logic [FP_W-1:0] x);
+    return x[FP_W-2-:FP_EXP_W] == FP_EXP_MAX && x[FP_FRAC_W-1:0] != '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic fp_le(input logic [FP_W-1:0] a, input logic [FP_W-1:0] b);
+    logic [FP_W-1:0] a_key;
+    logic [FP_W-1:0] b_key;
+    a_key = a[FP_W-2-:FP_EXP_W] == '0 ? 32'h8000_0000 : (a[FP_W-1] ? ~a : {1'b1, a[FP_W-2:0]});
+    b_key = b[FP_W-2-:FP_EXP_W] == '0 ? 32'h8000_0000 : (b[FP_W-1] ? ~b : {1'b1, b[FP_W-2:0]});
+    return !fp_is_nan(a) && !fp_is_nan(b) && a_key <= b_key;
+  endfunction
+
+  function automatic logic fp_lt(input logic [FP_W-1:0] a, input logic [FP_W-1:0] b);
+    return fp_le(a, b) && !fp_le(b, a);
+  endfunction
 
 endpackage

@@ -396,7 +396,7 @@ module sq_post
   logic round_valid;
   logic [GROUP_W-1:0] round_group;
   logic [PLANE_W-1:0] round_plane;
-  logic [PLANE_W-1:0] plane_delay_r[2];
+  logic [PLANE_W-1:0] plane_delay_r[POST_ROUND_LAT];
   logic [ELEM_W-1:0] round_elem;
   logic [ELEMS-1:0] round_elem_valid;
   logic round_pass_last;
@@ -427,10 +427,12 @@ module sq_post
 
   always_ff @(posedge i_clk) begin
     plane_delay_r[0] <= det_plane_r;
-    plane_delay_r[1] <= plane_delay_r[0];
+    for (int stage = 1; stage < POST_ROUND_LAT; stage++) begin
+      plane_delay_r[stage] <= plane_delay_r[stage-1];
+    end
   end
 
-  assign round_plane = plane_delay_r[1];
+  assign round_plane = plane_delay_r[POST_ROUND_LAT-1];
 
   // packing into beats and bursts
   logic pack_term;

@@ -129,40 +129,6 @@ module sq_post_factor
     logic row_last;
   } sum_meta_t;
 
-  function automatic logic [FP_W-1:0] fp_flush(input logic [FP_W-1:0] x);
-    return x[FP_W-2-:FP_EXP_W] == '0 ? {x[FP_W-1], {(FP_W - 1) {1'b0}}} : x;
-  endfunction
-
-  function automatic logic fp_is_nan(input logic [FP_W-2:0] magnitude);
-    return magnitude[FP_W-2-:FP_EXP_W] == FP_EXP_MAX && magnitude[FP_FRAC_W-1:0] != '0;
-  endfunction
-
-  // a <= b, or a < b when strict, with subnormals as zeros and nan unordered
-  function automatic logic fp_cmp(input logic [FP_W-1:0] a, input logic [FP_W-1:0] b,
-                                  input logic strict);
-    logic [FP_W-1:0] fa;
-    logic [FP_W-1:0] fb;
-    logic equal;
-    logic less;
-    fa = fp_flush(a);
-    fb = fp_flush(b);
-    equal = fa == fb || fa[FP_W-2:0] == '0 && fb[FP_W-2:0] == '0;
-    if (fa[FP_W-1] != fb[FP_W-1]) begin
-      less = fa[FP_W-1];
-    end else if (fa[FP_W-1]) begin
-      less = fa[FP_W-2:0] > fb[FP_W-2:0];
-    end else begin
-      less = fa[FP_W-2:0] < fb[FP_W-2:0];
-    end
-    if (fp_is_nan(fa[FP_W-2:0]) || fp_is_nan(fb[FP_W-2:0])) begin
-      return 1'b0;
-    end else if (equal) begin
-      return !strict;
-    end else begin
-      return less;
-    end
-  endfunction
-
   // row contexts
   logic [CONTEXTS-1:0] ctx_busy_r;
   logic [CONTEXTS-1:0] ctx_sums_r;
@@ -521,19 +487,15 @@ module sq_post_factor
   assign fin_q = ctx_reg_r[fin_ctx][R_Q];
   assign fin_v = ctx_reg_r[fin_ctx][R_V];
   assign fin_singular = ctx_flags_r[fin_ctx][RF_SINGULAR];
-  assign fin_floored = !fin_singular && (fp_is_nan(
-      fin_mu[FP_W-2:0]
-  ) || fp_cmp(
-      fin_mu, i_cfg.mmse_floor, 1'b0
-  ));
+  assign fin_floored = !fin_singular && (fp_is_nan(fin_mu) || fp_le(fin_mu, i_cfg.mmse_floor));
   assign fin_sat = !fin_singular && !fin_floored && (fp_is_nan(
-      fin_den[FP_W-2:0]
-  ) || fp_cmp(
-      fin_den, FP_ZERO, 1'b0
+      fin_den
+  ) || fp_le(
+      fin_den, FP_ZERO
   ) || fp_is_nan(
-      fin_q[FP_W-2:0]
-  ) || fp_cmp(
-      SINR_MAX, fin_q, 1'b1
+      fin_q
+  ) || fp_lt(
+      SINR_MAX, fin_q
   ));
   assign v_exp = fin_v[FP_W-2-:FP_EXP_W];
   assign v_unbiased = $signed({1'b0, v_exp}) - $signed((FP_EXP_W + 1)'(FP_BIAS));

@@ -126,4 +126,16 @@ module sq_post_round
   assign o_elem_valid = s2_meta_r.elem_valid;
   assign o_pass_last = s2_meta_r.pass_last;
 
+`ifndef SYNTHESIS
+  latency_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_valid |-> ##POST_ROUND_LAT o_valid)
+  else $error("sq_post_round result missing at POST_ROUND_LAT");
+  no_spurious_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(
+      i_valid, POST_ROUND_LAT
+  ))
+  else $error("sq_post_round result without input");
+`endif
+
 endmodule

@@ -36,6 +36,9 @@ module sq_post_scale
   localparam int unsigned LAYERS = MAX_DL_LAYERS;
   localparam int unsigned TERM_DEPTH = MAX_PLANES * LAYERS;
   localparam int unsigned TERM_COUNT_W = $clog2(TERM_DEPTH + 2);
+  // one operation per layer in flight, and as many again from a terminated group while they
+  // are counted out
+  localparam int unsigned OUTSTANDING_MAX = 2 * LAYERS;
   localparam int unsigned OUTSTANDING_W = 6;
   localparam int unsigned EXP_ARITH_W = 10;
   localparam int signed SCALE_EXP_BASE = 30;
@@ -64,33 +67,6 @@ module sq_post_scale
     SC_OUT
   } scale_state_e;
 
-  function automatic logic [FP_W-1:0] fp_flush(input logic [FP_W-1:0] x);
-    return x[FP_W-2-:FP_EXP_W] == '0 ? {x[FP_W-1], {(FP_W - 1) {1'b0}}} : x;
-  endfunction
-
-  function automatic logic fp_is_nan(input logic [FP_W-2:0] magnitude);
-    return magnitude[FP_W-2-:FP_EXP_W] == FP_EXP_MAX && magnitude[FP_FRAC_W-1:0] != '0;
-  endfunction
-
-  // a <= b with subnormals as zeros and nan unordered
-  function automatic logic fp_le(input logic [FP_W-1:0] a, input logic [FP_W-1:0] b);
-    logic [FP_W-1:0] fa;
-    logic [FP_W-1:0] fb;
-    fa = fp_flush(a);
-    fb = fp_flush(b);
-    if (fp_is_nan(fa[FP_W-2:0]) || fp_is_nan(fb[FP_W-2:0])) begin
-      return 1'b0;
-    end else if (fa[FP_W-2:0] == '0 && fb[FP_W-2:0] == '0) begin
-      return 1'b1;
-    end else if (fa[FP_W-1] != fb[FP_W-1]) begin
-      return fa[FP_W-1];
-    end else if (fa[FP_W-1]) begin
-      return fa[FP_W-2:0] >= fb[FP_W-2:0];
-    end else begin
-      return fa[FP_W-2:0] <= fb[FP_W-2:0];
-    end
-  endfunction
-
   // 2^k as binary32, zero below the normal range and infinity above it
   function automatic logic [FP_W-1:0] fp_pow2(input logic signed [EXP_ARITH_W-1:0] k);
     logic signed [EXP_ARITH_W-1:0] biased;
@@ -111,7 +87,7 @@ module sq_post_scale
     if (x[FP_W-2-:FP_EXP_W] == '0) begin
       return {x[FP_W-1], {(FP_W - 1) {1'b0}}};
     end else if (x[FP_W-2-:FP_EXP_W] == FP_EXP_MAX) begin
-      return fp_is_nan(x[FP_W-2:0]) ? FP_QNAN : x;
+      return fp_is_nan(x) ? FP_QNAN : x;
     end else if (biased > 254) begin
       return {x[FP_W-1], FP_EXP_MAX, FP_FRAC_W'(0)};
     end else begin
@@ -157,7 +133,7 @@ module sq_post_scale
   logic [GROUP_W-1:0] group_r;
   logic [LAYERS-1:0][SHIFT_W-1:0] coef_exp_r;
   logic last_seen_r;
-  logic [2:0] conv_busy_r;
+  logic [CVT_FIX2F_LAT-1:0] conv_busy_r;
   logic [FP_W-1:0] value_r[LAYERS];
   logic [LAYERS-1:0] add_busy_r;
   logic [LAYERS-1:0] mul_pending_r;
@@ -294,7 +270,7 @@ module sq_post_scale
     if (!i_rst_n || i_term) begin
       conv_busy_r <= '0;
     end else begin
-      conv_busy_r <= {conv_busy_r[1:0], beat_take};
+      conv_busy_r <= {conv_busy_r[CVT_FIX2F_LAT-2:0], beat_take};
     end
   end
 
@@ -420,6 +396,10 @@ module sq_post_scale
   assign o_idle = state_r == SC_ACCUM && !last_seen_r && conv_busy_r == '0 && !conv_valid
       && term_count == '0 && !req_valid_r && outstanding_r == '0 && !out_valid_r;
 
+  if (OUTSTANDING_MAX >= 2 ** OUTSTANDING_W) begin : g_outstanding_check
+    $error("sq_post_scale: OUTSTANDING_W too narrow for two operations per layer");
+  end
+
 `ifndef SYNTHESIS
   fac_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
@@ -436,6 +416,10 @@ module sq_post_scale
   response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fpu_rsp.valid |-> outstanding_r != '0)
   else $error("sq_post_scale: operator response without a request");
+  outstanding_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      outstanding_r <= OUTSTANDING_W'(OUTSTANDING_MAX))
+  else $error("sq_post_scale: more operator requests in flight than two per layer");
   beats_one_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       beat_take |-> state_r == SC_ACCUM && !last_seen_r

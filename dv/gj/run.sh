@@ -103,6 +103,7 @@ if [ "$sweep" -eq 0 ]; then
   run term "$cases/mixed.txt" +post_stall=10 +seed=4
   run term_at_free "$cases/mixed.txt" +seed=6
   run reset "$cases/mixed.txt" +cvt_stall=10 +seed=5
+  run mismatched_header "$cases/directed.txt"
 else
   python3 "$root/dv/gj/gen_cases.py" --out "$build/sweep_cases" --accuracy-per-n 64
   run accuracy "$build/sweep_cases/accuracy.txt" +out="$build/sweep_inverses.txt"

@@ -645,6 +645,51 @@ module tb_gj #(
     check(retired_before >= stop_after, "flush came after the first retirements");
   endtask
 
+  // a header is taken only by a free slot (first attempt) or by a slot whose retry was accepted
+  int header_mismatches;
+
+  always @(negedge clk) begin
+    if (rst_n && !term && mat_valid && mat_ready && (mat.retry ?
+        dut.slot_state[mat.mat_slot] != SLOT_RELOAD : dut.slot_state[mat.mat_slot] != SLOT_FREE)) begin
+      header_mismatches++;
+    end
+  end
+
+  // a retry header for free slot 3, offered from the first cycle after reset, must be held off
+  // (its assertion is off meanwhile); a job then runs as usual
+  localparam int unsigned MISMATCH_SLOT = 3;
+  localparam int unsigned MISMATCH_CYCLES = 24;
+
+  task automatic offer_mismatched_header();
+    gj_mat_t header;
+    header = '0;
+    header.mat_slot = MAT_SLOT_W'(MISMATCH_SLOT);
+    header.dim = MAT_DIM_W'(dim[0]);
+    header.retry = 1'b1;
+    header.thresh = thresh[0];
+    header.lambda = lambda[0];
+    $assertoff(0, dut);
+    mat <= header;
+    mat_valid <= 1'b1;
+  endtask
+
+  task automatic run_mismatched_header();
+    bit held;
+    held = 1'b1;
+    for (int c = 0; c < int'(MISMATCH_CYCLES); c++) begin
+      @(negedge clk);
+      held &= !mat_ready && dut.slot_state[MISMATCH_SLOT] == SLOT_FREE;
+    end
+    mat_valid <= 1'b0;
+    @(posedge clk);
+    $asserton(0, dut);
+    check(held, "retry header for a free slot held off");
+    check(header_mismatches == 0, "no header taken against the state of its slot");
+    run_job(0, count - 1);
+    score_job(0, count - 1);
+    check(header_mismatches == 0, "no header taken against the state of its slot in the job");
+  endtask
+
   // one job per allowance, with failures that finish out of tag order
   task automatic run_allowance();
     int allowances[5] = '{0, 1, 3, 8, 511};
@@ -729,7 +774,9 @@ module tb_gj #(
     load_cases(cases);
     compute_expected();
 
+    header_mismatches = 0;
     repeat (4) @(posedge clk);
+    if (test_name == "mismatched_header") offer_mismatched_header();
     rst_n <= 1'b1;
     @(posedge clk);
 
@@ -738,6 +785,7 @@ module tb_gj #(
       "term_at_free": run_interrupted(1'b0, 1'b1);
       "reset": run_interrupted(1'b1, 1'b0);
       "allowance": run_allowance();
+      "mismatched_header": run_mismatched_header();
       // one batch per size, each against the admission's inversion cycles for that size
       "batch_every_n": begin
         for (int n = 1; n <= 16; n++) begin
