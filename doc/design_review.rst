@@ -438,6 +438,13 @@ column names the test or run that covers each finding.
        holds its matrix slot through its norm pass until the second read-out of its inverse, so
        the eight slots bound the rate. Three 273-group 8 x 8 jobs admitted to one slot at
        RETRY_MAX = 0 take 236,697 cycles against SLOT_LEN 184,320 (``make test``, suite ``tb``).
-     - Not fixed. Charging the slot hold time in admission changes the interface chapter, the
-       model, the cost unit and its proof. Listed as a known issue.
-     - Top-level test ``dl_n8_slot_shared`` (a known failure).
+       The engine's one read-out port is what holds the slots. It stays on a group from its first
+       to its second read-out, 282 cycles at 8 x 8, and 252 cycles on an uplink 8 x 8 group (cost
+       monitor in ``dl_fetch_n8_l8`` and ``ul_square_8x8_zf``).
+     - The inversion cycles of a group are the larger of the batch interval and the read-out of
+       the group, ``2 L^2`` plus the factor wait, and in the downlink the norm pass and two
+       commands ahead of it (interface chapter, Admission). An 8 x 8 downlink group is charged
+       352 cycles, so one of the three jobs fits the slot and the other two are refused. Cost
+       unit, model and cost monitor follow the formula.
+     - Top-level test ``dl_n8_slot_shared``, cost unit benches ``tb_cost`` and job-queue unit
+       test against the model, model self-check ``test_jobs``.

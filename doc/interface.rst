@@ -521,15 +521,46 @@ The uplink terms are an upper bound of the array cycles that the group's own pas
 including the cycles in which a pass waits on a gate (array chapter, Passes). The downlink terms
 follow the array size of the build as well (Downlink cost).
 
-The inversion cycles of a group are ``20 * L`` for ``L <= 8`` and
-``ceil(75 * L^2 * ceil(L / 4) / 64)`` for ``L > 8`` (160 for 8 x 8 and 1,200 for 16 x 16). For
-every L this is at least the batch interval that the Gauss-Jordan engine reaches.
+The inversion cycles of a group are the larger of its batch interval and its read-out. The batch
+interval is ``20 * L`` for ``L <= 8`` and ``ceil(75 * L^2 * ceil(L / 4) / 64)`` for ``L > 8``
+(160 for 8 x 8 and 1,200 for 16 x 16), which for every L is at least the batch interval that the
+Gauss-Jordan engine reaches. The read-out ``R`` counts the cycles for which the engine's one
+read-out port stays on the group. The port reads the inverse twice, one element per cycle, and
+between the two read-outs it waits for the group's factors (uplink) or for the group's norm pass
+and column scales (downlink). Inverses retire in tag order through that port, so no number of
+matrix slots lets groups finish faster than one per ``R`` cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Direction
+     - Read-out ``R``
+   * - UL
+     - ``2 * L^2 + 60 * ceil(L / 4) + 32``
+   * - DL
+     - ``2 * L^2 + 8 * L + 112 + k * U + 2 * K``
+
+``U`` is the norm pass, half the filter term of the Downlink cost subsection, ``(P - 1) * L + 16``
+at D = 16 and ``C * T * L * P + 1`` at D = 4 with the ``C`` and ``T`` defined there. ``k`` is 1
+for ``L <= 8`` and 2 above, because the coefficient store then holds one group and a norm load
+waits for the write pass of the group before it. ``K`` is the longest command that can be ahead
+of the norm pass, the largest of ``U``, the Gram term of the Downlink cost subsection and the
+precoding command (16 cycles at D = 16, ``max(4 * L, 16)`` at D = 4). The constants cover the
+conversion, drain, column scale and factor latencies. A wait of the read-out for a coefficient
+slot or a record table entry that a precoding command or an output write still holds is not part
+of ``R``, because the array and output terms bound it. At N = 8 and L = 8 the read-out is 352
+cycles against a batch interval of 160, and at N = 64 and L = 16 it is 1,008 at D = 16 against
+1,200. The cost monitor of the top-level testbench prints the longest read-out of a group of
+every job (``make test``, suite tb), 282 of 352 cycles at 8 x 8 in ``dl_fetch_n8_l8`` and 181 of
+224 at 8 x 4 in ``dl_fetch_n8_l4``.
 
 A job with ``n`` groups may take ``M = min(RETRY_MAX, n)`` retries, and its cost includes all of
 them. A retry runs one more Gram pass and one more inversion of its group, so each of the ``M``
 retries adds the Gram term of a group plus 16 array cycles (the pass after the retry can wait for
-its drain of at most 16 beats) and the inversion cycles of a group. The job's array cycles are the
-sum over its groups plus these retry cycles, and likewise its inversion cycles.
+its drain of at most 16 beats) and the batch interval of a group, because a retried group is
+still read out once. The job's array cycles are the sum over its groups plus these retry cycles,
+and likewise its inversion cycles.
 
 Groups are granted retries in group order. A group whose first inversion fails is retried when
 fewer than ``M`` groups of its job before it failed their first inversion. Otherwise it is
@@ -548,7 +579,8 @@ sums. An INVALID job leaves the sums unchanged.
 
 With RETRY_MAX at its reset value, jobs of 273 resource blocks cost the following. Each includes
 a retry for every group, which costs 48 array cycles and 160 inversion cycles in the uplink at
-D = 16, 336 and 160 at D = 4, and 80 and 1,200 in the downlink at D = 16.
+D = 16, 336 and 160 at D = 4, and 80 and 1,200 in the downlink at D = 16. An uplink 8-layer
+group is charged its read-out of 280 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -561,11 +593,11 @@ D = 16, 336 and 160 at D = 4, and 80 and 1,200 in the downlink at D = 16.
    * - UL 64 x 8, G = 1, S = 12
      - 16
      - 121,758
-     - 87,360
+     - 120,120
    * - UL 64 x 8, G = 1, S = 12
      - 4
      - 1,506,960
-     - 87,360
+     - 120,120
    * - DL 64 x 16, G = 2, S = 11
      - 16
      - 188,548
@@ -649,8 +681,9 @@ A group starts at most ``ceil(E_g / V)`` windows, because a window takes its fir
 elements before it straddles into the next group, so no window is added for the last group. The
 gate allowance covers the filter-store gate. A precoding command waits while the filter write tail
 of a slot that it reads is above 17, which lasts at most 10 cycles after each write pass, and a
-group's commands read its own slot and that of the next group. The inversion cycles are those of
-the uplink formula for the same L at both array sizes.
+group's commands read its own slot and that of the next group. The inversion cycles follow the
+Admission section at both array sizes, with the norm pass and commands of the array size in the
+read-out.
 
 At D = 16 and N = 64, L = 16 and 273 resource blocks, a group of G = 1 and S = 12 costs 64 + 128
 + 576 + 20 = 788 array cycles and 1,200 inversion cycles, and each retry the job may take adds 80

@@ -268,7 +268,9 @@ groups counts for the first. Retry Gram passes, and the overrun of the pass afte
 16 cycles, are charged to the job's allowance of ``min(RETRY_MAX, n)`` times the Gram term plus
 16. The monitor fails when a group or the allowance is exceeded, when a job takes more retries
 than RETRY_MAX allows, and when the bounds and the allowance do not add up to the cost of the
-job queue.
+job queue, or its inversion cycles differ from the model's (``sq_model_group_inversion_cycles``
+per group and a batch interval per allowed retry). It prints the longest read-out of a group of
+each job beside the inversion cycles charged per group.
 
 ``sq_tb_array_mon.sv`` reads the array's command port and norm drain by hierarchical reference
 and counts commands by kind and norm beats by group. The fold tests at D = 4 time their events
@@ -535,9 +537,10 @@ serves.
        descriptor refused INVALID, JOB_CYCLES within SLOT_LEN and no cycle in which the array
        waits for symbols. Prints the fetch-table hold and matrix-slot occupancy.
      - fetch at N = 8
-   * - ``dl_n8_slot_shared`` (known issue)
-     - Three 8 x 8 jobs of 273 blocks, S = 14, in one slot at RETRY_MAX = 0. Every job accepted
-       and bit-exact, and the slot's busy cycles within SLOT_LEN.
+   * - ``dl_n8_slot_shared``
+     - Three 8 x 8 jobs of 273 blocks, S = 14, in one slot at RETRY_MAX = 0. Each status against
+       the slot sums of the interface chapter and the model (the first job DONE and bit-exact,
+       the other two REFUSED), and the slot's busy cycles within SLOT_LEN.
      - admission
    * - ``abort_record_read``
      - Aborts timed from 0 to 6 cycles after the start of a record's SINR read, in uplink and
@@ -581,8 +584,8 @@ The following case of the plan has no test.
 Results
 ~~~~~~~
 
-Every test of both lists passed at seed 1 in the clean-clone CI run (CI), except
-``dl_n8_slot_shared``, which is a known issue. The reference jobs give:
+Every test of both lists passed at seed 1 in the clean-clone CI run (CI), and
+``dl_n8_slot_shared`` passed at seed 1 in ``make test`` (suite tb). The reference jobs give:
 
 .. list-table::
    :header-rows: 1

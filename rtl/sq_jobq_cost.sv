@@ -41,6 +41,7 @@ module sq_jobq_cost
   localparam int unsigned RETRY_DRAIN = 16;
 
   typedef logic [NUM_L-1:0][INV_CYC_W-1:0] inv_table_t;
+  typedef logic [SHAPES-1:0][INV_CYC_W-1:0] engine_table_t;
   typedef logic [SHAPES-1:0][GF_W-1:0] fixed_table_t;
   typedef logic [SHAPES-1:0][CHUNK_CYC_W-1:0] chunk_table_t;
   typedef logic [SHAPES-1:0][GF_W-1:0] retry_table_t;
@@ -175,6 +176,44 @@ module sq_jobq_cost
     return table_value;
   endfunction
 
+  // Inversion cycles per group, the batch interval or the read-out, whichever is longer. The
+  // read-out port stays on a group through both passes and the wait for its factors, in the
+  // downlink its norm pass with two commands ahead and, above 8 layers, the previous write pass.
+  function automatic engine_table_t engine_table();
+    engine_table_t table_value;
+    inv_table_t inv_value;
+    inv_value = inv_table();
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int ant_class = 0; ant_class < 4; ant_class++) begin
+        for (int l = 0; l < int'(NUM_L); l++) begin
+          int n;
+          int planes;
+          int norm;
+          int longest;
+          int readout;
+          n = 8 << ant_class;
+          planes = max2(n / int'(PLANE_ANT), 1);
+          if (dir == 0) begin
+            readout = 2 * l * l + 60 * ((l + 3) / 4) + 32;
+          end else begin
+            if (!DL_FOLDED) begin
+              norm = (planes - 1) * l + 16;
+              longest = max2(norm, 16);
+            end else begin
+              norm = ((n > 8) ? 2 : 1) * ((l + 1) / 2) * l * planes + 1;
+              longest = max2(norm, max2(4 * l, 16));
+            end
+            longest = max2(longest, gram_cycles(dir, n, l));
+            readout = 2 * l * l + 8 * l + 112 + ((l > 8) ? 2 : 1) * norm + 2 * longest;
+          end
+          table_value[dir*4*NUM_L+ant_class*NUM_L+l] =
+              INV_CYC_W'(min2(max2(readout, int'(inv_value[l])), (1 << INV_CYC_W) - 1));
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
   // array cycles of one retry
   function automatic retry_table_t retry_table();
     retry_table_t table_value;
@@ -191,6 +230,7 @@ module sq_jobq_cost
   endfunction
 
   localparam inv_table_t INV_CYCLES = inv_table();
+  localparam engine_table_t ENGINE_CYCLES = engine_table();
   localparam retry_table_t RETRY_CYCLES = retry_table();
   localparam fixed_table_t FIXED_CYCLES = fixed_table();
   localparam chunk_table_t CHUNK_CYCLES = chunk_table();
@@ -210,6 +250,7 @@ module sq_jobq_cost
   logic [GF_W-1:0] s1_fixed_r;
   logic [CHUNK_CYC_W-1:0] s1_chunk_cycles_r;
   logic [INV_CYC_W-1:0] s1_inv_group_r;
+  logic [INV_CYC_W-1:0] s1_inv_retry_r;
   logic [SLOT_ID_W-1:0] s1_slot_r;
   logic [RETRY_MAX_W-1:0] s1_retries_r;
   logic [GF_W-1:0] s1_retry_cycles_r;
@@ -334,7 +375,7 @@ module sq_jobq_cost
     s1_gs_last_r <= GS_W'(i_job.symbols) * GS_W'(last_group_prb);
     s1_fixed_r <= FIXED_CYCLES[shape];
     s1_chunk_cycles_r <= CHUNK_CYCLES[shape];
-    s1_inv_group_r <= INV_CYCLES[i_job.layers];
+    s1_inv_group_r <= ENGINE_CYCLES[shape];
     s1_slot_r <= i_job.slot;
   end
 
@@ -343,6 +384,7 @@ module sq_jobq_cost
     s1_retries_r <= (GROUP_W'(i_job.retry_max) < i_job.groups) ? i_job.retry_max :
         RETRY_MAX_W'(i_job.groups);
     s1_retry_cycles_r <= RETRY_CYCLES[shape];
+    s1_inv_retry_r <= INV_CYCLES[i_job.layers];
   end
 
   // stage 2: E = 12 G S, so a chunk of 4 << shift elements is ceil(3 G S >> shift)
@@ -358,7 +400,7 @@ module sq_jobq_cost
     s2_fixed_r <= s1_fixed_r;
     s2_inv_total_r <= COST_W'(s1_groups_r) * COST_W'(s1_inv_group_r);
     s2_retry_array_r <= COST_W'(s1_retries_r) * COST_W'(s1_retry_cycles_r);
-    s2_retry_inv_r <= COST_W'(s1_retries_r) * COST_W'(s1_inv_group_r);
+    s2_retry_inv_r <= COST_W'(s1_retries_r) * COST_W'(s1_inv_retry_r);
   end
 
   // stage 3

@@ -423,18 +423,19 @@ figures below are from ``make test`` (suite tb) at seed 1.
      - CNT_STARVED
    * - 4
      - 50,719
-     - 53,508 and 43,680 (44,772 and 21,840)
+     - 53,508 and 82,992 (44,772 and 61,152)
      - 1,872 cycles
      - 0 cycles
      - 0
    * - 8
      - 78,930
-     - 53,508 and 87,360 (44,772 and 43,680)
+     - 53,508 and 139,776 (44,772 and 96,096)
      - 558 cycles
      - 0 cycles
      - 0
 
 The sample ring of the table fills at times, but the array never waits for symbols. Both jobs are
-bound by the Gauss-Jordan matrix slots instead, all eight of which are taken for 95 % (L = 4) and
-96 % (L = 8) of the job, because a downlink group keeps its slot until the second read-out of its
-inverse, after its norm pass.
+bound by the read-out port of the Gauss-Jordan engine instead, which stays on a downlink group
+from its norm load through its norm pass to its write load. All eight matrix slots fill behind
+it for 95 % (L = 4) and 96 % (L = 8) of the job. Admission charges that read-out as the inversion
+cycles of a group (interface chapter, Admission), 224 cycles at L = 4 and 352 at L = 8.

@@ -104,10 +104,11 @@ of a loop over groups. With ``G`` and ``P`` powers of two, the divisions reduce 
      - Content
    * - 1
      - Shift for ``G``, ``G * S`` for a full and for the last group, the retry count
-       ``M = min(RETRY_MAX, groups)``, and four values from constant tables built for the array
-       size ``D`` and indexed by direction, N and L: the Gram, filter and gate cycles of a group,
-       the cycles of one chunk of elements, the inversion cycles of one group, and the array
-       cycles of one retry (the Gram term plus 16).
+       ``M = min(RETRY_MAX, groups)``, and five values from constant tables built for the array
+       size ``D``: indexed by direction, N and L, the Gram, filter and gate cycles of a group, the
+       cycles of one chunk of elements, the inversion cycles of one group (the larger of the
+       batch interval and the read-out) and the array cycles of one retry (the Gram term plus
+       16), and indexed by L the batch interval, which is the inversion cycles of one retry.
    * - 2
      - Element chunks ``ceil(3 G S / 2^k)``, with ``k = log2(D / 2)`` for the uplink (one
        detection pass of 2D elements) and ``k = 1`` for the downlink (eight elements), the

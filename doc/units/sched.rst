@@ -298,6 +298,10 @@ loads, norm passes, write loads and write passes each advance in group order. Th
 ``downlink_stage_order`` checks that no norm load passes a Gram, no norm pass passes its load and
 no write load passes its norm pass.
 
+Because the read-out port stays on one group through its norm pass, groups leave the engine at
+most once per read-out, however many matrix slots hold finished inverses. Admission charges the
+read-out as the inversion cycles of the group (interface chapter, Admission).
+
 Array commands
 ~~~~~~~~~~~~~~
 

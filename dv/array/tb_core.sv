@@ -58,7 +58,10 @@ module tb_core;
       .i_slot_cmd(u_array.u_seq.slot_cmd),
       .i_cost_valid(cost_valid),
       .i_cost_cycles(cost_array),
-      .i_retry_max(32'(job.retry_max))
+      .i_cost_inv_cycles(cost_inv),
+      .i_retry_max(32'(job.retry_max)),
+      .i_readout_start(1'b0),
+      .i_readout_done(1'b0)
   );
 
   // generated data

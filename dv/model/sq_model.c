@@ -176,6 +176,42 @@ static uint64_t inversion_cycles(uint64_t lay)
   return lay <= 8 ? 20 * lay : ceil_div(75 * lay * lay * ceil_div(lay, 4), 64);
 }
 
+/* Cycles that the engine's read-out port stays on one group: both read-outs at one element per
+   cycle and the wait for the factors between them. A downlink group waits for its norm pass, with
+   up to two commands ahead of it, and above 8 layers for the write pass of the group before it,
+   which frees the single coefficient slot. */
+static uint64_t readout_cycles(int dir, uint64_t n, uint64_t l)
+{
+  uint64_t planes = n > 16 ? n / 16 : 1, norm, gram, precode, longest;
+
+  if (dir == 0)
+    return 2 * l * l + 60 * ceil_div(l, 4) + 32;
+  if (array_dim == 16) {
+    norm = (planes - 1) * l + 16;
+    gram = sq_model_dl_gram_cycles((int)n, (int)l);
+    precode = 16;
+  } else {
+    norm = (n >= 16 ? 2 : 1) * ceil_div(l, 2) * l * planes + 1;
+    gram = dl_folded_gram(n, l);
+    precode = max_u64(4 * l, 16);
+  }
+  longest = max_u64(max_u64(gram, norm), precode);
+  return 2 * l * l + 8 * l + 112 + (l > 8 ? 2 : 1) * norm + 2 * longest;
+}
+
+/* inversion cycles charged per group: the batch interval or the read-out, whichever is longer */
+static uint64_t engine_cycles(int dir, uint64_t n, uint64_t l)
+{
+  return max_u64(inversion_cycles(l), readout_cycles(dir, n, l));
+}
+
+int sq_model_group_inversion_cycles(int dir, int antennas, int layers)
+{
+  if (antennas < 8 || layers < 1)
+    return 0;
+  return (int)engine_cycles(dir, (uint64_t)antennas, (uint64_t)layers);
+}
+
 void sq_model_retry_cost(int dir, int antennas, int layers, uint64_t *array_cycles,
                          uint64_t *inv_cycles)
 {
@@ -234,7 +270,7 @@ void sq_model_cost(int dir, int antennas, int layers, int first, int last, int g
     } else {
       array += (uint64_t)sq_model_dl_group_cost(antennas, layers, (int)elements, g + 1 == groups);
     }
-    inv += inversion_cycles(lay);
+    inv += engine_cycles(dir, ant, lay);
   }
 
   /* every retry the job may take */

@@ -138,6 +138,10 @@ uint64_t sq_model_dl_group_cycles(int antennas, int layers, uint64_t elements);
    job also carries the job's last window. The int types match a SystemVerilog DPI import. */
 int sq_model_dl_group_cost(int antennas, int layers, int elements, int last_group);
 
+/* inversion cycles charged for one group (the batch interval or the read-out, whichever is longer)
+   at the array size set, with int types for a SystemVerilog DPI import */
+int sq_model_group_inversion_cycles(int dir, int antennas, int layers);
+
 /* array cycles charged for one retry, with int types for a SystemVerilog DPI import */
 int sq_model_retry_array_cycles(int dir, int antennas, int layers);
 

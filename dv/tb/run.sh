@@ -23,12 +23,13 @@ ci_tests="ul_full ul_full_backpressure sinr_rtl smoke regs ul_antennas ul_layers
   dl_retry_allowance retry_max_zero ul_mmse_retry dl_rzf_retry retry_singular ul_dl_shapes dl_desc_invalid
   abort_last_record err_chan_read_late err_desc_prefetch err_status_write_invalid err_record_last
   err_desc_discarded dl_coef_single_slot dl_record_wait dl_odd_first dl_single_symbol
-  dl_identical_power dl_phase_counters reset_first_cycle dl_fetch_n8_l4 dl_fetch_n8_l8 abort_record_read ul_heavy_rready ul_retry_negative_load"
+  dl_identical_power dl_phase_counters reset_first_cycle dl_fetch_n8_l4 dl_fetch_n8_l8 abort_record_read ul_heavy_rready ul_retry_negative_load
+  dl_n8_slot_shared"
 long_tests="ul_full ul_full_backpressure"
 
 # tests listed in the known issues run in the full list only, so that the mutant runs, which use
 # the ci list, never count a known failure as a kill
-known_tests="dl_n8_slot_shared"
+known_tests=""
 
 # the layout size folds every shape onto its 4 by 4 array
 d4_tests="smoke regs ul_symbols desc_invalid admission admission_slot reset_mid_job abort abort_prefetch disable_prefetch

@@ -13,12 +13,17 @@ module sq_tb_cost_mon
     input logic i_slot_valid,
     input array_cmd_t i_slot_cmd,
 
-    // admitted array cycles of the running job, sampled while valid
+    // admitted array and inversion cycles of the running job, sampled while valid
     input logic i_cost_valid,
     input logic [23:0] i_cost_cycles,
+    input logic [23:0] i_cost_inv_cycles,
 
     // RETRY_MAX the job was costed with, all ones for a job the testbench never costed
-    input logic [31:0] i_retry_max
+    input logic [31:0] i_retry_max,
+
+    // start and end of each read-out of the inversion engine, low where there is none
+    input logic i_readout_start,
+    input logic i_readout_done
 );
 
   localparam int unsigned MAX_GROUPS = 1 << GROUP_W;
@@ -36,6 +41,12 @@ module sq_tb_cost_mon
   int delay_left;
   longint job_total;
   longint rtl_total;
+  longint inv_total;
+  longint group_inv;
+  longint readout_cycles;
+  longint readout_longest;
+  bit readout_open;
+  longint rtl_inv_total;
   bit rtl_seen;
   bit job_open;
   int groups;
@@ -57,6 +68,12 @@ module sq_tb_cost_mon
   );
 
   import "DPI-C" function int sq_model_retry_array_cycles(
+    input int dir,
+    input int antennas,
+    input int layers
+  );
+
+  import "DPI-C" function int sq_model_group_inversion_cycles(
     input int dir,
     input int antennas,
     input int layers
@@ -126,12 +143,21 @@ module sq_tb_cost_mon
     ));
   endfunction
 
+  // batch interval of the engine, which a retry adds
+  function automatic longint batch_interval(input int l);
+    return (l <= 8) ? 20 * l : (75 * l * l * ((l + 3) / 4) + 63) / 64;
+  endfunction
+
   // totals of the job that ended
   task automatic close_job();
     if (!job_open) return;
     if (rtl_seen && rtl_total != job_total + retry_allowance) begin
       $error("cost monitor: admitted array cycles %0d, sum of the group bounds %0d and %0d retry cycles",
              rtl_total, job_total, retry_allowance);
+    end
+    if (rtl_seen && rtl_inv_total != inv_total) begin
+      $error("cost monitor: admitted inversion cycles %0d, the model charges %0d", rtl_inv_total,
+             inv_total);
     end
     if (retries > retries_allowed) begin
       $error("cost monitor: job %0d took %0d retries, RETRY_MAX allows %0d", jobs, retries,
@@ -145,6 +171,10 @@ module sq_tb_cost_mon
     $display(
         "cost monitor: job %0d, %0d groups, highest use of a group bound %0.1f%%, %0d retries in %0d of %0d admitted cycles",
         jobs, groups, 100.0 * worst_use, retries, retry_cycles, retry_allowance);
+    if (readout_longest != 0)
+      $display(
+          "cost monitor: job %0d, longest read-out of a group %0d cycles, %0d inversion cycles charged per group",
+          jobs, readout_longest, group_inv);
     job_open = 1'b0;
   endtask
 
@@ -183,9 +213,29 @@ module sq_tb_cost_mon
         retry_allowance = !job_open ? 0 :
             retries_allowed * (i_job.dir == DIR_UL ? group_bound(i_job, 0, 1'b1) + 16 :
             longint'(sq_model_retry_array_cycles(1, int'(i_job.antennas), int'(i_job.layers))));
+
+        // every group its read-out or batch interval, every retry one more batch interval
+        group_inv = longint'(sq_model_group_inversion_cycles(int'(i_job.dir), int'(i_job.antennas),
+                                                             int'(i_job.layers)));
+        inv_total = longint'(groups) * group_inv +
+            longint'(retries_allowed) * batch_interval(int'(i_job.layers));
+        readout_longest = 0;
+        readout_open = 1'b0;
       end
+      // the read-out port's hold of each group, from its start to its last element
+      if (job_open && readout_open) readout_cycles++;
+      if (job_open && i_readout_done && readout_open) begin
+        if (readout_cycles > readout_longest) readout_longest = readout_cycles;
+        readout_open = 1'b0;
+      end
+      if (job_open && i_readout_start) begin
+        readout_open   = 1'b1;
+        readout_cycles = 0;
+      end
+
       if (i_cost_valid && job_open) begin
         rtl_total = longint'(i_cost_cycles);
+        rtl_inv_total = longint'(i_cost_inv_cycles);
         rtl_seen  = 1'b1;
       end
 

@@ -74,15 +74,17 @@
       jobs.push_back(dl_job(layers == 8 ? MODE_ZF : MODE_RZF, 8, layers, 0, 272, 1, 14));
       dl_layout(jobs);
 
-      // admitted cost from the Admission and Downlink cost sections of the interface chapter
+      // admitted cost from the Admission and Downlink cost sections of the interface chapter, with
+      // the read-out of a group (its 16-cycle norm pass and two 16-cycle commands ahead of it)
+      // above the batch interval of 20 L
       group_array = 16 + 32 + (12 * 14 + 31) / 32 * 16 + 20;
-      group_inv = 20 * layers;
+      group_inv = 2 * layers * layers + 8 * layers + 112 + 16 + 2 * 16;
       array_cycles = jobs[1].expected_cost(inv);
       sq_tb_model_cost(DIR_DL, 8, layers, 0, 272, 1, 14, 0, array_plain, inv_plain);
       if (array_plain != 273 * group_array || inv_plain != 273 * group_inv)
         fail($sformatf("%s: model costs %0d array and %0d inversion cycles without retries, expected %0d and %0d",
                        label, array_plain, inv_plain, 273 * group_array, 273 * group_inv));
-      if (array_cycles != array_plain + 273 * 32 || inv != 2 * inv_plain)
+      if (array_cycles != array_plain + 273 * 32 || inv != inv_plain + 273 * 20 * layers)
         fail($sformatf("%s: model costs %0d array and %0d inversion cycles with a retry per group", label,
                        array_cycles, inv));
       if (10 * array_cycles > 9 * longint'(regs.slot_len) || 10 * inv > 9 * longint'(regs.slot_len))
@@ -115,12 +117,16 @@
       print_bus_stats();
     endtask
 
-    // Three of the N = 8, L = 8 jobs in one slot with RETRY_MAX = 0. Their costs add up to less
-    // than the admission limit, so all three are accepted and must end within SLOT_LEN.
+    // Three of the N = 8, L = 8 jobs in one slot with RETRY_MAX = 0. Each group is charged its
+    // read-out of 352 cycles, so the first job takes 96,096 of the 165,888 inversion cycles that
+    // the slot allows and the two after it are refused. The jobs that are admitted must end within
+    // SLOT_LEN.
     task automatic test_dl_n8_slot_shared();
       sq_tb_job jobs[$];
       fetch_snap_t opened, closed;
-      longint unsigned array_sum = 0, inv_sum = 0, busy;
+      longint unsigned array_sum = 0, inv_sum = 0, busy, group_inv, limit;
+      int want[3];
+      int admitted = 0;
       set_watchdog(4000000);
       bring_up(RING_LOG2);
       if (dim < 16) begin
@@ -134,24 +140,42 @@
         jobs[i].slot = 5;
       end
       dl_layout(jobs);
+
+      // the slot sums of the interface chapter (Admission) decide each job
+      group_inv = 2 * 64 + 8 * 8 + 112 + 16 + 2 * 16;
+      limit = 9 * longint'(regs.slot_len);
       foreach (jobs[i]) begin
-        longint unsigned inv;
-        array_sum += jobs[i].expected_cost(inv);
-        inv_sum += inv;
+        longint unsigned array_cycles, inv;
+        array_cycles = jobs[i].expected_cost(inv);
+        if (inv != 273 * group_inv)
+          fail($sformatf("dl_n8_slot_shared: model charges %0d inversion cycles, expected 273 x %0d", inv,
+                         group_inv));
+        if (10 * (array_sum + array_cycles) > limit || 10 * (inv_sum + inv) > limit) begin
+          want[i] = STATUS_REFUSED;
+        end else begin
+          want[i] = STATUS_DONE;
+          array_sum += array_cycles;
+          inv_sum += inv;
+          admitted++;
+        end
       end
-      if (10 * array_sum > 9 * longint'(regs.slot_len) || 10 * inv_sum > 9 * longint'(regs.slot_len))
-        fail($sformatf("dl_n8_slot_shared: %0d array and %0d inversion cycles would be refused", array_sum,
-                       inv_sum));
+      if (want[2] != STATUS_REFUSED)
+        fail("dl_n8_slot_shared: the slot sums admit the third job, which the slot cannot run");
 
       fetch_peak = 0;
       fetch_snapshot(opened);
       run_batch(jobs, "dl_n8_slot_shared");
       fetch_snapshot(closed);
-      expect_done(jobs, "dl_n8_slot_shared");
+      foreach (jobs[i]) begin
+        bit [31:0] status = memory.read32(jobs[i].desc + DESC_STATUS);
+        if (int'(jobs[i].status_word[7:0]) != want[i] || int'(status[7:0]) != want[i])
+          fail($sformatf("dl_n8_slot_shared: job %0d status 0x%08h, model 0x%08h, expected code %0d", i, status,
+                         jobs[i].status_word, want[i]));
+      end
       fetch_report("dl_n8_slot_shared", opened, closed);
       busy = longint'(closed.count[0] - opened.count[0]);
-      $display("dl_n8_slot_shared: CNT_JOB %0d of SLOT_LEN %0d, admitted %0d array and %0d inversion cycles",
-               busy, regs.slot_len, array_sum, inv_sum);
+      $display("dl_n8_slot_shared: %0d of 3 jobs admitted, CNT_JOB %0d of SLOT_LEN %0d, admitted %0d array and %0d inversion cycles",
+               admitted, busy, regs.slot_len, array_sum, inv_sum);
       if (busy > longint'(regs.slot_len))
         fail($sformatf("dl_n8_slot_shared: the jobs of one slot ran %0d cycles, SLOT_LEN %0d", busy,
                        regs.slot_len));

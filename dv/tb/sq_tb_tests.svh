@@ -644,9 +644,13 @@
 
     // two jobs of one slot, each under 90 % of SLOT_LEN, that exceed it together
     task automatic test_admission_slot();
-      // array-bound job X and inversion-bound job Y, Y only where the array runs L = 8
+      // array-bound job X and inversion-bound job Y, Y only where the array runs L = 8. At D = 16
+      // X takes four blocks a group and 14 symbols, so its read-out stays well below its array
+      // cycles and the two sums stay apart.
       bit with_inversion = dim >= 16;
-      int x_last = with_inversion ? 18 : 9;
+      int x_last = with_inversion ? 23 : 9;
+      int x_group = with_inversion ? 4 : 1;
+      int x_symbols = with_inversion ? 14 : 4;
       sq_tb_job probe;
       sq_tb_job jobs[$];
       longint unsigned x_array, x_inv, y_array = 0, y_inv = 0, small_array, small_inv, single, limit;
@@ -669,7 +673,7 @@
       int count = with_inversion ? 9 : 5;
       set_watchdog(4000000);
       bring_up(RING_LOG2);
-      probe = ul_job(MODE_MMSE, 8, 1, 0, x_last, 1, 4);
+      probe = ul_job(MODE_MMSE, 8, 1, 0, x_last, x_group, x_symbols);
       x_array = probe.expected_cost(x_inv);
       probe = ul_job(MODE_MMSE, 8, 1, 0, 1, 1, 4);
       small_array = probe.expected_cost(small_inv);
@@ -693,7 +697,7 @@
       set_param(REG_SLOT_LEN, slot_len);
 
       for (int i = 0; i < count; i++) begin
-        if (kinds[i] == "X") jobs.push_back(ul_job(MODE_MMSE, 8, 1, 0, x_last, 1, 4));
+        if (kinds[i] == "X") jobs.push_back(ul_job(MODE_MMSE, 8, 1, 0, x_last, x_group, x_symbols));
         else if (kinds[i] == "s") jobs.push_back(ul_job(MODE_MMSE, 8, 1, 0, 1, 1, 4));
         else jobs.push_back(ul_job(MODE_MMSE, 8, 8, 0, 6, 1, 1));
         jobs[i].slot = slots[i];
@@ -914,19 +918,21 @@
       one_a.push_back(a);
       one_c.push_back(c);
 
-      // A and B fit one slot together, and so do A and C, but not all three
+      // A and B fit one slot together, and so do A and C, but not all three, in the array or the
+      // inversion sum, whichever is larger
       a_array = a.expected_cost(a_inv);
       b_array = b.expected_cost(b_inv);
       c_array = c.expected_cost(c_inv);
       pair = a_array + (b_array > c_array ? b_array : c_array);
+      if (a_inv + (b_inv > c_inv ? b_inv : c_inv) > pair) pair = a_inv + (b_inv > c_inv ? b_inv : c_inv);
       slot_len = 32'((pair * 10 + 8) / 9);
-      if (10 * (a_inv + (b_inv > c_inv ? b_inv : c_inv)) > 9 * longint'(slot_len) ||
-          10 * (a_array + b_array + c_array) <= 9 * longint'(slot_len))
-        fail($sformatf("%s: costs %0d, %0d and %0d do not fit SLOT_LEN %0d as intended", label, a_array,
-                       b_array, c_array, slot_len));
+      if (10 * (a_array + b_array + c_array) <= 9 * longint'(slot_len) &&
+          10 * (a_inv + b_inv + c_inv) <= 9 * longint'(slot_len))
+        fail($sformatf("%s: costs %0d/%0d, %0d/%0d and %0d/%0d do not fit SLOT_LEN %0d as intended", label,
+                       a_array, a_inv, b_array, b_inv, c_array, c_inv, slot_len));
       set_param(REG_SLOT_LEN, slot_len);
-      $display("%s: array costs A %0d B %0d C %0d, SLOT_LEN %0d", label, a_array, b_array, c_array,
-               slot_len);
+      $display("%s: array and inversion costs A %0d/%0d B %0d/%0d C %0d/%0d, SLOT_LEN %0d", label, a_array,
+               a_inv, b_array, b_inv, c_array, c_inv, slot_len);
 
       // B is posted raw, so the model never runs it and any write to its regions is outside
       sb_clear();
@@ -1321,8 +1327,15 @@
       bring_up(RING_LOG2);
       if (!$value$plusargs("job=%s", spec)) spec = "default job";
       else if ($sscanf(spec, "%d,%d,%d,%d,%d,%d,%d", v[0], v[1], v[2], v[3], v[4], v[5], v[6]) != 7)
-        fail("+job must be mode,N,L,first,last,G,S");
-      run_one(v[0], v[1], v[2], v[3], v[4], v[5], v[6], spec);
+        fail("+job must be mode,N,L,first,last,G,S, and +dl makes it a downlink job");
+      if ($test$plusargs("dl")) begin
+        sq_tb_job jobs[$];
+        jobs.push_back(dl_job(v[0], v[1], v[2], v[3], v[4], v[5], v[6]));
+        dl_layout(jobs);
+        run_batch(jobs, spec);
+      end else begin
+        run_one(v[0], v[1], v[2], v[3], v[4], v[5], v[6], spec);
+      end
     endtask
 
     `include "sq_tb_corner.svh"

@@ -298,7 +298,9 @@ static void test_record_layout(void)
 }
 
 /* every job here may take a retry per group of one Gram pass, 16 cycles and one inversion; at
-   D = 16 precoding is charged in whole windows of 16 elements (32 at N = 8) per group */
+   D = 16 precoding is charged in whole windows of 16 elements (32 at N = 8) per group. Below 16
+   layers a group is charged its read-out, 2 L^2 + 8 L + 112 cycles with its norm pass and two
+   commands ahead of it (a 64 x 1 group 2 + 8 + 112 + 19 + 2 * 19 = 179). */
 static void test_cost(void)
 {
   uint64_t array, inv;
@@ -308,16 +310,16 @@ static void test_cost(void)
   expect(array == 273ull * (64 + 128 + 9 * 64 + 20) + 273ull * (64 + 16) && inv == 546ull * 1200,
          "cost 64x16 G1 S12 is 788 and 1200 per group and a retry per group");
   sq_model_cost(1, 64, 4, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 2 * (3 * 4 + 16) + 4 * 16 + 20 + (16 + 16) && inv == 2 * 80, "cost 64x4 one block one symbol");
+  expect(array == 16 + 2 * (3 * 4 + 16) + 4 * 16 + 20 + (16 + 16) && inv == 260 + 80, "cost 64x4 one block one symbol");
   sq_model_cost(1, 64, 1, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 2 * (3 + 16) + 4 * 16 + 20 + (16 + 16) && inv == 2 * 20, "cost 64x1 one block one symbol");
+  expect(array == 16 + 2 * (3 + 16) + 4 * 16 + 20 + (16 + 16) && inv == 179 + 20, "cost 64x1 one block one symbol");
   sq_model_cost(1, 64, 8, 0, 0, 1, 1, &array, &inv);
-  expect(array == 32 + 2 * (24 + 16) + 4 * 16 + 20 + (32 + 16) && inv == 2 * 160, "cost 64x8 Gram above the drain");
+  expect(array == 32 + 2 * (24 + 16) + 4 * 16 + 20 + (32 + 16) && inv == 424 + 160, "cost 64x8 Gram above the drain");
   sq_model_cost(1, 32, 12, 0, 0, 1, 1, &array, &inv);
-  expect(array == 32 + 2 * (12 + 16) + 2 * 16 + 20 + (32 + 16) && inv == 2 * ((75 * 1728 + 255) / 256),
+  expect(array == 32 + 2 * (12 + 16) + 2 * 16 + 20 + (32 + 16) && inv == 616 + (75 * 1728 + 255) / 256,
          "cost 32x12 Gram of N");
   sq_model_cost(1, 8, 8, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 32 + 16 + 20 + (16 + 16) && inv == 2 * 160, "cost 8x8 square");
+  expect(array == 16 + 32 + 16 + 20 + (16 + 16) && inv == 352 + 160, "cost 8x8 square");
   sq_model_cost(1, 8, 2, 0, 0, 1, 7, &array, &inv);
   expect(array == 16 + 32 + 3 * 16 + 20 + (16 + 16), "cost 8x2 seven symbols");
   sq_model_cost(1, 16, 16, 0, 4, 2, 3, &array, &inv);

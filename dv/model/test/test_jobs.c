@@ -228,8 +228,9 @@ static void test_cost(void)
   expect(array == 64 + 16 && inv == 1200, "retry cost downlink 64x16");
   sq_model_retry_cost(1, 8, 2, &array, &inv);
   expect(array == 16 + 16 && inv == 40, "retry cost downlink 8x2");
+  /* an uplink 8-layer group holds the read-out for 2 * 64 + 2 * 60 + 32 = 280 cycles */
   sq_model_cost(0, 64, 8, 0, 272, 1, 12, &array, &inv);
-  expect(array == 273 * (32 + 40 + 5 * 64 + 2 * 3) + 273 * 48 && inv == 2 * 43680,
+  expect(array == 273 * (32 + 40 + 5 * 64 + 2 * 3) + 273 * 48 && inv == 273 * 280 + 273 * 160,
          "cost uplink 64x8 273 PRB G1 S12");
   expect(10 * array < 9 * SQ_SLOT_LEN_RESET, "cost uplink reference job under 90% of the slot");
   sq_model_cost(1, 64, 16, 0, 272, 1, 9, &array, &inv);
@@ -245,35 +246,36 @@ static void test_cost(void)
   sq_model_cost(1, 64, 16, 0, 272, 4, 12, &array, &inv);
   expect(array == 68 * (64 + 128 + 36 * 64 + 20) + (64 + 128 + 9 * 64 + 20) + 69 * 80, "cost downlink 64x16 G4 S12");
   sq_model_cost(0, 8, 8, 0, 0, 1, 1, &array, &inv);
-  expect(array == 8 + 8 + 2 * 27 + 16 + (8 + 16) && inv == 2 * 160, "cost uplink 8x8 one element row");
+  expect(array == 8 + 8 + 2 * 27 + 16 + (8 + 16) && inv == 280 + 160, "cost uplink 8x8 one element row");
   sq_model_cost(0, 32, 3, 10, 14, 2, 3, &array, &inv);
   expect(array == 2 * (16 + 19 + 2 * 24 + 3 * 32) + (16 + 19 + 2 * 24 + 2 * 32) + 3 * (16 + 16) &&
-             inv == 3 * 60 + 3 * 60,
+             inv == 3 * (18 + 60 + 32) + 3 * 60,
          "cost uplink partial group");
   sq_model_cost(1, 16, 9, 0, 0, 1, 1, &array, &inv);
-  expect(array == 16 + 32 + 16 + 20 + (16 + 16) && inv == 2 * 285, "cost downlink 16x9");
+  /* read-out 2 * 81 + 8 * 9 + 112, twice the 16-cycle norm pass and two 16-cycle commands ahead */
+  expect(array == 16 + 32 + 16 + 20 + (16 + 16) && inv == 410 + 285, "cost downlink 16x9");
 
   /* RETRY_MAX 0 leaves the groups alone, and only bits 8:0 count */
   sq_model_set_retry_max(0);
   sq_model_cost(0, 64, 8, 0, 272, 1, 12, &array, &inv);
-  expect(array == 273 * (32 + 40 + 5 * 64 + 2 * 3) && inv == 43680, "cost uplink 64x8 without retries");
+  expect(array == 273 * (32 + 40 + 5 * 64 + 2 * 3) && inv == 273 * 280, "cost uplink 64x8 without retries");
   sq_model_set_retry_max(0x200 | 3);
   sq_model_cost(0, 64, 8, 0, 272, 1, 12, &array, &inv);
-  expect(array == 273 * (32 + 40 + 5 * 64 + 2 * 3) + 3 * 48 && inv == 43680 + 3 * 160,
+  expect(array == 273 * (32 + 40 + 5 * 64 + 2 * 3) + 3 * 48 && inv == 273 * 280 + 3 * 160,
          "cost RETRY_MAX takes bits 8:0");
   sq_model_set_retry_max(0x1ff);
   sq_model_cost(0, 32, 3, 10, 14, 2, 3, &array, &inv);
-  expect(inv == 3 * 60 + 3 * 60, "cost retries capped at the group count");
+  expect(inv == 3 * 110 + 3 * 60, "cost retries capped at the group count");
   sq_model_reset();
   sq_model_cost(0, 64, 8, 0, 272, 1, 12, &array, &inv);
-  expect(inv == 2 * 43680, "cost RETRY_MAX back to 511 after reset");
+  expect(inv == 273 * 280 + 273 * 160, "cost RETRY_MAX back to 511 after reset");
 
   /* layout size: four row tiles of the Gram, eight filter folds, four detection folds */
   sq_model_set_array_dim(4);
   sq_model_cost(0, 64, 8, 0, 0, 1, 12, &array, &inv);
-  expect(array == 320 + 256 + 18 * 256 + (320 + 16) && inv == 2 * 160, "cost uplink 64x8 at D = 4");
+  expect(array == 320 + 256 + 18 * 256 + (320 + 16) && inv == 280 + 160, "cost uplink 64x8 at D = 4");
   sq_model_cost(0, 8, 2, 0, 0, 1, 1, &array, &inv);
-  expect(array == 4 + 2 + 2 * 27 + 2 * 16 + (4 + 16) && inv == 2 * 40, "cost uplink 8x2 at D = 4");
+  expect(array == 4 + 2 + 2 * 27 + 2 * 16 + (4 + 16) && inv == 100 + 40, "cost uplink 8x2 at D = 4");
   sq_model_cost(1, 64, 16, 0, 0, 1, 1, &array, &inv);
   expect(array == 1024 + 2050 + 3 * 4 * 64 + 20 + (1024 + 16), "cost downlink retry at D = 4");
   sq_model_set_array_dim(16);
@@ -543,7 +545,7 @@ static void test_full_slot(void)
   sq_model_reset();
   rc = sq_model_run_job(&reset_regs, &full, DESC_ADDR, &res);
   expect(rc == 0 && (res.status_word & 0xff) == SQ_STATUS_DONE && res.groups == 273 &&
-             res.array_cycles == 108654 + 273 * 48 && res.inv_cycles == 2 * 43680,
+             res.array_cycles == 108654 + 273 * 48 && res.inv_cycles == 273 * 280 + 43680,
          "full uplink slot 64x8 273 groups 12 symbols");
   expect(hashed.writes == 12ull * 273 * 12 * 8 * 4 + 273 * 128 + 4 && hashed.outside == 0,
          "full uplink slot write count");

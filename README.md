@@ -102,8 +102,8 @@ Working and tested at the top level:
 | --- | --- | --- | --- |
 | reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,397 cycles (JOB_CYCLES, seed 1); CNT_STARVED 311 cycles, array idle waiting for samples 227 cycles | `make test` (suite tb, test `ul_full`) |
 | largest accepted downlink job (64 x 16, 273 RB, G = 4, S = 11, AXI latency up to 200) | within SLOT_LEN, 184,320 cycles | 165,121 cycles (JOB_CYCLES, seed 1), precoding 4.001 array cycles per resource element; CNT_STARVED 463 cycles, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_budget`) |
-| downlink 8 x 4, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 50,719 cycles (JOB_CYCLES, seed 1) against 53,508 array and 43,680 inversion cycles admitted (44,772 and 21,840 without the retry allowance); CNT_STARVED 0, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_fetch_n8_l4`) |
-| downlink 8 x 8, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 78,930 cycles (JOB_CYCLES, seed 1) against 53,508 array and 87,360 inversion cycles admitted (44,772 and 43,680 without the retry allowance); CNT_STARVED 0, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_fetch_n8_l8`) |
+| downlink 8 x 4, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 50,719 cycles (JOB_CYCLES, seed 1) against 53,508 array and 82,992 inversion cycles admitted (44,772 and 61,152 without the retry allowance); CNT_STARVED 0, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_fetch_n8_l4`) |
+| downlink 8 x 8, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 78,930 cycles (JOB_CYCLES, seed 1) against 53,508 array and 139,776 inversion cycles admitted (44,772 and 96,096 without the retry allowance); CNT_STARVED 0, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_fetch_n8_l8`) |
 | 8 x 8 inverse, batch | 1 per 160 cycles | 1 per 143.1 cycles | `make -C dv/gj test` |
 | 16 x 16 inverse, batch | 1 per 1,200 cycles | 1 per 1,019.6 cycles | `make -C dv/gj test` |
 | worst `||XG - I||_F / sqrt(n)`, n = 1 to 16, condition number up to 100 | 2^-12 (2.4e-4) | 5.3e-6 | `make -C dv/gj test` |
@@ -192,7 +192,7 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | item | reason |
 | --- | --- |
 | `make synth` figures predate the release fixes | The figures of `make synth` were measured on the RTL before the fixes of the design review's V rows (job queue, scheduler, array sequencer, `sq_post`, `sq_cvt_load`). The sequencer now keeps the job shape of each command, which adds registers and a select in front of its plane and layer paths. `make synth` has not been run on this tree. |
-| Downlink capacity at the reset value of RETRY_MAX | Admission charges a retry for every group by default, which doubles the inversion cycles. A 273-block 64 x 16 downlink job then fits a slot only at G = 4 (S up to 11), and at most 69 groups at G = 1. Software can lower RETRY_MAX to fit larger jobs, and a group that fails beyond the allowance is delivered singular with RETRY_DENIED (interface chapter, Admission). |
+| Downlink capacity at the reset value of RETRY_MAX | Admission charges a retry for every group by default, which doubles the inversion cycles of a 64 x 16 job. A 273-block 64 x 16 downlink job then fits a slot only at G = 4 (S up to 11), and at most 69 groups at G = 1. Software can lower RETRY_MAX to fit larger jobs, and a group that fails beyond the allowance is delivered singular with RETRY_DENIED (interface chapter, Admission). |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 26 of the 31 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
 | `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
@@ -201,6 +201,5 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | `make pnr-units` incomplete | The split of the other units is defined (table above), but only `sq_csr` has been laid out. The logic of a split unit outside its sub-units is not laid out, and for `sq_hbuf` that is 73,236 cells (bank arbitration and word multiplexers), over 40,000 with no sub-unit to take it (35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is laid out at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
-| Downlink at N = 8 bound by the matrix slots | At N = 8 and G = 1 the array never waits for layer symbols (`dl_fetch_n8_l4`, `dl_fetch_n8_l8`), but every Gauss-Jordan matrix slot is taken for about 95 % of the job, because a downlink group holds its slot through its norm pass until the second read-out of its inverse. An 8 x 8 job then takes about 289 cycles per group against the 164 array and 160 inversion cycles that admission charges. A single job fits its slot, but at RETRY_MAX = 0 three 273-group 8 x 8 jobs are admitted to one slot and take 236,697 cycles against SLOT_LEN 184,320 (`dl_n8_slot_shared`, a known failure of the test suite). |
 | `make elab-faults` at D = 16 | The product fault rows E01 to E04 were caught at D = 4 with the present elaboration script, and at D = 16 only with its former cut, which halved wide cells level by level. They have not been run at D = 16 with the present script (`python3 scripts/elab_faults.py --sizes 16 E01 E02 E03 E04`, about 14 minutes each). |
 | Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself (from the abort to the end of the flush) is bounded only by the testbench watchdog, and the retry bound only by the simulation assertion `retry_served_in_bound`. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: a read served from a landing queue of `sq_hbuf`. The array reads a landed word at the earliest six cycles after its landing write (seven for a sample word), and a sample word waits that long in its queue only when array reads of its bank and turns of the other manager on the same bank follow one another. In the top-level lists no read was served from a queue, the longest wait was seven cycles and the youngest word read had been landed eleven cycles earlier (`make test`, suites tb and tb4, whose logs end with these figures). The wait has no bound by construction, so the queue read stays in the design. |
