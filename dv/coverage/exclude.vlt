@@ -12,7 +12,7 @@ coverage_off -file "rtl/sq_ram_1r1w.sv" -lines 17-62
 coverage_off -file "rtl/sq_ram_sp.sv" -lines 16-73
 
 // cost tables, computed at elaboration into localparams and never run in simulation
-coverage_off -file "rtl/sq_jobq_cost.sv" -lines 49-231
+coverage_off -file "rtl/sq_jobq_cost.sv" -lines 49-230
 
 // Functions whose branches end in a return. Verilator 5.052 does not count a point whose block
 // leaves the function through a return (a small example with every branch taken read 0 on each),
