@@ -144,7 +144,9 @@ and a downlink group ``sq_model_dl_group_cost``. A precoding window that straddl
 for the first. Retry Gram passes, and the overrun of the pass after a retry up to 16 cycles, are
 charged to the job's allowance of ``min(RETRY_MAX, n)`` times the Gram term plus 16. It fails when a
 group or the allowance is exceeded, when a job takes more retries than RETRY_MAX allows, and when
-the bounds and the allowance do not add up to the job queue's cost.
+the bounds and the allowance do not add up to the job queue's cost, or when the job queue's
+inversion cycles differ from the model's (``sq_model_group_inversion_cycles`` per group and a batch
+interval per allowed retry). It prints the longest read-out of a group of each job.
 
 ``sq_tb_array_mon.sv`` counts the array's commands by kind and its norm beats by group for the fold
 tests at D = 4. ``sq_tb_fetch_mon.sv`` counts the cycles in which the array has no command while the
@@ -278,8 +280,9 @@ Test                          What it checks                                    
                               waits for symbols.
 ``dl_fetch_n8_l8``            The same with ZF 8 x 8.                                 sample DMA
 ``dl_n8_slot_shared``         Three ZF 8 x 8 jobs of 273 blocks, S = 14, one slot,    V8
-                              RETRY_MAX 0. All accepted, CNT_JOB within SLOT_LEN. A
-                              known failure.
+                              RETRY_MAX 0. Each status against the slot sums and the
+                              model (the first DONE and bit-exact, the others
+                              REFUSED), the slot's busy cycles within SLOT_LEN.
 ============================  ======================================================  ==============
 
 .. rubric:: Registers, reset, abort and bus errors
@@ -392,7 +395,7 @@ Suite         What it checks                                                  Se
 ``sinr``      ``sinr_accuracy.py``, 1,000 draws per level (Accuracy).         S1
 ============  ==============================================================  ======================
 
-Every top-level test passed at seed 1 in the CI run (Running) except ``dl_n8_slot_shared``.
+Every top-level test passed at seed 1 in the CI run (Running).
 ``ul_full_backpressure`` is not held to the target, because the default backpressure limits each
 sample manager to 0.7 beats per cycle (scheduler chapter).
 
@@ -814,13 +817,14 @@ Not checked
   and is not proved either.
 * The termination and status bounds are proved only under the write channel bounds of their proofs.
   Simulation checks the forms that add the channel waits.
-* ``dl_n8_slot_shared`` fails and is listed in ``dv/tests/known_issues.txt``. Admission charges a DL
-  8 x 8 group 164 array and 160 inversion cycles, but the group holds its Gauss-Jordan matrix slot
-  through its norm pass, so three 273-group jobs admitted to one slot at RETRY_MAX 0 take about
-  237,000 cycles against SLOT_LEN 184,320 (design review row V8).
 * M09 survives and is waived (Mutants).
-* No test reaches an error response after a job has ended in ``sq_jobq``, or a read served from a
-  landing queue of ``sq_hbuf``.
+* No test reaches a read served from a landing queue of ``sq_hbuf``. A sample word waits in its
+  queue past the array's read (six cycles after its landing write at the earliest) only when array
+  reads of its bank and turns of the other manager on that bank follow one another. In both
+  top-level lists the longest wait was seven cycles (``sq_tb_reach_mon``), and the wait has no bound
+  by construction, so the queue read stays in the design. An error response
+  after a job has ended cannot occur, because a job ends only after the write responses of its
+  records, and the assertion that a bus error arrives only during a running job holds in every test.
 * Downlink ZF and RZF with layers of unequal channel energy (design review row R2) have no top-level
   test. The planned check is bit-exact agreement with the model and agreement within tolerance with
   double precision, with one output scale. Only the model self-check covers it.
