@@ -741,6 +741,21 @@ module sq_array_seq
 
   assign o_busy = active_v_r || queued_v_r || stage_v_r;
 
+`ifdef FORMAL
+  // packed views of the gate counters, which a proof cannot reach inside the unpacked arrays
+  logic [FLT_SLOTS-1:0][CNT_W-1:0] formal_flt_busy;
+  logic [1:0][CNT_W-1:0] formal_stage_busy;
+
+  always_comb begin
+    for (int s = 0; s < int'(FLT_SLOTS); s++) begin
+      formal_flt_busy[s] = flt_busy_r[s];
+    end
+    for (int b = 0; b < 2; b++) begin
+      formal_stage_busy[b] = stage_busy_r[b];
+    end
+  end
+`endif
+
 `ifndef SYNTHESIS
   cmd_handshake_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

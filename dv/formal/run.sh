@@ -23,6 +23,10 @@ proofs=(
   "records dv/formal sq_post_record.sby"
   "termination dv/formal sq_post_record_term.sby"
   "status dv/formal sq_jobq_status.sby"
+  "array_bound dv/formal sq_array_bound.sby"
+  "retry dv/formal sq_sched_retry.sby"
+  "flush_array dv/formal sq_sched_flush.sby"
+  "flush_gj dv/formal sq_gj_flush.sby"
 )
 
 passed=0

@@ -466,6 +466,97 @@ module sq_tb_status_props (
 
 endmodule
 
+module sq_tb_retry_props
+  import sq_pkg::*;
+#(
+    parameter int unsigned D = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_retry_valid,
+    input logic i_retry_ready,
+    input logic i_term,
+    input logic i_running,
+    input logic i_cmd_ready
+);
+
+  // the longest array command, and the wait of a command in the sequencer queue behind it
+  localparam int unsigned CMD_MAX = (D < 16) ? 1024 : 64;
+  localparam int unsigned ACCEPT_MAX = CMD_MAX + ARRAY_FLT_TAIL - 1;
+
+  logic [31:0] retry_wait_r;
+  logic [31:0] not_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !(i_retry_valid && !i_retry_ready)) begin
+      retry_wait_r <= '0;
+    end else begin
+      retry_wait_r <= retry_wait_r + 1;
+    end
+    if (!i_rst_n || i_cmd_ready) begin
+      not_ready_r <= '0;
+    end else begin
+      not_ready_r <= not_ready_r + 1;
+    end
+  end
+
+  retry_within_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retry_wait_r <= ACCEPT_MAX)
+  else $error("retry request waited longer than the array queue allows");
+
+  accept_in_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) not_ready_r <= ACCEPT_MAX)
+  else $error("array command queue held longer than its bound");
+
+  // the assumption of the retry proof
+  retry_only_in_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retry_valid |-> i_term || i_running)
+  else $error("retry request outside a running job");
+
+endmodule
+
+module sq_tb_flush_props
+  import sq_pkg::*;
+#(
+    parameter int unsigned D = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_term,
+    input logic i_cmd_valid,
+    input logic i_array_idle,
+    input logic i_gj_idle
+);
+
+  // the bounds of the array proof at this size, and the array share of a flush
+  localparam int unsigned CMD_MAX = (D < 16) ? 1024 : 64;
+  localparam int unsigned ACCEPT_MAX = CMD_MAX + ARRAY_FLT_TAIL - 1;
+  localparam int unsigned LINE_TAIL = sq_array_pkg::DRAIN_TAP + 1 + 32 + 7;
+  localparam int unsigned IDLE_MAX = ACCEPT_MAX - 1 + CMD_MAX + LINE_TAIL;
+  localparam int unsigned FLUSH_ARRAY_MAX = ACCEPT_MAX + IDLE_MAX + 1;
+
+  logic [31:0] term_clock_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_term) begin
+      term_clock_r <= '0;
+    end else begin
+      term_clock_r <= term_clock_r + 1;
+    end
+  end
+
+  flush_array_in_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_term && term_clock_r >= FLUSH_ARRAY_MAX |-> !i_cmd_valid && i_array_idle)
+  else $error("array not idle within its share of the flush bound");
+
+  flush_gj_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_term && term_clock_r >= 1 |-> i_gj_idle)
+  else $error("sq_gj busy after the first cycle of a termination");
+
+endmodule
+
 bind sq_sched sq_tb_owner_props u_owner_props (
     .i_clk,
     .i_rst_n,
@@ -573,4 +664,27 @@ bind sq_jobq sq_tb_status_props u_status_props (
     .i_aw_wait(o_dm_awvalid && !i_dm_awready),
     .i_w_wait (o_dm_wvalid && !i_dm_wready),
     .i_b_wait (o_dm_bready && !i_dm_bvalid)
+);
+
+bind sq_sched sq_tb_retry_props #(
+    .D(D)
+) u_retry_props (
+    .i_clk,
+    .i_rst_n,
+    .i_retry_valid,
+    .i_retry_ready(o_retry_ready),
+    .i_term,
+    .i_running(run_r == RUN_JOB && i_job_active),
+    .i_cmd_ready
+);
+
+bind sq_sched sq_tb_flush_props #(
+    .D(D)
+) u_flush_props (
+    .i_clk,
+    .i_rst_n,
+    .i_term,
+    .i_cmd_valid(cmd_v_r),
+    .i_array_idle,
+    .i_gj_idle
 );
