@@ -15,7 +15,7 @@ for tool in sby yosys yosys-smtbmc bitwuzla; do
   fi
 done
 
-# name, folder of the .sby file, .sby file
+# name, folder of the .sby file, .sby file, task of the .sby file if it has tasks
 proofs=(
   "ownership dv/array sq_sched.sby"
   "admission dv/jobq sq_jobq_cost.sby"
@@ -23,21 +23,24 @@ proofs=(
   "records dv/formal sq_post_record.sby"
   "termination dv/formal sq_post_record_term.sby"
   "status dv/formal sq_jobq_status.sby"
-  "array_bound dv/formal sq_array_bound.sby"
-  "retry dv/formal sq_sched_retry.sby"
-  "flush_array dv/formal sq_sched_flush.sby"
+  "array_bound_d4 dv/formal sq_array_bound.sby d4"
+  "array_bound_d16 dv/formal sq_array_bound.sby d16"
+  "retry_d4 dv/formal sq_sched_retry.sby d4"
+  "retry_d16 dv/formal sq_sched_retry.sby d16"
+  "flush_array_d4 dv/formal sq_sched_flush.sby d4"
+  "flush_array_d16 dv/formal sq_sched_flush.sby d16"
   "flush_gj dv/formal sq_gj_flush.sby"
 )
 
 passed=0
 failed=0
 for entry in "${proofs[@]}"; do
-  read -r name dir file <<< "$entry"
+  read -r name dir file task <<< "$entry"
   work=$build/$name
   log=$build/$name.log
   depth=$(sed -n 's/^depth *//p' "$root/$dir/$file")
   start=$(date +%s)
-  (cd "$root/$dir" && timeout 900 sby -f -d "$work" "$file") > "$log" 2>&1
+  (cd "$root/$dir" && timeout 900 sby -f -d "$work" "$file" ${task:-}) > "$log" 2>&1
   status=$?
   seconds=$(($(date +%s) - start))
   # only a k-induction pass counts, anything else fails the run

@@ -1,3 +1,7 @@
+[tasks]
+d4
+d16
+
 [options]
 mode prove
 depth 2
@@ -6,18 +10,17 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL sq_pkg.sv sq_array_pkg.sv sq_array.sv sq_array_cell.sv sq_array_coef.sv sq_array_delay.sv sq_array_drain.sv sq_array_quad.sv sq_array_seq.sv sq_array_stage.sv sq_array_bound_prove.sv --top sq_array_bound_prove
+d4: read_slang -D SYNTHESIS -D FORMAL sq_pkg.sv sq_array_pkg.sv sq_array.sv sq_array_delay.sv sq_array_drain.sv sq_array_seq.sv sq_array_stubs.sv sq_array_bound_prove.sv --top sq_array_bound_prove -G D=4 -G ACCEPT_MAX=1050 -G IDLE_MAX=2118
+d16: read_slang -D SYNTHESIS -D FORMAL sq_pkg.sv sq_array_pkg.sv sq_array.sv sq_array_delay.sv sq_array_drain.sv sq_array_seq.sv sq_array_stubs.sv sq_array_bound_prove.sv --top sq_array_bound_prove -G D=16 -G ACCEPT_MAX=90 -G IDLE_MAX=198
 prep -flatten -top sq_array_bound_prove
+setundef -undriven -anyseq
 
 [files]
 ../../rtl/sq_pkg.sv
 ../../rtl/sq_array_pkg.sv
 ../../rtl/sq_array.sv
-../../rtl/sq_array_cell.sv
-../../rtl/sq_array_coef.sv
 ../../rtl/sq_array_delay.sv
 ../../rtl/sq_array_drain.sv
-../../rtl/sq_array_quad.sv
 ../../rtl/sq_array_seq.sv
-../../rtl/sq_array_stage.sv
+sq_array_stubs.sv
 sq_array_bound_prove.sv

@@ -6,7 +6,7 @@ module sq_array_bound_prove
     // consecutive cycles a command may wait in the sequencer queue
     parameter int unsigned ACCEPT_MAX = 1050,
     // cycles from the last command taken to an idle array
-    parameter int unsigned IDLE_MAX = 2134
+    parameter int unsigned IDLE_MAX = 2118
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,7 +23,7 @@ module sq_array_bound_prove
 );
 
   localparam int unsigned Q = D / 2;
-  // the longest command, a downlink gram or filter of 16 layers over four planes
+  // the longest command, a downlink gram or filter pass of 16 layers over four planes
   localparam int unsigned CMD_MAX = (D < 16) ? 16 * 4 * 16 : 4 * 16;
   localparam int unsigned DRAIN_MAX = D;
   localparam int unsigned FLT_TAIL = ARRAY_FLT_TAIL;
@@ -31,7 +31,7 @@ module sq_array_bound_prove
   localparam int unsigned W = 16;
 
   // the operand line and the drain follow the sequencer by at most this many cycles
-  localparam int unsigned LINE_TAIL = DRAIN_TAP + 1 + 32 + 7;
+  localparam int unsigned LINE_TAIL = DRAIN_TAP + 1 + 16 + 7;
 
   logic cmd_ready;
   pass_done_t pass_done;
@@ -138,12 +138,14 @@ module sq_array_bound_prove
     return (32'(count) + Q - 1) >> $clog2(Q);
   endfunction
 
+  logic [PLANE_W:0] job_planes;
   logic job_ok;
   logic cmd_ok;
 
+  assign job_planes = (i_job.antennas == 7'd64) ? 3'd4 : (i_job.antennas == 7'd32) ? 3'd2 : 3'd1;
   assign job_ok = (i_job.antennas == 7'd8 || i_job.antennas == 7'd16 ||
                    i_job.antennas == 7'd32 || i_job.antennas == 7'd64) &&
-      i_job.planes == ((i_job.antennas == 7'd64) ? 3'd4 : (i_job.antennas == 7'd32) ? 3'd2 : 3'd1) &&
+      i_job.planes == job_planes &&
       i_job.layers != '0 && 7'(i_job.layers) <= i_job.antennas &&
       i_job.layers <= (i_job.dir == DIR_DL ? LAYER_W'(MAX_DL_LAYERS) : LAYER_W'(MAX_UL_LAYERS));
 
@@ -222,10 +224,13 @@ module sq_array_bound_prove
       end
       PH_DL_GRAM: begin
         len   = W'(PLANE_ANT);
-        folds = W'(u_array.u_seq.dl_gram_folds);
+        folds = (D < 16) ? W'(u_array.u_seq.dl_gram_folds) : W'(1);
+      end
+      PH_DL_FILTER: begin
+        folds = (D < 16) ? W'(u_array.u_seq.flt_folds) : W'(1);
       end
       PH_PRECODE: begin
-        folds  = W'(4);
+        folds  = (D < 16) ? W'(4) : W'(1);
         planes = W'(1);
       end
       default: begin
@@ -266,17 +271,25 @@ module sq_array_bound_prove
       u_array.u_seq.active_r, u_array.u_seq.active_shape_r
   ))));
 
-  // Slots that the active command waits at its own gate. Only a precoding command of one layer
-  // waits, one cycle per fold, because its drain outlasts its one-slot window.
+  // Slots that the active command waits at its own gate. Only a folded precoding command of one
+  // layer waits, one cycle per fold, because its drain outlasts its one-slot window.
   logic [W-1:0] stalls_r;
   logic stall_case;
   logic [W-1:0] drain;
   logic [W-1:0] gap;
   logic [W-1:0] busy_max;
 
+  logic [1:0][W-1:0] flt_busy;
+  logic [1:0][W-1:0] stage_busy;
+
+  for (genvar s = 0; s < 2; s++) begin : g_busy
+    assign flt_busy[s]   = W'(u_array.u_seq.formal_flt_busy[s]);
+    assign stage_busy[s] = W'(u_array.u_seq.formal_stage_busy[s]);
+  end
+
   assign drain = W'(u_array.u_seq.slot_drain);
   assign gap = W'(u_array.u_seq.gap_r);
-  assign stall_case = phase == PH_PRECODE && drain > copy + 1'b1;
+  assign stall_case = D < 16 && phase == PH_PRECODE && drain > copy + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (u_array.u_seq.emit && u_array.u_seq.slot_new) begin
@@ -289,11 +302,11 @@ module sq_array_bound_prove
   always_comb begin
     busy_max = gap;
     for (int s = 0; s < 2; s++) begin
-      if (W'(u_array.u_seq.formal_flt_busy[s]) > busy_max) begin
-        busy_max = W'(u_array.u_seq.formal_flt_busy[s]);
+      if (flt_busy[s] > busy_max) begin
+        busy_max = flt_busy[s];
       end
-      if (W'(u_array.u_seq.formal_stage_busy[s]) > busy_max) begin
-        busy_max = W'(u_array.u_seq.formal_stage_busy[s]);
+      if (stage_busy[s] > busy_max) begin
+        busy_max = stage_busy[s];
       end
     end
   end
@@ -307,17 +320,17 @@ module sq_array_bound_prove
                      stalls_r == '0 && (offset == '0 ? gap <= copy :
                                         gap == '0 || gap + offset <= copy + drain)) &&
                     (phase != PH_DETECT ||
-                     (u_array.u_seq.formal_flt_busy[u_array.u_seq.active_r.group[0]] <= u_array.u_seq.flt_window &&
+                     (flt_busy[u_array.u_seq.active_r.group[0]] <= W'(u_array.u_seq.flt_window) &&
                       (u_array.u_seq.active_qnext_r == QUAD_W'(NO_NEXT_QUAD) ||
-                       u_array.u_seq.formal_flt_busy[u_array.u_seq.active_r.group_next[0]] <= u_array.u_seq.flt_window)))));
+                       flt_busy[u_array.u_seq.active_r.group_next[0]] <=
+                       W'(u_array.u_seq.flt_window))))));
 
   // the gate counters
   formal_gates_bounded :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   (32'(u_array.u_seq.formal_flt_busy[0]) <= FLT_TAIL && 32'(u_array.u_seq.formal_flt_busy[1]) <= FLT_TAIL &&
-                    32'(u_array.u_seq.formal_stage_busy[0]) <= STAGE_HOLD &&
-                    32'(u_array.u_seq.formal_stage_busy[1]) <= STAGE_HOLD &&
-                    (active || 32'(u_array.u_seq.gap_r) < DRAIN_MAX)));
+                   (32'(flt_busy[0]) <= FLT_TAIL && 32'(flt_busy[1]) <= FLT_TAIL &&
+                    32'(stage_busy[0]) <= STAGE_HOLD && 32'(stage_busy[1]) <= STAGE_HOLD &&
+                    (active || 32'(gap) < DRAIN_MAX)));
 
   // the wait of a queued command, behind an active one or at its own gate
   formal_accept_rank :
@@ -390,17 +403,18 @@ module sq_array_bound_prove
   assert property (@(posedge i_clk) !i_rst_n ||
                    ((!u_array.u_drain.active_r ||
                      (since_op_r <= drain_age && u_array.u_drain.job_r.beats != '0 &&
+                      u_array.u_drain.job_r.beats <= BEAT_W'(16) &&
                       u_array.u_drain.beat_r < u_array.u_drain.job_r.beats)) &&
                     (!(u_array.u_drain.gram_v_r || u_array.u_drain.flt_sel_v_r ||
                        u_array.u_drain.o_det_valid || u_array.u_drain.o_pre_valid) ||
-                     since_op_r <= T'(DRAIN_TAP + 1 + 32)) &&
+                     since_op_r <= T'(DRAIN_TAP + 1 + 16)) &&
                     (!(u_array.u_drain.o_gram_valid || u_array.u_drain.flt_v_r ||
-                       u_array.u_drain.norm_v_r[0]) || since_op_r <= T'(DRAIN_TAP + 1 + 33)) &&
+                       u_array.u_drain.norm_v_r[0]) || since_op_r <= T'(DRAIN_TAP + 1 + 17)) &&
                     (!(u_array.u_drain.o_flt_wr_en || u_array.u_drain.norm_v_r[1]) ||
-                     since_op_r <= T'(DRAIN_TAP + 1 + 34)) &&
-                    (!u_array.u_drain.norm_v_r[2] || since_op_r <= T'(DRAIN_TAP + 1 + 35)) &&
-                    (!u_array.u_drain.norm_v_r[3] || since_op_r <= T'(DRAIN_TAP + 1 + 36)) &&
-                    (!u_array.u_drain.norm_v_r[4] || since_op_r <= T'(DRAIN_TAP + 1 + 37)) &&
+                     since_op_r <= T'(DRAIN_TAP + 1 + 18)) &&
+                    (!u_array.u_drain.norm_v_r[2] || since_op_r <= T'(DRAIN_TAP + 1 + 19)) &&
+                    (!u_array.u_drain.norm_v_r[3] || since_op_r <= T'(DRAIN_TAP + 1 + 20)) &&
+                    (!u_array.u_drain.norm_v_r[4] || since_op_r <= T'(DRAIN_TAP + 1 + 21)) &&
                     (!u_array.u_drain.o_norm_valid || since_op_r <= T'(LINE_TAIL - 1))));
 
 endmodule

@@ -5,7 +5,7 @@ module sq_sched_flush_prove
     // consecutive cycles the array may hold o_cmd_ready low, proved by the accept proof
     parameter int unsigned ACCEPT_MAX = 1050,
     // cycles from the last command taken to an idle array, proved by the same proof
-    parameter int unsigned IDLE_MAX = 2134,
+    parameter int unsigned IDLE_MAX = 2118,
     // cycles from the termination to an empty command register and an idle array
     parameter int unsigned FLUSH_ARRAY_MAX = ACCEPT_MAX + IDLE_MAX + 1
 ) (

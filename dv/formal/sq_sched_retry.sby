@@ -1,3 +1,7 @@
+[tasks]
+d4
+d16
+
 [options]
 mode prove
 depth 2
@@ -6,7 +10,8 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS sq_pkg.sv sq_sched.sv sq_sched_retry_prove.sv --top sq_sched_retry_prove
+d4: read_slang -D SYNTHESIS sq_pkg.sv sq_sched.sv sq_sched_retry_prove.sv --top sq_sched_retry_prove -G D=4 -G ACCEPT_MAX=1050
+d16: read_slang -D SYNTHESIS sq_pkg.sv sq_sched.sv sq_sched_retry_prove.sv --top sq_sched_retry_prove -G D=16 -G ACCEPT_MAX=90
 prep -flatten -top sq_sched_retry_prove
 
 [files]

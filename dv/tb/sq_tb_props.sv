@@ -531,7 +531,7 @@ module sq_tb_flush_props
   // the bounds of the array proof at this size, and the array share of a flush
   localparam int unsigned CMD_MAX = (D < 16) ? 1024 : 64;
   localparam int unsigned ACCEPT_MAX = CMD_MAX + ARRAY_FLT_TAIL - 1;
-  localparam int unsigned LINE_TAIL = sq_array_pkg::DRAIN_TAP + 1 + 32 + 7;
+  localparam int unsigned LINE_TAIL = sq_array_pkg::DRAIN_TAP + 1 + 16 + 7;
   localparam int unsigned IDLE_MAX = ACCEPT_MAX - 1 + CMD_MAX + LINE_TAIL;
   localparam int unsigned FLUSH_ARRAY_MAX = ACCEPT_MAX + IDLE_MAX + 1;
 
