@@ -105,12 +105,15 @@ module sq_sched_retry_prove
   array_accepts :
   assume property (@(posedge i_clk) !i_rst_n || not_ready_r <= W'(ACCEPT_MAX));
 
+  // job state of sq_sched
+  localparam logic [1:0] RUN_JOB = 2'd1;
+
   // sq_gj asks for a retry only for a group of the running job, which cannot have ended its
   // detection before the retry is served, or it drops the request on termination
   // (retry_only_in_job in simulation).
   retry_in_job :
   assume property (@(posedge i_clk) !(i_rst_n && i_retry_valid) || i_term ||
-                   (u_sched.run_r == 2'd1 && i_job_active));
+                   (u_sched.run_r == RUN_JOB && i_job_active));
 
   // the bound of the simulation assertion retry_served_in_bound, and the proved one
   formal_retry_served_in_bound :
