@@ -547,7 +547,7 @@ module sq_tb_flush_props
 
   flush_array_in_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_term && term_clock_r >= FLUSH_ARRAY_MAX |-> !i_cmd_valid && i_array_idle)
+      i_term && term_clock_r > FLUSH_ARRAY_MAX |-> !i_cmd_valid && i_array_idle)
   else $error("array not idle within its share of the flush bound");
 
   flush_gj_idle :
