@@ -543,7 +543,7 @@ Formal proofs
 is read with ``read_slang``, ``SYNTHESIS`` and ``FORMAL``, which compiles the ``FORMAL`` blocks at
 the end of the modules. Every property is a one-expression assertion over helper registers, and
 every proof starts in reset. A missing tool, a failed, undecided or unrun proof and a time-out after
-900 seconds fail the target. All six are proved (``make formal``).
+900 seconds fail the target. All 13 are proved (``make formal``).
 
 .. list-table:: Order and ownership
    :header-rows: 1
@@ -590,6 +590,26 @@ every proof starts in reset. A missing tool, a failed, undecided or unrun proof 
        (``dv/formal/sq_jobq_status.sby``), D = 4, depth 4
      - The status write waits at most 2 cycles for AWREADY and for WREADY and at most 3 cycles in
        a row with BREADY high and no response. A response comes only for the outstanding write.
+   * - array bound
+     - ``sq_array`` (sequencer, operand line, drain) with the operand build, cells and
+       coefficient store as stubs with free outputs (``dv/formal/sq_array_bound.sby``), D = 4 and
+       D = 16, depth 2
+     - A command is held with its job until it is taken, the job passed the field check, and the
+       command's phase belongs to the job's direction. A detection command has 1 to 2 D elements
+       in at most four quadrants, a precoding command 1 to D (2 D at 8 antennas) for a plane of
+       the job. Every other input is free.
+   * - retry
+     - ``sq_sched`` (``dv/formal/sq_sched_retry.sby``), D = 4 and D = 16, depth 2
+     - The array holds ``o_cmd_ready`` low for at most 1,050 cycles in a row (90 at D = 16), as
+       the array bound proves. A retry request comes only while the scheduler runs the job or
+       during a termination.
+   * - flush, array share
+     - ``sq_sched`` (``dv/formal/sq_sched_flush.sby``), D = 4 and D = 16, depth 2
+     - The two bounds of the array bound proof. The termination holds until the flush ends.
+   * - flush, ``sq_gj`` share
+     - ``sq_gj`` with storage, lanes and pivot unit as stubs (``dv/formal/sq_gj_flush.sby``),
+       8 slots, 2 lanes, depth 2
+     - Every input free.
 
 The depth is the induction window, and an inductive proof covers every reachable state, so no bound
 on job length or group count applies. D changes only the folds and slots of a command and the lane
@@ -600,7 +620,11 @@ with its ports and states, the arithmetic being one state that may end in any cy
 also a concurrent assertion with its own helper registers (``dv/tb/sq_tb_props.sv``), so every
 top-level test at both sizes checks it. The assumptions of the ownership and termination proofs are
 checked the same way (``job_start_on_idle``, ``job_held_while_busy``, ``term_job_has_groups``,
-``term_held_to_end``, ``term_flush_end_idle``).
+``term_held_to_end``, ``term_flush_end_idle``), and so are those of the retry and array bound
+proofs (``retry_only_in_job``, ``cmd_handshake_stable``, ``det_pass_fits``, ``det_fold_in_range``,
+``precode_fits``, ``plane_in_range``). The array bound, retry and flush proofs are joined through
+counters defined the same way in each wrapper, which no tool compares. ``sq_array_seq`` gives packed
+copies of its gate counters inside ``FORMAL`` for the array bound proof.
 
 .. list-table::
    :header-rows: 1
@@ -656,6 +680,33 @@ checked the same way (``job_start_on_idle``, ``job_held_while_busy``, ``term_job
      - The report (RING_TAIL advanced, ``o_report`` valid) within 10 cycles of the job end, and
        within 5 cycles plus the descriptor write channel waits.
      - ``status_within_bound`` (within the channel bounds), ``status_steps_or_waits``
+   * - array bound
+     - ``formal_accept_in_bound``
+     - ``o_cmd_ready`` is low for at most 1,050 cycles in a row at D = 4 (90 at D = 16): the
+       longest command, 1,024 slots (64) for a downlink Gram or filter pass of 16 layers over four
+       planes, plus the 27-cycle filter write tail, less one.
+     - ``accept_in_bound``
+   * - array bound
+     - ``formal_idle_in_bound``
+     - ``o_idle`` is high once no command has been taken for 2,118 cycles (198): 1,049 (89) until
+       the last command starts, 1,024 (64) for it, and 45 for the operand line, the longest drain
+       and the drain stages.
+     - through ``flush_array_in_bound``
+   * - retry
+     - ``formal_retry_served_in_bound``, ``formal_retry_within_accept``,
+       ``formal_retry_waits_for_array``
+     - A retry request waits at most 1,050 cycles (90), only while the array holds the
+       scheduler's command, within RETRY_BOUND (4,096 at D = 4, 256 at D = 16).
+     - ``retry_served_in_bound``, ``retry_within_accept``
+   * - flush, array share
+     - ``formal_flush_array_in_bound``
+     - From the cycle after the termination, ``sq_sched`` holds no command and the array is idle
+       within 3,169 cycles (289 at D = 16).
+     - ``flush_array_in_bound``
+   * - flush, ``sq_gj`` share
+     - ``formal_flush_gj_idle``
+     - ``sq_gj`` is idle from the second cycle of a termination on.
+     - ``flush_gj_idle``
 
 The record properties hold for any sequence of ``i_term`` and ``i_flush_done``, so they cover the
 records after an abort. ``formal_owner_in_direction`` holds because the job queue takes the next
@@ -669,7 +720,11 @@ Each proof fails on a copy of the tree with a planted fault per property (for ex
 comparing ``9 * sum``, the retirement pointer stepping by two, ``o_idle`` of ``sq_sched`` without
 the array idle, a termination record that waits for its table entry), and each such fault also fails
 a top-level test on its assertion. The status proof fails with its bound lowered by one cycle. No
-fault of the status path itself was planted.
+fault of the status path itself was planted. The array bound, retry and flush proofs each fail on
+copies with a downlink filter one fold longer, a drain one beat longer, an operand line count one
+short, symbol staging one pair longer, a retry that yields to Gram requests, a command loaded during
+a termination, or slots not cleared by a termination, and ``d4_dl_fold_retry``, ``abort`` and
+``dl_abort`` fail on the new assertions with their bounds lowered.
 
 Mutants
 -------
@@ -811,10 +866,12 @@ E09         None (wide arrays at fixed and registered indices, wide multiplexers
 Not checked
 -----------
 
-* No proof bounds the flush, from an abort or bus error to ``i_flush_done``, which waits for every
-  unit and every outstanding AXI transaction. The testbench watchdog is its only bound. The retry
-  bound (design review row R4) is the simulation assertion ``retry_served_in_bound`` of ``sq_sched``
-  and is not proved either.
+* The flush is proved only in part. Its array share (no command left in ``sq_sched``, the array
+  idle) ends within 3,169 cycles of the termination at D = 4 and 289 at D = 16, and ``sq_gj`` is
+  idle from its second cycle. The shares of ``sq_dma`` (outstanding AXI bursts), ``sq_cvt``,
+  ``sq_post`` and the fetch register of ``sq_sched`` are not proved, so the whole flush is bounded
+  only by the testbench watchdog. A proof of the ``sq_cvt`` share stayed undecided (a 200-cycle bound
+  after 25 minutes of PDR) and is not in ``make formal``.
 * The termination and status bounds are proved only under the write channel bounds of their proofs.
   Simulation checks the forms that add the channel waits.
 * M09 survives and is waived (Mutants).

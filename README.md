@@ -60,7 +60,7 @@ Yices and Bitwuzla on the PATH, as on the reference machine image, and fails if 
 | `make test` | every suite through `scripts/run_tests.py`: reference model self-checks, unit testbenches (operators, Gauss-Jordan engine, DMA and buffers, job queue and registers, array and scheduler, conversion, factor and output unit), the SINR measurement, the RAM wrappers on the macro models against their flop branch, and the top-level testbench at D = 16 and its D = 4 list |
 | `make elab` | Yosys with `read_slang` on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net. `make elab-faults` runs it on planted faults, each of which must fail it (not part of CI) |
 | `make coverage` | line and branch coverage of the RTL and the cover points of the test plan, merged over the top-level lists at D = 16 and D = 4 (`scripts/coverage.sh`); fails below 90 % lines or branches or on an unhit bin. Exclusions, each with its reason, are in `dv/coverage/exclude.vlt`. Given with `test`, it reads the files of that run |
-| `make formal` | six SymbiYosys proofs by k-induction (`dv/formal/run.sh`): one phase of the running job's direction owns the array, admission never accepts a slot over budget, tags retire from the Gauss-Jordan engine in order, one record per group in order across an abort, the records of a terminated job end it within a bound, and the job end reaches the status report within a bound; each property also runs as a concurrent assertion in every top-level test |
+| `make formal` | 13 SymbiYosys proofs by k-induction (`dv/formal/run.sh`): one phase of the running job's direction owns the array, admission never accepts a slot over budget, tags retire from the Gauss-Jordan engine in order, one record per group in order across an abort, the records of a terminated job end it within a bound, the job end reaches the status report within a bound, the array takes a command and goes idle within a bound, a retry request is served within a bound, and the array and `sq_gj` shares of a flush end within a bound (the last three at D = 4 and D = 16); each property also runs as a concurrent assertion in every top-level test |
 | `make mutants` | the 31 one-line mutants of `dv/mutants/table.tsv` (32 drawn, one line gone) (deliberate test bugs, applied to copies), each against its unit's test, or proved equivalent with eqy where the table's `proof` column names a module; needs eqy, sby and Yices |
 | `make sinr`, `make sinr-rtl` | post-detection SINR against double-precision MMSE on the model and on the RTL, 1,000 draws per level |
 | `make synth`, `make synth-unit`, `make synth-top`, `make pnr`, `make pnr-units` | the OpenROAD flow (implementation chapter). The whole top at D = 16 does not fit one synthesis run, so `make synth` synthesizes it as a split (every unit, the array as its sub-units and one quad counted four times) from the same config and SDC, synthesizes the logic of `sq_top` and `sq_array` with the runs as black boxes, and times the whole design in one OpenSTA run against a timing model of every run (the drain and the operand staging as netlists); it fails on negative setup slack of a run or of the whole design. `make synth-unit UNIT=<unit>` runs one unit, `make synth-top` the whole-design timing alone. `make pnr` runs the array at 4 by 4 from the same config and SDC, as the layout runs of the array below, `make pnr-units` lays out every other unit whole or by its sub-units, and `make pnr-unit-<run>` makes one run. None is part of CI |
@@ -116,7 +116,7 @@ Working and tested at the top level:
 | setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +433.0 ps, `sq_array_drain` at WC) | `make synth` |
 | cells and area at D = 16 (split and glue) | none stated | 3,620,167 cells and 555,978 um2, of which 141 macros take 108,350 um2; operand staging 42,848 um2, drain 30,451 um2 | `make synth` |
 | line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.9 % of lines (1,201 of 1,214), 98.1 % of branches (1,688 of 1,720), 247 of 247 cover bins | `make coverage` |
-| formal proofs at small sizes | ownership, admission, tag order | six proofs by k-induction (depth 3 or 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), and the status report within 10 cycles of the job end, with write channels that stall at most 2 cycles per handshake and answer within 4 | `make formal` |
+| formal proofs at small sizes | ownership, admission, tag order | 13 proofs by k-induction (depth 2 to 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), the status report within 10 cycles of the job end (write channels that stall at most 2 cycles per handshake and answer within 4), a retry request served within 1,050 cycles at D = 4 and 90 at D = 16, and the array share of a flush within 3,169 and 289 cycles of the termination | `make formal` |
 
 CNT_STARVED counts the cycles in which a read burst waits for a free read tag. The cycles in
 which the array waits for samples are counted by the testbench: the array has no command queued
@@ -202,4 +202,4 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | `make elab-faults` at D = 16 | The product fault rows E01 to E04 were caught at D = 4 with the present elaboration script, and at D = 16 only with its former cut, which halved wide cells level by level. They have not been run at D = 16 with the present script (`python3 scripts/elab_faults.py --sizes 16 E01 E02 E03 E04`, about 14 minutes each). |
-| Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself (from the abort to the end of the flush) is bounded only by the testbench watchdog, and the retry bound only by the simulation assertion `retry_served_in_bound`. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: a read served from a landing queue of `sq_hbuf`. The array reads a landed word at the earliest six cycles after its landing write (seven for a sample word), and a sample word waits that long in its queue only when array reads of its bank and turns of the other manager on the same bank follow one another. In the top-level lists no read was served from a queue, the longest wait was seven cycles and the youngest word read had been landed eleven cycles earlier (`make test`, suites tb and tb4, whose logs end with these figures). The wait has no bound by construction, so the queue read stays in the design. |
+| Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved only for its array and `sq_gj` shares; the waits for `sq_dma` (outstanding AXI bursts), `sq_cvt`, `sq_post` and the fetch register of `sq_sched` are bounded only by the testbench watchdog, and a proof of the `sq_cvt` share stayed undecided. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: a read served from a landing queue of `sq_hbuf`. The array reads a landed word at the earliest six cycles after its landing write (seven for a sample word), and a sample word waits that long in its queue only when array reads of its bank and turns of the other manager on the same bank follow one another. In the top-level lists no read was served from a queue, the longest wait was seven cycles and the youngest word read had been landed eleven cycles earlier (`make test`, suites tb and tb4, whose logs end with these figures). The wait has no bound by construction, so the queue read stays in the design. |
