@@ -533,3 +533,23 @@ column names the test or run that covers each finding.
        compare rule of the numerics chapter for every unit.
      - Unit suites of the output, conversion and Gauss-Jordan units (bit-exact against the
        model), top-level tests.
+   * - V18
+     - low
+     - A downlink 64 x 1 job of 204 groups at G = 1 and S = 14, the largest that admission accepts
+       at the reset value of RETRY_MAX (165,240 array cycles), took 192,835 cycles against
+       SLOT_LEN 184,320 under the default backpressure of the testbench, and the cost monitor did
+       not flag it. The monitor charged no cycle between two commands to any group and had no
+       check of the job total.
+     - No change to the charge. The array had no command for 174,029 of those cycles, 164,979 of
+       them without an output credit, because the sample managers took the output writes (one beat
+       per array cycle) at 0.71 beats per cycle. The reference 64 x 16 job at G = 4 and S = 11 takes
+       212,257 cycles under the same backpressure, and the 64 x 1 job 140,051 cycles with latency
+       alone. Admission charges array and inversion cycles only, and waits for memory are not
+       charged (interface chapter, Admission). The monitor charges the hand-off cycle between two
+       commands to the offered command, checks the job's owned cycles against the job queue's cost
+       and counts the cycles without a command apart. The ``job`` test with ``+latency_only``, run
+       outside CI on the largest accepted job at G = 1 and S = 14 of every N and L, ends every job
+       within SLOT_LEN at D = 16 and at D = 4 (at most 158,069 cycles), with no group or job over
+       its cost.
+     - Top-level test ``dl_small_l_budget``, the cost monitor in every top-level test and in
+       ``tb_core``.

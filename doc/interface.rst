@@ -571,6 +571,13 @@ which the engine finishes its inversions. CNT_RETRY counts granted retries whose
 value of RETRY_MAX every failing group is retried. A smaller value lets larger jobs fit at the
 cost of RETRY_DENIED groups beyond the allowance.
 
+Admission charges array and inversion cycles only. A cycle in which the array has no command
+because a sample read has not landed or an output write is held by the memory is not charged
+(CNT_STARVED and CNT_BACKPRESSURE count these causes), so an accepted job ends within its slot only
+while the memory keeps up with the block. At D = 16 a downlink job writes one 512-bit output beat
+per array cycle while it precodes, whatever N and L, and the two sample managers together must
+accept that rate.
+
 Consecutive accepted jobs with the same slot number share a slot: their costs add up. A job with
 a different slot number than the previous accepted job starts a new sum, and so does the first job
 after reset. A job is refused (status REFUSED, no records) when either sum including the job would exceed

@@ -139,14 +139,19 @@ Monitors
 ~~~~~~~~
 
 ``sq_tb_cost_mon.sv`` charges every cycle in which the array issue slot is owned by a command to the
-command's group. An uplink group may own at most its admitted cycles (interface chapter, Admission)
-and a downlink group ``sq_model_dl_group_cost``. A precoding window that straddles two groups counts
-for the first. Retry Gram passes, and the overrun of the pass after a retry up to 16 cycles, are
-charged to the job's allowance of ``min(RETRY_MAX, n)`` times the Gram term plus 16. It fails when a
-group or the allowance is exceeded, when a job takes more retries than RETRY_MAX allows, and when
-the bounds and the allowance do not add up to the job queue's cost, or when the job queue's
-inversion cycles differ from the model's (``sq_model_group_inversion_cycles`` per group and a batch
-interval per allowed retry). It prints the longest read-out of a group of each job.
+command's group. A cycle in which the sequencer holds no command while the scheduler still offers
+one that the sequencer refused the cycle before is the hand-off between two commands, and it is
+charged to the offered command. An uplink group may own at most its admitted cycles (interface
+chapter, Admission) and a downlink group ``sq_model_dl_group_cost``, and the job's owned cycles,
+retries included, at most the job queue's array cycles. A precoding window that straddles two groups
+counts for the first. Retry Gram passes, and the overrun of the pass after a retry up to 16 cycles,
+are charged to the job's allowance of ``min(RETRY_MAX, n)`` times the Gram term plus 16. It fails
+when a group, the job or the allowance is exceeded, when a job takes more retries than RETRY_MAX
+allows, and when the bounds and the allowance do not add up to the job queue's cost, or when the job
+queue's inversion cycles differ from the model's (``sq_model_group_inversion_cycles`` per group and
+a batch interval per allowed retry). It prints the longest read-out of a group of each job and its
+cycles without a command, which admission does not charge (waits for data, for the inversion and for
+an output credit), with those spent without an output credit apart.
 
 ``sq_tb_array_mon.sv`` counts the array's commands by kind and its norm beats by group for the fold
 tests at D = 4. ``sq_tb_fetch_mon.sv`` counts the cycles in which the array has no command while the
@@ -165,8 +170,8 @@ at random 64-byte offsets within a page, so that bursts cross pages. Uplink jobs
 stated otherwise, and every test runs with the scoreboard, the monitors and all assertions. The last
 column names the design-review row (design review chapter) or the cover group that the test serves.
 Suite ``tb`` runs the ``all`` list at D = 16 and suite ``tb4`` the ``d4`` list at D = 4 (Running).
-Tests named ``d4_*`` need D = 4, and ``dl_budget``, ``dl_fetch_n8_l4``, ``dl_fetch_n8_l8`` and
-``dl_n8_slot_shared`` need D = 16.
+Tests named ``d4_*`` need D = 4, and ``dl_budget``, ``dl_fetch_n8_l4``, ``dl_fetch_n8_l8``,
+``dl_n8_slot_shared`` and ``dl_small_l_budget`` need D = 16.
 
 .. rubric:: Uplink
 
@@ -283,6 +288,10 @@ Test                          What it checks                                    
                               RETRY_MAX 0. Each status against the slot sums and the
                               model (the first DONE and bit-exact, the others
                               REFUSED), the slot's busy cycles within SLOT_LEN.
+``dl_small_l_budget``         ZF 64 x 1, 204 blocks, G = 1, S = 14, latency only,     V18
+                              the largest such job admitted (205 blocks refused),
+                              array-bound. DONE, JOB_CYCLES within SLOT_LEN and
+                              within the admitted array cycles.
 ============================  ======================================================  ==============
 
 .. rubric:: Registers, reset, abort and bus errors
@@ -765,10 +774,12 @@ Each top-level test is one simulator run with ``+test=NAME`` and ``+seed=N`` (1 
 ``dv/tests/known_issues.txt``. A listed test or mutant is still run and reported but does not fail
 the run. To reproduce one uplink job, the test ``job`` runs ``SQ_JOB=mode,N,L,first,last,G,S``, and
 ``abort_one`` aborts the job of ``abort`` once record ``r`` is in memory and ``d`` more cycles have
-passed (``SQ_ABORT=r,d``). The ``d4`` list holds the tests whose jobs finish within seconds at D = 4
-and the D = 4 tests of the plan, with expected costs from the model at D = 4. Tests that use N = 16
-and L = 4 use N = 8 and L = 2 there, ``admission_slot`` leaves out its inversion-bound jobs, and
-``dl_err_read`` sets SLOT_LEN to 2^20.
+passed (``SQ_ABORT=r,d``). Run directly, the simulator also takes ``+dl``, which makes the job of
+``job`` a downlink job, and ``+latency_only``, which runs it on the latency-only bus setting. The
+``d4`` list holds the tests whose jobs finish within seconds at D = 4 and the D = 4 tests of the
+plan, with expected costs from the model at D = 4. Tests that use N = 16 and L = 4 use N = 8 and
+L = 2 there, ``admission_slot`` leaves out its inversion-bound jobs, and ``dl_err_read`` sets
+SLOT_LEN to 2^20.
 
 ``.ci/run`` installs ``make``, ``g++`` and ``ccache`` with apt and ``numpy`` and ``softfloatpy``
 with pip, fails if a tool of the image is missing, and runs the CI command above. ``lint``,

@@ -13,6 +13,12 @@ module sq_tb_cost_mon
     input logic i_slot_valid,
     input array_cmd_t i_slot_cmd,
 
+    // command that the scheduler offers the array, and no output credit left for a precoding pass
+    input logic i_cmd_valid,
+    input logic i_cmd_ready,
+    input array_cmd_t i_cmd,
+    input logic i_out_wait,
+
     // admitted array and inversion cycles of the running job, sampled while valid
     input logic i_cost_valid,
     input logic [23:0] i_cost_cycles,
@@ -40,6 +46,12 @@ module sq_tb_cost_mon
   bit after_retry;
   int delay_left;
   longint job_total;
+  longint job_owned;
+  longint job_cycles;
+  longint handoff_cycles;
+  longint idle_cycles;
+  longint out_wait_cycles;
+  bit cmd_held;
   longint rtl_total;
   longint inv_total;
   longint group_inv;
@@ -168,6 +180,15 @@ module sq_tb_cost_mon
              retry_cycles, retry_allowance);
       over++;
     end
+    if (rtl_seen && job_owned + retry_cycles > rtl_total) begin
+      $error("cost monitor: job %0d owns the array for %0d cycles, admitted %0d", jobs,
+             job_owned + retry_cycles, rtl_total);
+      over++;
+    end
+    $display(
+        "cost monitor: job %0d, %0d cycles, array owned %0d of %0d admitted (%0d between two commands), %0d without a command (%0d of them without an output credit)",
+        jobs, job_cycles, job_owned + retry_cycles, rtl_total, handoff_cycles, idle_cycles,
+        out_wait_cycles);
     $display(
         "cost monitor: job %0d, %0d groups, highest use of a group bound %0.1f%%, %0d retries in %0d of %0d admitted cycles",
         jobs, groups, 100.0 * worst_use, retries, retry_cycles, retry_allowance);
@@ -187,6 +208,11 @@ module sq_tb_cost_mon
         jobs++;
         groups = int'(i_job.groups);
         job_total = 0;
+        job_owned = 0;
+        job_cycles = 0;
+        handoff_cycles = 0;
+        idle_cycles = 0;
+        out_wait_cycles = 0;
         rtl_seen = 1'b0;
         retry_cycles = 0;
         retries = 0;
@@ -242,17 +268,33 @@ module sq_tb_cost_mon
       // every owned cycle goes to the group of its command, a retry Gram to the retry allowance,
       // and so do the cycles by which the pass after a retry overruns its group's bound
       // slots of the previous job's last pass can run after the next job has started
-      if (i_slot_valid && job_open && i_slot_cmd.epoch == i_job.epoch) begin
+      // A cycle in which the sequencer is empty while the scheduler still offers a command that
+      // the sequencer refused before is the hand-off between two commands, and it goes to the
+      // offered command, because the array cycles of the job include it. Other cycles without a
+      // command wait for data, the inversion or an output credit, which admission does not
+      // charge, and they are counted apart.
+      if (job_open) job_cycles++;
+      if (job_open && !(i_slot_valid && i_slot_cmd.epoch == i_job.epoch) &&
+          !(cmd_held && i_cmd_valid && i_cmd.epoch == i_job.epoch)) begin
+        idle_cycles++;
+        if (i_out_wait) out_wait_cycles++;
+      end
+      if (job_open && (i_slot_valid && i_slot_cmd.epoch == i_job.epoch ||
+                       cmd_held && i_cmd_valid && i_cmd.epoch == i_job.epoch)) begin
         bit new_pass;
-        new_pass = i_slot_cmd != last_cmd;
-        if (i_slot_cmd.retry) begin
-          if (!retried[i_slot_cmd.group]) retries++;
-          retried[i_slot_cmd.group] = 1'b1;
+        array_cmd_t cmd;
+        cmd = (i_slot_valid && i_slot_cmd.epoch == i_job.epoch) ? i_slot_cmd : i_cmd;
+        if (!(i_slot_valid && i_slot_cmd.epoch == i_job.epoch)) handoff_cycles++;
+        new_pass = cmd != last_cmd;
+        if (cmd.retry) begin
+          if (!retried[cmd.group]) retries++;
+          retried[cmd.group] = 1'b1;
           retry_cycles++;
           after_retry = 1'b1;
         end else begin
           int g;
-          g = int'(i_slot_cmd.group);
+          g = int'(cmd.group);
+          job_owned++;
           if (new_pass) begin
             delay_left = after_retry ? 16 : 0;
             after_retry = 1'b0;
@@ -260,21 +302,23 @@ module sq_tb_cost_mon
           owned[g]++;
           if (owned[g] > admitted[g] && delay_left > 0) begin
             owned[g]--;
+            job_owned--;
             retry_cycles++;
             delay_left--;
           end
           if (owned[g] > admitted[g]) begin
             $error("cost monitor: group %0d owns the array for %0d cycles, admitted %0d (%s)", g,
-                   owned[g], admitted[g], i_slot_cmd.phase.name());
+                   owned[g], admitted[g], cmd.phase.name());
             over++;
           end
           if (admitted[g] != 0 && real'(owned[g]) / real'(admitted[g]) > worst_use) begin
             worst_use = real'(owned[g]) / real'(admitted[g]);
           end
         end
-        last_cmd = i_slot_cmd;
+        last_cmd = cmd;
       end
     end
+    cmd_held = i_rst_n && i_cmd_valid && !i_cmd_ready;
   end
 
   final begin

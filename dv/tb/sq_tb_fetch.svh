@@ -181,8 +181,67 @@
                        regs.slot_len));
     endtask
 
+    // The largest 64 x 1 job at G = 1 and S = 14 that admission accepts at the reset value of
+    // RETRY_MAX. One layer makes the Gram and filter passes short, so precoding holds the array for
+    // nearly the whole job, and the array cycles must stay within the admitted cost.
+    task automatic test_dl_small_l_budget();
+      sq_tb_job jobs[$];
+      fetch_snap_t opened, closed;
+      bit [31:0] job_cycles;
+      bit [31:0] status;
+      longint unsigned array_cycles, inv, busy, next_array, next_inv, limit;
+      int groups;
+      set_watchdog(3000000);
+      bring_up(RING_LOG2);
+      if (dim < 16) begin
+        fail("dl_small_l_budget: the measurement is made at D = 16 only");
+        return;
+      end
+      use_bus(BUS_LATENCY_ONLY, 2);
+
+      // the job is the largest at this shape, so one group more is refused
+      groups = 204;
+      limit = 9 * longint'(regs.slot_len);
+      sq_tb_model_cost(DIR_DL, 64, 1, 0, groups, 1, 14, regs.retry_max, next_array, next_inv);
+      jobs.push_back(dl_job(MODE_ZF, 64, 1, 0, groups - 1, 1, 14));
+      dl_layout(jobs);
+      array_cycles = jobs[0].expected_cost(inv);
+      if (10 * array_cycles > limit || 10 * inv > limit)
+        fail($sformatf("dl_small_l_budget: %0d groups cost %0d array and %0d inversion cycles, refused at SLOT_LEN %0d",
+                       groups, array_cycles, inv, regs.slot_len));
+      if (inv >= array_cycles)
+        fail($sformatf("dl_small_l_budget: %0d inversion cycles against %0d array cycles, the job is not array-bound",
+                       inv, array_cycles));
+      if (10 * next_array <= limit && 10 * next_inv <= limit)
+        fail($sformatf("dl_small_l_budget: %0d groups cost %0d array cycles and would be accepted", groups + 1,
+                       next_array));
+
+      fetch_peak = 0;
+      fetch_snapshot(opened);
+      run_batch(jobs, "dl_small_l_budget");
+      fetch_snapshot(closed);
+      read_reg(REG_JOB_CYCLES, job_cycles);
+      status = memory.read32(jobs[0].desc + DESC_STATUS);
+      if (int'(status & 32'hff) != STATUS_DONE)
+        fail($sformatf("dl_small_l_budget: status 0x%08h, expected DONE", status));
+
+      fetch_report("dl_small_l_budget", opened, closed);
+      busy = longint'(job_cycles) - longint'(closed.count[4] - opened.count[4]);
+      $display("dl_small_l_budget: JOB_CYCLES %0d of SLOT_LEN %0d, array owned %0d of %0d admitted array cycles, %0d inversion cycles admitted",
+               job_cycles, regs.slot_len, busy, array_cycles, inv);
+      if (job_cycles > regs.slot_len)
+        fail($sformatf("dl_small_l_budget: JOB_CYCLES %0d exceeds SLOT_LEN %0d", job_cycles, regs.slot_len));
+      // the job is bound by its array cycles, so the whole job stays within them
+      if (job_cycles > array_cycles)
+        fail($sformatf("dl_small_l_budget: JOB_CYCLES %0d exceeds the %0d admitted array cycles", job_cycles,
+                       array_cycles));
+      if (busy > array_cycles)
+        fail($sformatf("dl_small_l_budget: the array was owned %0d cycles, admitted %0d", busy, array_cycles));
+      print_bus_stats();
+    endtask
+
     function automatic void list_fetch_tests();
-      $display("dl_fetch_n8_l4 dl_fetch_n8_l8 dl_n8_slot_shared");
+      $display("dl_fetch_n8_l4 dl_fetch_n8_l8 dl_n8_slot_shared dl_small_l_budget");
     endfunction
 
     task automatic run_fetch_test(input string name, output bit found);
@@ -191,6 +250,7 @@
         "dl_fetch_n8_l4": test_dl_fetch_n8(4, "dl_fetch_n8_l4");
         "dl_fetch_n8_l8": test_dl_fetch_n8(8, "dl_fetch_n8_l8");
         "dl_n8_slot_shared": test_dl_n8_slot_shared();
+        "dl_small_l_budget": test_dl_small_l_budget();
         default: found = 1'b0;
       endcase
     endtask

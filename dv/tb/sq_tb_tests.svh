@@ -1325,6 +1325,8 @@
       int v[7] = '{0, 8, 2, 0, 1, 1, 1};
       set_watchdog(3000000);
       bring_up(RING_LOG2);
+      // +latency_only times the job without backpressure, as the admission figures are
+      if ($test$plusargs("latency_only")) use_bus(BUS_LATENCY_ONLY, 2);
       if (!$value$plusargs("job=%s", spec)) spec = "default job";
       else if ($sscanf(spec, "%d,%d,%d,%d,%d,%d,%d", v[0], v[1], v[2], v[3], v[4], v[5], v[6]) != 7)
         fail("+job must be mode,N,L,first,last,G,S, and +dl makes it a downlink job");

@@ -188,7 +188,7 @@ module sq_tb_top #(
   import "DPI-C" function void sq_model_set_array_dim(input int dim);
   initial sq_model_set_array_dim(D);
 `else
-  sq_tb_cost_mon #(.D(D), .SET_MODEL_DIM(1'b1)) u_cost_mon (.i_clk(clk), .i_rst_n(rst_n), .i_job(u_dut.job), .i_job_start(u_dut.job_start), .i_slot_valid(u_dut.u_array.u_seq.slot_v), .i_slot_cmd(u_dut.u_array.u_seq.slot_cmd), .i_cost_valid(u_dut.job_start), .i_cost_cycles(u_dut.u_jobq.u_cost.o_array_cycles), .i_cost_inv_cycles(u_dut.u_jobq.u_cost.o_inv_cycles), .i_retry_max(costed_retry_max(u_dut.job.tag)), .i_readout_start(u_dut.u_gj.retire_start), .i_readout_done(u_dut.u_gj.rd_done));
+  sq_tb_cost_mon #(.D(D), .SET_MODEL_DIM(1'b1)) u_cost_mon (.i_clk(clk), .i_rst_n(rst_n), .i_job(u_dut.job), .i_job_start(u_dut.job_start), .i_slot_valid(u_dut.u_array.u_seq.slot_v), .i_slot_cmd(u_dut.u_array.u_seq.slot_cmd), .i_cmd_valid(u_dut.u_array.i_cmd_valid), .i_cmd_ready(u_dut.u_array.o_cmd_ready), .i_cmd(u_dut.u_array.i_cmd), .i_out_wait(u_dut.u_sched.out_cred_r == '0), .i_cost_valid(u_dut.job_start), .i_cost_cycles(u_dut.u_jobq.u_cost.o_array_cycles), .i_cost_inv_cycles(u_dut.u_jobq.u_cost.o_inv_cycles), .i_retry_max(costed_retry_max(u_dut.job.tag)), .i_readout_start(u_dut.u_gj.retire_start), .i_readout_done(u_dut.u_gj.rd_done));
 
   // read-only taps on the array's command and norm ports, for tests timed to a fold
   sq_tb_array_mon u_array_mon (
