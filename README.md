@@ -200,6 +200,7 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is. Of its runs, the cell macro and the sequencer pass, and the quad fails hold in clock-tree synthesis after two attempts (best: hold WNS -308.9 ps, TNS -33,360 ps before route, from the input ports into the operand registers). Clock-tree synthesis balances the register tree against the cells, whose models carry their own insertion delay and whose clock wires are long, so the miss is taken to be the register clock latency against the 40 ps minimum input delay of the SDC; the hold repair reaches its buffer limit. The coefficient unit (50,734 cells at D = 4) and the operand staging (166,751 cells) are over 40,000 cells with no size parameter but D and no sub-units, so they need to be split in the RTL before they can be laid out. The drain at D = 4 is not measured and not run, and the glue of `sq_array` is not laid out. |
 | `make pnr-units` incomplete | The split of the other units is defined (table above), but only `sq_csr` has been laid out. The logic of a split unit outside its sub-units is not laid out, and for `sq_hbuf` that is 73,236 cells (bank arbitration and word multiplexers), over 40,000 with no sub-unit to take it (35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is laid out at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
+| Output writes under random backpressure | With every ready and valid line of the testbench's default bus high 70 % of the cycles, the two sample managers together take the output writes at 0.71 beats per cycle, about half of what two managers at 70 % could take, so a long downlink job, which writes one beat per array cycle, runs past SLOT_LEN on that bus (the 64 x 16 reference job at G = 4 and S = 11 takes 212,257 cycles, design review row V18). Admission charges array and inversion cycles only, and every budget figure is measured with latency alone. The cause (presumably one write-beat stream that feeds both managers, so that one stalled manager holds the other) has not been investigated. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | `make elab-faults` at D = 16 | The product fault rows E01 to E04 were caught at D = 4 with the present elaboration script, and at D = 16 only with its former cut, which halved wide cells level by level. They have not been run at D = 16 with the present script (`python3 scripts/elab_faults.py --sizes 16 E01 E02 E03 E04`, about 14 minutes each). |
 | Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved only for its array and `sq_gj` shares; the waits for `sq_dma` (outstanding AXI bursts), `sq_cvt`, `sq_post` and the fetch register of `sq_sched` are bounded only by the testbench watchdog, and a proof of the `sq_cvt` share stayed undecided. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: a read served from a landing queue of `sq_hbuf`. The array reads a landed word at the earliest six cycles after its landing write (seven for a sample word), and a sample word waits that long in its queue only when array reads of its bank and turns of the other manager on the same bank follow one another. In the top-level lists no read was served from a queue, the longest wait was seven cycles and the youngest word read had been landed eleven cycles earlier (`make test`, suites tb and tb4, whose logs end with these figures). The wait has no bound by construction, so the queue read stays in the design. |
