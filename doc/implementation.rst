@@ -208,14 +208,14 @@ Smaller arrays stay in flops: the queues of 8 to 64 words, the address stores of
 which is written as register arrays. At 0.29 um2 per bit an array in flops takes more area than
 one ``fakeregfile_64x64`` from about 800 bits on.
 
-=======================================  ============  =============================================
-Register array of ``sq_array`` (D = 16)  Banks x bits  Content
-=======================================  ============  =============================================
-``u_stage.smp_r``                        1 x 16,384    Sample transpose, written in place
-``u_stage.flt_r``                        2 x 8,192     Filter transpose, downlink channel delay line
-``u_stage.gram_r``                       2 x 4,096     Gram transpose
-``u_coef.value_r``                       4 x 2,048     Filter coefficients
-=======================================  ============  =============================================
+=====================================================  ================  ====================================================
+Register array of ``sq_array`` (D = 16)                Instances x bits  Content
+=====================================================  ================  ====================================================
+``u_stage.g_sample[p].u_sample.smp_r``                 2 x 8,192         Sample transpose of one port, written in place
+``u_stage.g_filter_port[p].g_bank[b].u_filter.flt_r``  4 x 4,096         Filter transpose by port and bank, downlink ring
+``u_stage.g_gram[h].u_gram.gram_r``                    2 x 4,096         Gram transpose, four rows in both banks
+``u_coef.g_bank[b].u_bank.value_r``                    4 x 2,048         Filter coefficients
+=====================================================  ================  ====================================================
 
 Synthesis split
 ---------------
@@ -468,16 +468,19 @@ stay under 40,000 cells, from the same configuration and SDC:
 * ``make pnr`` takes the array at 4 by 4 as its runs. The multiply-accumulate cell
   (``sq_array_cell``) is laid out once as a hard macro, and its abstract (a LEF and a Liberty
   model per corner, from the flow's ``generate_abstract`` step) is placed four times in the quad
-  run (``sq_array_quad`` at ``Q = 2``), which stands for all four quads. The sequencer,
-  coefficient unit, drain and operand staging follow at ``D = 4``.
+  run (``sq_array_quad`` at ``Q = 2``), which stands for all four quads. The sequencer, one
+  coefficient bank, the drain and the sub-units of the operand staging follow, at ``D = 4``
+  where they take D. Sub-units that differ only in a bank or row constant are one run. Port 1
+  of the sample transpose is port 0 with one more landing path and stands for both, and the two
+  port halves of the filter transpose, which land different words, are a run each.
 * ``make pnr-units`` takes every other unit whole where it fits (``sq_csr``, and ``sq_sched`` and
   ``sq_jobq`` at their product size, D = 16), and otherwise as its sub-units at the parameters
   that the unit passes to them. A sub-unit used more than once in its unit (a binary32 multiplier
   of ``sq_fpu``, a channel bank of ``sq_hbuf``) is one run.
 * ``make -f syn/Makefile pnr-run RUN=<run>`` (or ``make pnr-unit-<run>``) runs one of them.
 
-The logic of a unit outside its sub-units (the glue of ``sq_array``, ``sq_fpu`` and the other
-split units) is not laid out. No copy of the RTL is made for layout, and a reduced size is only
+The logic of a unit outside its sub-units (the glue of ``sq_array``, ``sq_array_stage``,
+``sq_array_coef``, ``sq_fpu`` and the other split units) is not laid out. No copy of the RTL is made for layout, and a reduced size is only
 ever a parameter of the shipped RTL.
 
 Runs
@@ -488,46 +491,51 @@ the slow corner), flattened for a run without sub-units and with the hierarchy k
 that is split. The flattened count was 21 to 30 % below the flow's own synthesis count for
 ``sq_csr``, ``sq_sched``, ``sq_array_cell`` and ``sq_array_seq_d4``, and the hierarchical count of
 ``sq_fpu`` 3 % above it. Counts marked (flow) are the flow's own. A run's figure after layout is in
-the results below. The first six runs are those of ``make pnr`` and the others those of
+the results below. The first eleven runs are those of ``make pnr`` and the others those of
 ``make pnr-units``.
 
-=====================  ===============================  =========================  ==========================
-Run                    Parameters                       Cells                      Copies
-=====================  ===============================  =========================  ==========================
-``sq_array_cell``      hard macro                       8,401 (flow)               16 in the array
-``sq_array_quad_d4``   ``Q = 2``, four cell macros      1,151 and 4 macros (flow)  4
-``sq_array_seq_d4``    ``D = 4``                        3,395                      1
-``sq_array_coef_d4``   ``D = 4``                        50,734                     1
-``sq_array_drain_d4``  ``D = 4``                        not measured               1
-``sq_array_stage_d4``  ``D = 4``                        166,751                    1
-``sq_csr``             whole                            3,683                      1
-``sq_sched``           whole, ``D = 16``                4,439                      1
-``sq_jobq``            whole, ``D = 16``                12,636                     1
-``sq_fp_add``          in ``sq_fpu``                    1,314                      2
-``sq_fp_mul``          in ``sq_fpu``                    3,273                      3
-``sq_fp_recip``        in ``sq_fpu``                    16,549                     1
-``sq_fp_rsqrt``        in ``sq_fpu``                    23,844                     1
-``sq_cvt_load``        in ``sq_cvt``                    22,392                     1
-``sq_cvt_coef``        in ``sq_cvt``                    33,902                     1
-``sq_dma_fetch_tab``   in ``sq_dma``                    2,631                      1
-``sq_dma_gather``      in ``sq_dma``                    3,600                      1
-``sq_dma_rd``          in ``sq_dma``                    14,515                     2
-``sq_dma_wr``          in ``sq_dma``                    2,738                      1
-``sq_dma_wr_port``     in ``sq_dma``, ``INFO_W = 11``   7,801                      2
-``sq_hbuf_bank``       in ``sq_hbuf``                   2,058 and 2 macros         28 (16 channel, 12 sample)
-``sq_hbuf_land``       in ``sq_hbuf``                   3,687                      2
-``sq_gj_slot``         in ``sq_gj``                     6,725                      8
-``sq_gj_store``        in ``sq_gj``                     18,916                     1
-``sq_gj_pivot``        in ``sq_gj``                     25,262                     1
-``sq_gj_rdout``        in ``sq_gj``                     1,827                      1
-``sq_gj_mag2``         in ``sq_gj``, ``SIDE_W = 7``     8,342                      2
-``sq_fp_cmsub``        in ``sq_gj``                     18,624                     4
-``sq_post_factor``     in ``sq_post``                   39,578                     1
-``sq_post_scale``      in ``sq_post``                   17,158                     1
-``sq_post_round``      in ``sq_post``, ``LAYERS = 4``   23,175 (46,319 at 8)       1
-``sq_post_pack``       in ``sq_post``                   15,330                     1
-``sq_post_record``     in ``sq_post``, ``LAYERS = 16``  5,378                      1
-=====================  ===============================  =========================  ==========================
+============================  ========================================  =========================  ==========================
+Run                           Parameters                                Cells                      Copies
+============================  ========================================  =========================  ==========================
+``sq_array_cell``             hard macro                                8,401 (flow)               16 in the array
+``sq_array_quad_d4``          ``Q = 2``, four cell macros               1,151 and 4 macros (flow)  4
+``sq_array_seq_d4``           ``D = 4``                                 3,395                      1
+``sq_array_coef_bank_d4``     ``D = 4``                                 10,093                     4
+``sq_array_drain_d4``         ``D = 4``                                 not measured               1
+``sq_array_stage_sample_d4``  ``D = 4``, ``PORT = 1``                   22,796 (22,139 at port 0)  2
+``sq_array_stage_filter_p0``  ``PORT = 0``, ``BANK = 0``                18,512                     2
+``sq_array_stage_filter_p1``  ``PORT = 1``, ``BANK = 1``                18,206                     2
+``sq_array_stage_gram``       ``FIRST_ROW = 4``                         22,327                     2
+``sq_array_stage_build_d4``   ``D = 4``                                 12,021                     1
+``sq_array_delay_flt``        ``WIDTH = 512``, ``DEPTH = 4``, no reset  2,048                      1
+``sq_csr``                    whole                                     3,683                      1
+``sq_sched``                  whole, ``D = 16``                         4,439                      1
+``sq_jobq``                   whole, ``D = 16``                         12,636                     1
+``sq_fp_add``                 in ``sq_fpu``                             1,314                      2
+``sq_fp_mul``                 in ``sq_fpu``                             3,273                      3
+``sq_fp_recip``               in ``sq_fpu``                             16,549                     1
+``sq_fp_rsqrt``               in ``sq_fpu``                             23,844                     1
+``sq_cvt_load``               in ``sq_cvt``                             22,392                     1
+``sq_cvt_coef``               in ``sq_cvt``                             33,902                     1
+``sq_dma_fetch_tab``          in ``sq_dma``                             2,631                      1
+``sq_dma_gather``             in ``sq_dma``                             3,600                      1
+``sq_dma_rd``                 in ``sq_dma``                             14,515                     2
+``sq_dma_wr``                 in ``sq_dma``                             2,738                      1
+``sq_dma_wr_port``            in ``sq_dma``, ``INFO_W = 11``            7,801                      2
+``sq_hbuf_bank``              in ``sq_hbuf``                            2,058 and 2 macros         28 (16 channel, 12 sample)
+``sq_hbuf_land``              in ``sq_hbuf``                            3,687                      2
+``sq_gj_slot``                in ``sq_gj``                              6,725                      8
+``sq_gj_store``               in ``sq_gj``                              18,916                     1
+``sq_gj_pivot``               in ``sq_gj``                              25,262                     1
+``sq_gj_rdout``               in ``sq_gj``                              1,827                      1
+``sq_gj_mag2``                in ``sq_gj``, ``SIDE_W = 7``              8,342                      2
+``sq_fp_cmsub``               in ``sq_gj``                              18,624                     4
+``sq_post_factor``            in ``sq_post``                            39,578                     1
+``sq_post_scale``             in ``sq_post``                            17,158                     1
+``sq_post_round``             in ``sq_post``, ``LAYERS = 4``            23,175 (46,319 at 8)       1
+``sq_post_pack``              in ``sq_post``                            15,330                     1
+``sq_post_record``            in ``sq_post``, ``LAYERS = 16``           5,378                      1
+============================  ========================================  =========================  ==========================
 
 Configuration
 ~~~~~~~~~~~~~

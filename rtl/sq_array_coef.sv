@@ -35,7 +35,6 @@ module sq_array_coef
   localparam int unsigned BANKS = 4;
   localparam int unsigned BANK_W = $clog2(BANKS);
 
-  logic [CPLX16_W-1:0] value_r[BANKS][ROWS][ROWS];
   logic signed [SHIFT_W-1:0] shift_r[FLT_SLOTS][ROWS];
   logic [FLT_SLOTS-1:0] full_r;
   logic [FLT_SLOTS-1:0] full_nxt;
@@ -43,6 +42,8 @@ module sq_array_coef
   logic write;
   logic [BANK_W-1:0] bank;
   logic [BANK_W-1:0] rd_bank;
+  logic stored;
+  logic [BANKS-1:0][Q-1:0][CPLX16_W-1:0] bank_col;
 
   logic [IDX_W-1:0] row;
   logic [IDX_W-1:0] col;
@@ -57,11 +58,29 @@ module sq_array_coef
   assign write = i_coef_valid && o_coef_ready && !i_term;
 
   // coefficient slots
+  assign stored = write && (i_wide || 32'(i_coef.row) < ROWS && 32'(i_coef.col) < ROWS);
+
   always_ff @(posedge i_clk) begin
-    if (write && (i_wide || 32'(i_coef.row) < ROWS && 32'(i_coef.col) < ROWS)) begin
-      value_r[bank][row][col] <= i_coef.value;
+    if (stored) begin
       shift_r[i_wide?i_coef.row[IDX_W] : slot][row] <= i_coef.row_shift;
     end
+  end
+
+  // At D = 16 banks 2 and 3 feed the high half of a wide column from row 0, at D = 4 they take
+  // the rows of a folded column like banks 0 and 1.
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    sq_array_coef_bank #(
+        .D(D)
+    ) u_bank (
+        .i_clk(i_clk),
+        .i_write(stored && bank == BANK_W'(b)),
+        .i_row(row),
+        .i_col(col),
+        .i_value(i_coef.value),
+        .i_rd_row((D >= 2 * ROWS && b >= 2) ? '0 : IDX_W'(i_rd_row)),
+        .i_rd_col(rd_col),
+        .o_col(bank_col[b])
+    );
   end
 
   always_comb begin
@@ -95,17 +114,17 @@ module sq_array_coef
       o_col[k] = '0;
       o_col_high[k] = '0;
       if ((i_wide || 32'(i_rd_col) < ROWS) && 32'(i_rd_row) + 32'(k) < ROWS) begin
-        o_col[k] = value_r[rd_bank][IDX_W'(32'(i_rd_row)+32'(k))][rd_col];
+        o_col[k] = bank_col[rd_bank][k];
       end
       if (D >= 2 * ROWS && i_wide && k < int'(ROWS)) begin
-        o_col_high[k] = value_r[BANK_W'(2+int'(i_rd_col[IDX_W]))][IDX_W'(k)][rd_col];
+        o_col_high[k] = bank_col[BANK_W'(2+int'(i_rd_col[IDX_W]))][k];
       end
       // a folded array reads two rows of the single slot at a time, from any of its banks
       if (D < 2 * ROWS && i_wide) begin
         wide_row = LAYER_W'(i_rd_row + LAYER_W'(k));
         o_col[k] = '0;
         if (32'(wide_row) < 2 * ROWS) begin
-          o_col[k] = value_r[{wide_row[IDX_W], i_rd_col[IDX_W]}][IDX_W'(wide_row)][rd_col];
+          o_col[k] = bank_col[{wide_row[IDX_W], i_rd_col[IDX_W]}][k];
         end
       end
     end

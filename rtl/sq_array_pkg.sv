@@ -24,6 +24,9 @@ package sq_array_pkg;
   localparam int unsigned LANE_W = 4;
   localparam int unsigned PRE_SLOTS = 16;
 
+  // one plane word, a complex lane per antenna
+  typedef logic [PLANE_ANT-1:0][CPLX16_W-1:0] arr_lanes_t;
+
   typedef struct packed {
     logic [1:0] smp_en;
     logic [1:0][SMP_ADDR_W-1:0] smp_addr;

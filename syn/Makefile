@@ -146,16 +146,28 @@ gate-glue-d4: check-flow
 # sub-units. RUN names a run, and PNR_UNIT_<run> (default the run's name) and PNR_PARAMS_<run>
 # give its top module and parameters.
 PNR_WORK = $(BUILD)/pnr
-PNR_ARRAY_RUNS = sq_array_cell sq_array_quad_d4 sq_array_seq_d4 sq_array_coef_d4 sq_array_drain_d4 \
-                 sq_array_stage_d4
+PNR_ARRAY_RUNS = sq_array_cell sq_array_quad_d4 sq_array_seq_d4 sq_array_coef_bank_d4 \
+                 sq_array_drain_d4 sq_array_stage_sample_d4 sq_array_stage_filter_p0 \
+                 sq_array_stage_filter_p1 sq_array_stage_gram sq_array_stage_build_d4 \
+                 sq_array_delay_flt
 PNR_UNIT_RUNS = sq_csr sq_sched sq_jobq sq_fp_add sq_fp_mul sq_fp_recip sq_fp_rsqrt sq_cvt_load \
                 sq_cvt_coef sq_dma_fetch_tab sq_dma_gather sq_dma_rd sq_dma_wr sq_dma_wr_port \
                 sq_hbuf_bank sq_hbuf_land sq_gj_slot sq_gj_store sq_gj_pivot sq_gj_rdout sq_gj_mag2 \
                 sq_fp_cmsub sq_post_factor sq_post_scale sq_post_round sq_post_pack sq_post_record
 PNR_UNIT_sq_array_quad_d4 = sq_array_quad
 PNR_PARAMS_sq_array_quad_d4 = Q 2
-$(foreach unit,seq coef drain stage,$(eval PNR_UNIT_sq_array_$(unit)_d4 = sq_array_$(unit)))
-$(foreach unit,seq coef drain stage,$(eval PNR_PARAMS_sq_array_$(unit)_d4 = D 4))
+$(foreach unit,seq coef_bank drain stage_sample stage_build,$(eval PNR_UNIT_sq_array_$(unit)_d4 = sq_array_$(unit)))
+$(foreach unit,seq coef_bank drain stage_build,$(eval PNR_PARAMS_sq_array_$(unit)_d4 = D 4))
+# The operand staging goes as its sub-units, one run for the instances that differ only in a
+# bank or row constant. Port 1 of the sample transpose adds the high-lane path to port 0.
+PNR_PARAMS_sq_array_stage_sample_d4 = D 4 PORT 1
+PNR_UNIT_sq_array_stage_filter_p0 = sq_array_stage_filter
+PNR_PARAMS_sq_array_stage_filter_p0 = PORT 0 BANK 0
+PNR_UNIT_sq_array_stage_filter_p1 = sq_array_stage_filter
+PNR_PARAMS_sq_array_stage_filter_p1 = PORT 1 BANK 1
+PNR_PARAMS_sq_array_stage_gram = FIRST_ROW 4
+PNR_UNIT_sq_array_delay_flt = sq_array_delay
+PNR_PARAMS_sq_array_delay_flt = WIDTH 512 DEPTH 4 RESET 0
 PNR_PARAMS_sq_post_record = LAYERS 16
 PNR_PARAMS_sq_dma_wr_port = INFO_W 11
 PNR_PARAMS_sq_gj_mag2 = SIDE_W 7

@@ -30,8 +30,19 @@ Structure
    * - ``sq_array_seq``
      - Command register, pass sequencer, drain and filter-store gates, staging bank selection.
    * - ``sq_array_stage``
-     - Operand staging (sample, filter and Gram transposes, filter channel delay) and the
-       operand build for the quadrants.
+     - Operand staging: its sub-units below, the bank selection of the filter lanes and the
+       counter of the channel ring.
+   * - ``sq_array_stage_sample``
+     - Sample transpose of one port (the even or odd elements), with the element word of a
+       landing pair and the operand lane read.
+   * - ``sq_array_stage_filter``
+     - One bank of one port half of the filter transpose, with its lane read. The port 1 halves
+       form the downlink channel ring.
+   * - ``sq_array_stage_gram``
+     - Rows 0 to 3 or 4 to 7 of the Gram transpose in both banks, with the bank and lane read.
+   * - ``sq_array_stage_build``
+     - Operand build for the quadrants, from the staged lanes, the coefficient column, the
+       precoding filter words and the filter channel delay.
    * - ``sq_array_quad``
      - One quadrant: operand registers, row and column pre-adds, and its cells.
    * - ``sq_array_cell``
@@ -39,12 +50,50 @@ Structure
    * - ``sq_array_drain``
      - Shadow read-out, quadrant sums for the Gram, filter rounding, detection beats.
    * - ``sq_array_coef``
-     - Coefficient store with two slots, or one slot of up to 16 layers.
+     - Coefficient store with two slots, or one slot of up to 16 layers: handshake, slot state,
+       row shifts and the selection between its banks.
+   * - ``sq_array_coef_bank``
+     - One bank of 8 x 8 coefficients, with its write port and the read of Q rows of a column.
    * - ``sq_array_delay``
-     - Shift register for the tap lines.
+     - Shift register for the tap lines and the filter channel delay.
    * - ``sq_array_pkg``
      - Tap positions and the internal slot words. It must be compiled after ``sq_pkg`` and
        before the other ``sq_array`` files.
+
+The operand staging and the coefficient store are built from sub-units that can each be laid
+out on their own (implementation chapter, Layout). A sub-unit holds its registers with their
+write logic and reads them at the operand lane of the cycle, and the parent keeps the wiring,
+the selection between banks and the slot and ring control.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Instance
+     - Copies
+     - Content
+   * - ``u_stage.g_sample[p].u_sample``
+     - 2
+     - Elements ``2i + p`` in entry ``i``, D entries per bank. Port 1 also takes the high lanes
+       of port 0 for an odd element of an eight-antenna plane.
+   * - ``u_stage.g_filter_port[p].g_bank[b].u_filter``
+     - 4
+     - Eight filter words of port ``p`` in bank ``b``. The port 0 halves also take Gram layers 8
+       to 15, and the port 1 halves shift as one 16-word ring, bank 0 first.
+   * - ``u_stage.g_gram[h].u_gram``
+     - 2
+     - Gram rows ``4h`` to ``4h + 3`` in both banks.
+   * - ``u_stage.u_flt_delay``
+     - 1
+     - Four channel words (``FLT_DELAY``), no reset.
+   * - ``u_stage.u_build``
+     - 1
+     - Row and column operands of the four quadrants.
+   * - ``u_coef.g_bank[b].u_bank``
+     - 4
+     - Coefficient bank ``b``. It returns Q rows of a column from a start row, wrapping at row 8,
+       and the parent selects a bank per row. At D = 16 banks 2 and 3 read from row 0 for the
+       high half of a wide column.
 
 Ports
 -----
@@ -333,11 +382,11 @@ use filter port 0, the others port 1. The sample transpose holds 2D element word
 banks. A word is written when it lands and read one antenna per cycle one plane later, and planes
 alternate banks. Every fold reads the sample and filter words again.
 
-At D = 16 the two banks share one array of 32 rows of 16 antennas, which is written in place.
-Bank 0 puts element ``2k + s`` in row ``16s + k`` with its antennas along the row, and bank 1 puts
-it in column ``k`` with antenna ``a`` in row ``16s + a``. The pair that lands in slot ``k`` of a
-plane therefore overwrites exactly antenna ``k`` of every element of the other bank. The operand
-tap reads that antenna in the same cycle, because it runs exactly one plane (16 slots) behind the
+At D = 16 the two banks share one array of 16 rows of 16 antennas per port, which is written in
+place. Bank 0 puts element ``2k + s`` in row ``k`` of port ``s`` with its antennas along the row,
+and bank 1 puts it in column ``k`` with antenna ``a`` in row ``a``. The pair that lands in slot
+``k`` of a plane therefore overwrites exactly antenna ``k`` of every element of the other bank.
+The operand tap reads that antenna in the same cycle, because it runs exactly one plane (16 slots) behind the
 landing, or earlier when the sequencer has left a gap. Precoding keeps this order because
 precoding commands start at least 16 cycles apart at D = 16 (section Downlink). At D = 4 a pair
 lands faster than the operand tap frees the lanes, and a precoding command is read by several

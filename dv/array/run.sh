@@ -16,7 +16,9 @@ build=$(cd "$build" && pwd)
 
 rtl=(
   rtl/sq_pkg.sv rtl/sq_array_pkg.sv rtl/sq_array_delay.sv rtl/sq_array_cell.sv
-  rtl/sq_array_quad.sv rtl/sq_array_stage.sv rtl/sq_array_coef.sv rtl/sq_array_seq.sv
+  rtl/sq_array_quad.sv rtl/sq_array_stage.sv rtl/sq_array_stage_sample.sv
+  rtl/sq_array_stage_filter.sv rtl/sq_array_stage_gram.sv rtl/sq_array_stage_build.sv
+  rtl/sq_array_coef.sv rtl/sq_array_coef_bank.sv rtl/sq_array_seq.sv
   rtl/sq_array_drain.sv rtl/sq_array.sv rtl/sq_sched.sv rtl/sq_jobq_cost.sv
 )
 

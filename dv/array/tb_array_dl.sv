@@ -236,8 +236,10 @@ module tb_array_dl;
                   if (r2 == acc_re(pre.values[lane])) $display("elem %0d matches elem %0d", e, alt);
                 end
                 for (int j = 0; j < sh.layers; j++) begin
-                  $display("  e %0d j %0d smp_r %h exp %h", e, j, u_array.u_stage.smp_r[0][e][j],
-                           pack16(s_ref[g][e][j]));
+                  logic [CPLX16_W-1:0] staged;
+                  staged = e % 2 == 0 ? u_array.u_stage.g_sample[0].u_sample.smp_r[0][e/2][j] :
+                      u_array.u_stage.g_sample[1].u_sample.smp_r[0][e/2][j];
+                  $display("  e %0d j %0d smp_r %h exp %h", e, j, staged, pack16(s_ref[g][e][j]));
                 end
               end
 `endif

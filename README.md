@@ -139,7 +139,7 @@ from this tree.
 
 Layout goes by runs, each meant to stay under 40,000 cells, from the config and SDC of synthesis, to
 detailed route and timing at WC and BC with extracted parasitics (implementation chapter, Layout).
-`make pnr` runs the array at 4 by 4 as the first six runs below, with the multiply-accumulate cell
+`make pnr` runs the array at 4 by 4 as the first eleven runs below, with the multiply-accumulate cell
 as a hard macro that the quad run places four times and one quad standing for four.
 `make pnr-units` runs the others, each unit whole where it fits and otherwise as its sub-units at
 the parameters that the unit passes to them. `make pnr-unit-<run>` makes one run. Cells are from a
@@ -151,9 +151,14 @@ not made (Known issues).
 | `sq_array_cell` | `sq_array_cell`, hard macro | 8,401 (flow) | 16 in the array | passes (`make pnr`): setup +455.3 / +1,221.3 ps, hold +7.9 / +20.5 ps at WC / BC, no DRC, 8,817 cells |
 | `sq_array_quad_d4` | `sq_array_quad`, `Q = 2`, four cell macros | 1,151 and 4 macros (flow) | 4 | fails hold in clock-tree synthesis (-308.9 ps), not routed (known issues) |
 | `sq_array_seq_d4` | `sq_array_seq`, `D = 4` | 3,395 | 1 | passes (`make pnr`): setup +685.5 / +1,314.7 ps, hold +9.3 / +23.5 ps at WC / BC, no DRC, 5,379 cells |
-| `sq_array_coef_d4` | `sq_array_coef`, `D = 4` | 50,734 | 1 | not run |
+| `sq_array_coef_bank_d4` | `sq_array_coef_bank` of `sq_array_coef`, `D = 4` | 10,093 | 4 | not run |
 | `sq_array_drain_d4` | `sq_array_drain`, `D = 4` | not measured | 1 | not run |
-| `sq_array_stage_d4` | `sq_array_stage`, `D = 4` | 166,751 | 1 | not run |
+| `sq_array_stage_sample_d4` | `sq_array_stage_sample` of `sq_array_stage`, `D = 4`, `PORT = 1` | 22,796 (22,139 at port 0) | 2 | not run |
+| `sq_array_stage_filter_p0` | `sq_array_stage_filter` of `sq_array_stage`, `PORT = 0`, `BANK = 0` | 18,512 | 2 | not run |
+| `sq_array_stage_filter_p1` | `sq_array_stage_filter` of `sq_array_stage`, `PORT = 1`, `BANK = 1` | 18,206 | 2 | not run |
+| `sq_array_stage_gram` | `sq_array_stage_gram` of `sq_array_stage`, `FIRST_ROW = 4` | 22,327 | 2 | not run |
+| `sq_array_stage_build_d4` | `sq_array_stage_build` of `sq_array_stage`, `D = 4` | 12,021 | 1 | not run |
+| `sq_array_delay_flt` | `sq_array_delay` of `sq_array_stage`, `WIDTH = 512`, `DEPTH = 4`, no reset | 2,048 | 1 | not run |
 | `sq_csr` | `sq_csr`, whole | 3,683 | 1 | passes (`make pnr-units`): setup +809.3 / +946.2 ps, hold +3.8 / +17.4 ps at WC / BC, no DRC, 6,075 cells |
 | `sq_sched` | `sq_sched`, whole, `D = 16` | 4,439 | 1 | not run |
 | `sq_jobq` | `sq_jobq`, whole, `D = 16` | 12,636 | 1 | not run |
@@ -197,7 +202,7 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 26 of the 31 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
 | `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
 | Gate level of the whole netlist not run | The whole D = 4 netlist (1.4 million cells) needs about 14 GB to compile in Icarus and more in Verilator, over the 5 GB that was available, so `make gate` and `make gate-x` have not been run whole. Two mixed runs (`sq_csr` and `sq_dma`, then `sq_jobq`, `sq_sched` and `sq_hbuf`, as netlists in the RTL) pass `gate_smoke`, and the Icarus check with five units left out is undecided (verification chapter, Gate level). |
-| `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is. Of its runs, the cell macro and the sequencer pass, and the quad fails hold in clock-tree synthesis after two attempts (best: hold WNS -308.9 ps, TNS -33,360 ps before route, from the input ports into the operand registers). Clock-tree synthesis balances the register tree against the cells, whose models carry their own insertion delay and whose clock wires are long, so the miss is taken to be the register clock latency against the 40 ps minimum input delay of the SDC; the hold repair reaches its buffer limit. The coefficient unit (50,734 cells at D = 4) and the operand staging (166,751 cells) are over 40,000 cells with no size parameter but D and no sub-units, so they need to be split in the RTL before they can be laid out. The drain at D = 4 is not measured and not run, and the glue of `sq_array` is not laid out. |
+| `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is. Of its runs, the cell macro and the sequencer pass, and the quad fails hold in clock-tree synthesis after two attempts (best: hold WNS -308.9 ps, TNS -33,360 ps before route, from the input ports into the operand registers). Clock-tree synthesis balances the register tree against the cells, whose models carry their own insertion delay and whose clock wires are long, so the miss is taken to be the register clock latency against the 40 ps minimum input delay of the SDC; the hold repair reaches its buffer limit. The coefficient unit and the operand staging are laid out as their sub-units (2,048 to 22,796 cells at D = 4), which have not been run. The drain at D = 4 is not measured and not run, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. |
 | `make pnr-units` incomplete | The split of the other units is defined (table above), but only `sq_csr` has been laid out. The logic of a split unit outside its sub-units is not laid out, and for `sq_hbuf` that is 73,236 cells (bank arbitration and word multiplexers), over 40,000 with no sub-unit to take it (35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is laid out at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
