@@ -479,9 +479,10 @@ stay under 40,000 cells, from the same configuration and SDC:
   of ``sq_fpu``, a channel bank of ``sq_hbuf``) is one run.
 * ``make -f syn/Makefile pnr-run RUN=<run>`` (or ``make pnr-unit-<run>``) runs one of them.
 
-The logic of a unit outside its sub-units (the glue of ``sq_array``, ``sq_array_stage``,
-``sq_array_coef``, ``sq_fpu`` and the other split units) is not laid out. No copy of the RTL is made for layout, and a reduced size is only
-ever a parameter of the shipped RTL.
+The logic of a unit outside its sub-units (the glue of ``sq_array``, ``sq_array_stage`` with
+1,050 cells at D = 4, ``sq_array_coef`` with 1,207, ``sq_fpu`` and the other split units) is not
+laid out. No copy of the RTL is made for layout, and a reduced size is only ever a parameter of
+the shipped RTL.
 
 Runs
 ~~~~

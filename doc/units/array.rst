@@ -78,8 +78,8 @@ the selection between banks and the slot and ring control.
        of port 0 for an odd element of an eight-antenna plane.
    * - ``u_stage.g_filter_port[p].g_bank[b].u_filter``
      - 4
-     - Eight filter words of port ``p`` in bank ``b``. The port 0 halves also take Gram layers 8
-       to 15, and the port 1 halves shift as one 16-word ring, bank 0 first.
+     - Eight filter words of port ``p`` in bank ``b``. The port 0 instances also take Gram
+       layers 8 to 15, and the port 1 instances shift as one 16-word ring, bank 0 first.
    * - ``u_stage.g_gram[h].u_gram``
      - 2
      - Gram rows ``4h`` to ``4h + 3`` in both banks.
@@ -91,7 +91,7 @@ the selection between banks and the slot and ring control.
      - Row and column operands of the four quadrants.
    * - ``u_coef.g_bank[b].u_bank``
      - 4
-     - Coefficient bank ``b``. It returns Q rows of a column from a start row, wrapping at row 8,
+     - Coefficient bank ``b``. It returns Q rows of a column from a start row, wrapping after row 7,
        and the parent selects a bank per row. At D = 16 banks 2 and 3 read from row 0 for the
        high half of a wide column.
 
