@@ -128,12 +128,10 @@ that job at most 0.2 % of its cycles.
 `make sinr-rtl` runs the draws through the RTL with the scoreboard on, reads the filter back from
 the outputs and compares each layer's SINR with NumPy's double-precision MMSE. Timing figures of
 the synthesized units and of the whole design are in the implementation chapter (`make synth`).
-The figures of `make synth`, `make sinr-rtl` and `make fpu-sweep` were measured on the RTL before
-the fixes of the design review's V rows and were not run again on this tree (Known issues). Those
-fixes leave the binary32 operators unchanged, and change the conversion only where a loaded
-diagonal is negative, which the SINR draws never have. The figures of `make test` (the inversion
-batch figures included, which its `gj` suite reproduced), `make coverage` and `make formal` are
-from this tree.
+The figures of `make synth` were measured on the RTL before the fixes of the design review's V rows
+and were not run again on this tree (Known issues). The figures of `make test` (the inversion batch
+figures included, which its `gj` suite reproduced), `make coverage`, `make formal`, `make sinr-rtl`
+and `make fpu-sweep` are from this tree.
 
 ## Layout
 
