@@ -200,5 +200,5 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | Downlink at N = 8 bound by the matrix slots | At N = 8 and G = 1 the array never waits for layer symbols (`dl_fetch_n8_l4`, `dl_fetch_n8_l8`), but every Gauss-Jordan matrix slot is taken for about 95 % of the job, because a downlink group holds its slot through its norm pass until the second read-out of its inverse. An 8 x 8 job then takes about 289 cycles per group against the 164 array and 160 inversion cycles that admission charges. A single job fits its slot, but at RETRY_MAX = 0 three 273-group 8 x 8 jobs are admitted to one slot and take 236,697 cycles against SLOT_LEN 184,320 (`dl_n8_slot_shared`, a known failure of the test suite). |
-| `make elab-faults` at D = 16 | The product fault rows E01 to E04 were caught at D = 4 with the present elaboration script, and at D = 16 only with its former cut, which halved wide cells level by level. They have not been run at D = 16 with the present script (`python3 scripts/elab_faults.py --sizes 16 E01 E02 E03 E04`, about 14 minutes each). |
+| `make elab-faults` at D = 16 | With the present elaboration script the product fault rows E01 to E04 are caught at D = 4, and at D = 16 the latch of E01 is caught (509 s, 4.8 GB). E02 to E04 (loop, undriven, multiply driven) were caught at D = 16 only with the script's former cut, which halved wide cells level by level. Their run with the present script (`python3 scripts/elab_faults.py --sizes 16 E02 E03 E04`, about 14 minutes and 12 GB each) has not completed: E02 was stopped in its `check` pass when the memory available on the shared machine fell under 2 GB, and E03 and E04 have not been run. |
 | Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself (from the abort to the end of the flush) is bounded only by the testbench watchdog, and the retry bound only by the simulation assertion `retry_served_in_bound`. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: a read served from a landing queue of `sq_hbuf`. The array reads a landed word at the earliest six cycles after its landing write (seven for a sample word), and a sample word waits that long in its queue only when array reads of its bank and turns of the other manager on the same bank follow one another. In the top-level lists no read was served from a queue, the longest wait was seven cycles and the youngest word read had been landed eleven cycles earlier (`make test`, suites tb and tb4, whose logs end with these figures). The wait has no bound by construction, so the queue read stays in the design. |
