@@ -864,7 +864,7 @@ pass where it is clean.
 ==========  ======================================================================  ================
 Row         Fault                                                                   Result
 ==========  ======================================================================  ================
-E01         Latch: ``o_irq`` of ``sq_csr`` assigned in an ``always_latch`` block.   caught at D = 4
+E01         Latch: ``o_irq`` of ``sq_csr`` assigned in an ``always_latch`` block.   caught, both sizes
 E02         Loop: the reset input of ``u_csr`` ANDed with ``o_pready``.             caught at D = 4
 E03         Undriven: ``i_read_starved`` of ``u_csr`` left open.                    caught at D = 4
 E04         Multiply driven: ``o_idle`` of ``u_post`` connected to ``dma_idle``.    caught at D = 4
@@ -901,6 +901,8 @@ Not checked
   1.70 read beats per cycle against the 1.73 of the budget (sample DMA chapter).
 * ``make gate`` and ``make gate-x`` have not been run on the whole netlist, which needs about 14 GB
   to compile in Icarus and more in Verilator (Gate level).
-* The product rows E01 to E04 of ``make elab-faults`` have not been run at D = 16 with the present
-  script (``python3 scripts/elab_faults.py --sizes 16 E01 E02 E03 E04``).
+* The product rows E02 to E04 of ``make elab-faults`` are caught at D = 4, but their run at D = 16
+  with the present script (``python3 scripts/elab_faults.py --sizes 16 --parallel 1 E02 E03 E04``,
+  about 14 minutes and 12 GB each) has not completed, and two rows at once at D = 16 need about
+  24 GB. E01 is caught at both sizes.
 * Coverage exclusions are given by line and must be checked by hand when a listed file changes.

@@ -128,12 +128,10 @@ that job at most 0.2 % of its cycles.
 `make sinr-rtl` runs the draws through the RTL with the scoreboard on, reads the filter back from
 the outputs and compares each layer's SINR with NumPy's double-precision MMSE. Timing figures of
 the synthesized units and of the whole design are in the implementation chapter (`make synth`).
-The figures of `make synth`, `make sinr-rtl` and `make fpu-sweep` were measured on the RTL before
-the fixes of the design review's V rows and were not run again on this tree (Known issues). Those
-fixes leave the binary32 operators unchanged, and change the conversion only where a loaded
-diagonal is negative, which the SINR draws never have. The figures of `make test` (the inversion
-batch figures included, which its `gj` suite reproduced), `make coverage` and `make formal` are
-from this tree.
+The figures of `make synth` were measured on the RTL before the fixes of the design review's V rows
+and were not run again on this tree (Known issues). The figures of `make test` (the inversion batch
+figures included, which its `gj` suite reproduced), `make coverage`, `make formal`, `make sinr-rtl`
+and `make fpu-sweep` are from this tree.
 
 ## Layout
 
@@ -207,5 +205,5 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Output writes under random backpressure | With every ready and valid line of the testbench's default bus high 70 % of the cycles, the two sample managers together take the output writes at 0.71 beats per cycle, about half of what two managers at 70 % could take, so a long downlink job, which writes one beat per array cycle, runs past SLOT_LEN on that bus (the 64 x 16 reference job at G = 4 and S = 11 takes 212,257 cycles, design review row V18). Admission charges array and inversion cycles only, and every budget figure is measured with latency alone. The cause (presumably one write-beat stream that feeds both managers, so that one stalled manager holds the other) has not been investigated. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
-| `make elab-faults` at D = 16 | The product fault rows E01 to E04 were caught at D = 4 with the present elaboration script, and at D = 16 only with its former cut, which halved wide cells level by level. They have not been run at D = 16 with the present script (`python3 scripts/elab_faults.py --sizes 16 E01 E02 E03 E04`, about 14 minutes each). |
+| `make elab-faults` at D = 16 | With the present elaboration script the product fault rows E01 to E04 are caught at D = 4, and at D = 16 the latch of E01 is caught (509 s, 4.8 GB). E02 to E04 (loop, undriven, multiply driven) were caught at D = 16 only with the script's former cut, which halved wide cells level by level. Their run with the present script (`python3 scripts/elab_faults.py --sizes 16 E02 E03 E04`, about 14 minutes and 12 GB each) has not completed: E02 was stopped in its `check` pass when the memory available on the shared machine fell under 2 GB, and E03 and E04 have not been run. |
 | Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved only for its array and `sq_gj` shares; the waits for `sq_dma` (outstanding AXI bursts), `sq_cvt`, `sq_post` and the fetch register of `sq_sched` are bounded only by the testbench watchdog, and a proof of the `sq_cvt` share stayed undecided. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: a read served from a landing queue of `sq_hbuf`. The array reads a landed word at the earliest six cycles after its landing write (seven for a sample word), and a sample word waits that long in its queue only when array reads of its bank and turns of the other manager on the same bank follow one another. In the top-level lists no read was served from a queue, the longest wait was seven cycles and the youngest word read had been landed eleven cycles earlier (`make test`, suites tb and tb4, whose logs end with these figures). The wait has no bound by construction, so the queue read stays in the design. |
