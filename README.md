@@ -204,7 +204,7 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | `make pnr-units` incomplete | The split of the other units is defined (table above), but only `sq_csr` has been laid out. The logic of a split unit outside its sub-units is not laid out, and for `sq_hbuf` that is 73,236 cells (bank arbitration and word multiplexers), over 40,000 with no sub-unit to take it (35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is laid out at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Output writes under random backpressure | With every ready and valid line of the testbench's default bus high 70 % of the cycles, the two sample managers together take the output writes at 0.71 beats per cycle, about half of what two managers at 70 % could take, so a long downlink job, which writes one beat per array cycle, runs past SLOT_LEN on that bus (the 64 x 16 reference job at G = 4 and S = 11 takes 212,257 cycles, design review row V18). Admission charges array and inversion cycles only, and every budget figure is measured with latency alone. The cause (presumably one write-beat stream that feeds both managers, so that one stalled manager holds the other) has not been investigated. |
-| Release review, points left | The review of the binary32 operators, the Gauss-Jordan engine and `sq_post` led to the design review's rows V9 to V17. Three points were noted and left: `sq_post_scale` drops operator responses while a termination drains, which would lose the responses of a new job's requests in that window (taken to be unreachable, because the operator latency is about 35 cycles and a new job's first norm beat comes much later, but not shown by an assertion or a proof); `sq_cvt_load` still encodes a converter latency as the width of `diag_busy_r`; and a downlink inverse row with an infinite or NaN part gets a column scale clamped at `2^-98`, a factor of two away from the `2^-99` that its unclamped exponent would give (numerics chapter, Column scale). The review read every file of those units in full; `sq_array_drain`, `sq_cvt_coef` and `sq_dma` were read for the release only where earlier rows point. |
+| Release review, points left | The release review of the binary32 operators, the Gauss-Jordan engine and `sq_post` led to the design review's rows V9 to V17. Three points were noted and left: `sq_post_scale` drops operator responses while a termination drains, which would lose the responses of a new job's requests in that window (taken to be unreachable, because the operator latency is about 35 cycles and a new job's first norm beat comes much later, but not shown by an assertion or a proof); `sq_cvt_load` still encodes a converter latency as the width of `diag_busy_r`; and a downlink inverse row with an infinite or NaN part gets a column scale clamped at `2^-98`, a factor of two away from the `2^-99` that its unclamped exponent would give (numerics chapter, Column scale). The files that the first part of the release review had left (the binary32 multiplier, complex multiply-subtract and reciprocal square root, the seed tables, the Gauss-Jordan engine and its sub-units, `sq_post` and `sq_post_scale`) were read in full. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | `make elab-faults` at D = 16 | With the present elaboration script the product fault rows E01 to E04 are caught at D = 4, and at D = 16 the latch of E01 is caught (509 s, 4.8 GB). E02 to E04 (loop, undriven, multiply driven) were caught at D = 16 only with the script's former cut, which halved wide cells level by level. Their run with the present script (`python3 scripts/elab_faults.py --sizes 16 E02 E03 E04`, about 14 minutes and 12 GB each) has not completed: E02 was stopped in its `check` pass when the memory available on the shared machine fell under 2 GB, and E03 and E04 have not been run. |
 | Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved only for its array and `sq_gj` shares; the waits for `sq_dma` (outstanding AXI bursts), `sq_cvt`, `sq_post` and the fetch register of `sq_sched` are bounded only by the testbench watchdog, and a proof of the `sq_cvt` share stayed undecided. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: a read served from a landing queue of `sq_hbuf`. The array reads a landed word at the earliest six cycles after its landing write (seven for a sample word), and a sample word waits that long in its queue only when array reads of its bank and turns of the other manager on the same bank follow one another. In the top-level lists no read was served from a queue, the longest wait was seven cycles and the youngest word read had been landed eleven cycles earlier (`make test`, suites tb and tb4, whose logs end with these figures). The wait has no bound by construction, so the queue read stays in the design. |
