@@ -468,8 +468,8 @@ listed and the state is reset).
 =============  =========  =========================================================
 Figure         Target     ``make coverage``, ``tb`` and ``tb4`` merged, seed 1
 =============  =========  =========================================================
-Line points    90 %       1,201 of 1,214 (98.9 %)
-Branch points  90 %       1,688 of 1,720 (98.1 %)
+Line points    90 %       1,246 of 1,263 (98.7 %)
+Branch points  90 %       1,745 of 1,780 (98.0 %)
 Cover bins     every bin  247 of 247
 =============  =========  =========================================================
 
@@ -843,8 +843,9 @@ because of their peak memory (up to 12 GB for an elaboration), and ``coverage`` 
 for ``test`` because they read its files and compiler cache. ``TEST_PARALLEL`` (4) and
 ``MUTANT_PARALLEL`` (4) set the suites and rows run at once, and ``JOBS`` (3) the compile jobs per
 build and simulations per top-level run. On a clean clone of this tree, with an empty HOME and no
-standard input, ``.ci/run`` passed on 8 cores within the half-hour aim (1,548 seconds), with 153
-test verdicts (one known failure), six proofs and 31 mutant rows.
+standard input, ``.ci/run`` passed on 8 cores in 2,180 seconds, with 154 test verdicts, 13 proofs and
+31 mutant rows, while layout and synthesis runs shared the machine, so the half-hour aim was not
+shown on this tree. On an idle machine and an earlier tree with six proofs it took 1,548 seconds.
 
 Elaboration check
 ~~~~~~~~~~~~~~~~~

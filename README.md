@@ -115,7 +115,7 @@ Working and tested at the top level:
 | setup slack of the whole full-size design at 368.64 MHz (2,712.7 ps), before placement, every path between units and the glue of `sq_top` and `sq_array` included | no negative slack at WC and BC | WC +433.0 ps, BC +1,286.5 ps, TNS 0 (worst path inside `sq_array_drain`; worst path between two units +784.7 ps, drain to `sq_cvt`) | `make synth` |
 | setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +433.0 ps, `sq_array_drain` at WC) | `make synth` |
 | cells and area at D = 16 (split and glue) | none stated | 3,620,167 cells and 555,978 um2, of which 141 macros take 108,350 um2; operand staging 42,848 um2, drain 30,451 um2 | `make synth` |
-| line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.9 % of lines (1,201 of 1,214), 98.1 % of branches (1,688 of 1,720), 247 of 247 cover bins | `make coverage` |
+| line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.7 % of lines (1,246 of 1,263), 98.0 % of branches (1,745 of 1,780), 247 of 247 cover bins | `make coverage` |
 | formal proofs at small sizes | ownership, admission, tag order | 13 proofs by k-induction (depth 2 to 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), the status report within 10 cycles of the job end (write channels that stall at most 2 cycles per handshake and answer within 4), a retry request served within 1,050 cycles at D = 4 and 90 at D = 16, and the array share of a flush within 3,169 and 289 cycles of the termination | `make formal` |
 
 CNT_STARVED counts the cycles in which a read burst waits for a free read tag. The cycles in
