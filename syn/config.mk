@@ -67,6 +67,11 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# The flow repairs hold on estimated wires, and the routed run is timed on extracted ones, which
+# put a port-to-register path of sq_sched 3.3 ps below the estimate. The repair aims 20 ps above
+# zero hold slack.
+export HOLD_SLACK_MARGIN = 20
+
 # layout runs, each with its own name and reduced sizes in SQ_PARAMS
 SQ_LAYOUT ?= 0
 SQ_RUN ?=
@@ -95,4 +100,7 @@ export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 2
 # room for the grid's M5 and M6 rings between core and die
 export CORE_MARGIN = 2
+# The cell's own run holds its inputs against a launch at its clock pin, so the clock tree
+# balances the cells' clock pins with the registers and not with the flops inside the cells.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 endif
