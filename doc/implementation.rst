@@ -553,6 +553,14 @@ parameters in ``SQ_PARAMS``. Work folder ``build/syn/pnr``, one summary per run 
        ``MACRO_ROWS_HALO_Y`` are 2 um.
    * - ``CORE_MARGIN`` (quad)
      - 2 um, the room that the rings take between core and die.
+   * - ``CTS_ARGS`` (quad)
+     - The flow's default arguments and ``-no_insertion_delay``. The cell's own run meets hold at
+       its inputs against a launch at its clock pin, so the clock tree balances the cells' clock
+       pins with the registers, not the flops inside the cells.
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps. The flow repairs hold on estimated wires, and the routed run is timed on extracted
+       ones, which put a port-to-register path of ``sq_sched`` 3.3 ps below zero when the repair
+       aimed at zero.
    * - ``VERILOG_FILES``, ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS`` (quad)
      - The cell's RTL is left out, and the cell's LEF and slow-corner model are added, so that
        synthesis takes the cell as a black box from its Liberty view. ``WC_LIB_FILES`` and
@@ -576,10 +584,12 @@ Results
 ~~~~~~~
 
 Cells are standard cells after global route, with the tap and filler cells left out. The flow
-time is that of the whole flow of the run, measured from scratch on the shared machine with
-``NUM_CORES=4`` while other builds ran beside it.
+time is that of the whole flow of the run, measured from scratch on the shared machine while other
+builds ran beside it, with ``NUM_CORES=3`` (``NUM_CORES=4`` for ``sq_array_seq_d4`` and
+``sq_csr``). ``sq_array_cell``, ``sq_array_seq_d4`` and ``sq_csr`` were laid out with a hold
+margin of 0 ps, the other runs with the 20 ps of the configuration.
 
-.. list-table:: Layout results in ps, WNS / TNS (``make pnr``, ``sq_csr`` from ``make pnr-units``)
+.. list-table:: Layout results in ps, WNS / TNS (``make pnr`` for the ``sq_array`` runs, ``make pnr-units`` for the others)
    :header-rows: 1
    :widths: 16 10 9 13 13 12 12 5 10
 
@@ -600,7 +610,7 @@ time is that of the whole flow of the run, measured from scratch on the shared m
      - +7.9 / 0.0
      - +20.5 / 0.0
      - 0
-     - 58:46, 3.9 GB
+     - 1:09:52, 3.7 GB
    * - ``sq_array_seq_d4``
      - 5,379
      - 42.5 %
@@ -619,12 +629,31 @@ time is that of the whole flow of the run, measured from scratch on the shared m
      - +17.4 / 0.0
      - 0
      - 24:35, 6.6 GB
+   * - ``sq_sched``
+     - 5,908
+     - 41.4 %
+     - +848.9 / 0.0
+     - +970.3 / 0.0
+     - +30.3 / 0.0
+     - +29.5 / 0.0
+     - 0
+     - 49:14, 3.6 GB
+   * - ``sq_dma_fetch_tab``
+     - 3,302
+     - 41.0 %
+     - +1,449.2 / 0.0
+     - +1,688.5 / 0.0
+     - +22.8 / 0.0
+     - +30.2 / 0.0
+     - 0
+     - 39:09, 3.7 GB
 
 The cell's macro is 52.4 um square (2,744 um2, 203 pins) with 1,030 um2 of cells, routed on M2 to
 M5. Its tightest setup path at WC runs from the row operand port (``i_row_im``) through the
 multiplier into ``k3_r``, and its tightest hold paths start at the accumulate enable
 (``i_acc``). Its flow time includes the finish step and the abstract, and the timing took a
-further 18 seconds (0.4 GB).
+further 32 seconds (0.4 GB). Its abstract models a clock insertion delay of 99 to 122 ps at WC and
+54 to 64 ps at BC from its clock pin to its flops.
 
 The sequencer at D = 4 (1,700 um2 die, 865 pins) has its tightest setup paths from the job fields
 (``i_job``) into the read commands (``o_det_rd``), and its tightest hold paths run from the
@@ -634,14 +663,32 @@ The register file (``sq_csr``, whole) meets setup with its tightest path from th
 interrupt output, and its tightest hold path at BC ends at a register written from ``i_pwdata``.
 Its detailed route peaked at 6.6 GB. Its timing took 14 seconds (0.3 GB).
 
-The quad run (``sq_array_quad_d4``) fails hold in clock-tree synthesis: the repair stops at its
-buffer limit with a hold WNS of -308.9 ps and a TNS of -33,360 ps, all at the operand registers
-(``row0_r``, ``col0_r``) that take the input ports. Clock-tree synthesis balances the register tree
-against the cells, whose Liberty models carry their own insertion delay (about 110 ps at WC),
-and the cells' clock net has an average sink wire length of 238 um. The misses are therefore
-taken to be the register clock latency against the 40 ps minimum input delay of the SDC. The
-latencies themselves were not reported, because the run stopped. In the array these ports are
-driven by the operand staging on the same clock tree. The run has no routed figure.
+The scheduler (``sq_sched`` at D = 16, 45 um square die) has its tightest setup path from
+``i_cmd_ready`` to ``o_retry_ready`` and its tightest hold path from ``i_dma_idle`` into the
+register of ``o_flush_done``. The fetch table of ``sq_dma`` (34 um square die) has its tightest
+setup paths from ``i_done_ref`` into the sample counters and its tightest hold paths from
+``i_ev_ref`` into the closed flags. Each timing took under 13 seconds (0.3 GB).
+
+The quad run (``sq_array_quad_d4``) fails hold in clock-tree synthesis. Its die is 171 um square
+for the four cell macros and 1,151 cells, and its clock tree reaches the registers 180 to 540 ps
+after the clock port, with a first stage of about 100 ps and leaf stages of 170 to 210 ps on the
+long clock wires; the operand registers ``row0_r`` and ``col0_r`` are clocked about 370 ps after
+the port at BC. Every input port has its minimum input delay of 40 ps from the clock edge at the
+port, so the ports that feed these registers miss hold by up to the register's clock latency.
+Balancing the registers with the flops inside the cells is not the cause: with and without
+``-no_insertion_delay``, and with sink clusters of at most five registers within 15 um, the
+misses before repair differ by less than 35 ps (OpenROAD's ``clock_tree_synthesis`` and
+``report_clock_latency`` on the placed database of the run). In ``make pnr`` the repair starts at
+a hold WNS of -470.0 ps and stops at its buffer limit (20 % of the run's 3,925 instances with tap
+cells) after 800 hold buffers, with a hold WNS of -309.0 ps and a TNS of -28,618 ps, all at the
+operand registers, as the repair reports them. The run has no routed figure.
+
+In the array these ports are driven by the operand staging on the same clock tree. A minimum
+input delay taken from the clock arrival at the register that each port feeds
+(``set_input_delay -reference_pin``) would take the quad's own clock tree out of the hold check at
+these ports and assume that the array clocks the operand staging within 40 ps of the quad's
+registers, which no run checks. The SDC therefore keeps the clock edge at the port as the
+reference of every port delay.
 
 The runs that were not made, and the reasons, are listed in the README (Known issues). The
 coefficient unit at D = 4 is 50,734 cells and the operand staging 166,751 (34,820 flops, most of

@@ -149,13 +149,13 @@ not made (Known issues).
 | run | top and parameters | cells | copies | result |
 | --- | --- | --- | --- | --- |
 | `sq_array_cell` | `sq_array_cell`, hard macro | 8,401 (flow) | 16 in the array | passes (`make pnr`): setup +455.3 / +1,221.3 ps, hold +7.9 / +20.5 ps at WC / BC, no DRC, 8,817 cells |
-| `sq_array_quad_d4` | `sq_array_quad`, `Q = 2`, four cell macros | 1,151 and 4 macros (flow) | 4 | fails hold in clock-tree synthesis (-308.9 ps), not routed (known issues) |
+| `sq_array_quad_d4` | `sq_array_quad`, `Q = 2`, four cell macros | 1,151 and 4 macros (flow) | 4 | fails hold in clock-tree synthesis (`make pnr`, -309.0 ps), not routed (known issues) |
 | `sq_array_seq_d4` | `sq_array_seq`, `D = 4` | 3,395 | 1 | passes (`make pnr`): setup +685.5 / +1,314.7 ps, hold +9.3 / +23.5 ps at WC / BC, no DRC, 5,379 cells |
 | `sq_array_coef_d4` | `sq_array_coef`, `D = 4` | 50,734 | 1 | not run |
 | `sq_array_drain_d4` | `sq_array_drain`, `D = 4` | not measured | 1 | not run |
 | `sq_array_stage_d4` | `sq_array_stage`, `D = 4` | 166,751 | 1 | not run |
 | `sq_csr` | `sq_csr`, whole | 3,683 | 1 | passes (`make pnr-units`): setup +809.3 / +946.2 ps, hold +3.8 / +17.4 ps at WC / BC, no DRC, 6,075 cells |
-| `sq_sched` | `sq_sched`, whole, `D = 16` | 4,439 | 1 | not run |
+| `sq_sched` | `sq_sched`, whole, `D = 16` | 4,439 | 1 | passes (`make pnr-units`): setup +848.9 / +970.3 ps, hold +30.3 / +29.5 ps at WC / BC, no DRC, 5,908 cells |
 | `sq_jobq` | `sq_jobq`, whole, `D = 16` | 12,636 | 1 | not run |
 | `sq_fp_add` | `sq_fp_add` of `sq_fpu` | 1,314 | 2 | not run |
 | `sq_fp_mul` | `sq_fp_mul` of `sq_fpu` | 3,273 | 3 | not run |
@@ -163,7 +163,7 @@ not made (Known issues).
 | `sq_fp_rsqrt` | `sq_fp_rsqrt` of `sq_fpu` | 23,844 | 1 | not run |
 | `sq_cvt_load` | `sq_cvt_load` of `sq_cvt` | 22,392 | 1 | not run |
 | `sq_cvt_coef` | `sq_cvt_coef` of `sq_cvt` | 33,902 | 1 | not run |
-| `sq_dma_fetch_tab` | `sq_dma_fetch_tab` of `sq_dma` | 2,631 | 1 | not run |
+| `sq_dma_fetch_tab` | `sq_dma_fetch_tab` of `sq_dma` | 2,631 | 1 | passes (`make pnr-units`): setup +1,449.2 / +1,688.5 ps, hold +22.8 / +30.2 ps at WC / BC, no DRC, 3,302 cells |
 | `sq_dma_gather` | `sq_dma_gather` of `sq_dma` | 3,600 | 1 | not run |
 | `sq_dma_rd` | `sq_dma_rd` of `sq_dma` | 14,515 | 2 | not run |
 | `sq_dma_wr` | `sq_dma_wr` of `sq_dma` | 2,738 | 1 | not run |
@@ -197,7 +197,7 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 26 of the 31 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
 | `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
 | Gate level of the whole netlist not run | The whole D = 4 netlist (1.4 million cells) needs about 14 GB to compile in Icarus and more in Verilator, over the 5 GB that was available, so `make gate` and `make gate-x` have not been run whole. Two mixed runs (`sq_csr` and `sq_dma`, then `sq_jobq`, `sq_sched` and `sq_hbuf`, as netlists in the RTL) pass `gate_smoke`, and the Icarus check with five units left out is undecided (verification chapter, Gate level). |
-| `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is. Of its runs, the cell macro and the sequencer pass, and the quad fails hold in clock-tree synthesis after two attempts (best: hold WNS -308.9 ps, TNS -33,360 ps before route, from the input ports into the operand registers). Clock-tree synthesis balances the register tree against the cells, whose models carry their own insertion delay and whose clock wires are long, so the miss is taken to be the register clock latency against the 40 ps minimum input delay of the SDC; the hold repair reaches its buffer limit. The coefficient unit (50,734 cells at D = 4) and the operand staging (166,751 cells) are over 40,000 cells with no size parameter but D and no sub-units, so they need to be split in the RTL before they can be laid out. The drain at D = 4 is not measured and not run, and the glue of `sq_array` is not laid out. |
+| `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is. Of its runs, the cell macro and the sequencer pass, and the quad fails hold in clock-tree synthesis after two attempts (best: hold WNS -309.0 ps, TNS -28,618 ps before route, `make pnr`, from the input ports into the operand registers). On its 171 um die the clock tree reaches the registers 180 to 540 ps after the clock port, against the 40 ps minimum input delay of the SDC, and the hold repair stops at its buffer limit after 800 buffers. Balancing the cells' clock pins instead of their inner flops, or smaller sink clusters, changes the misses by less than 35 ps (implementation chapter, Layout). The coefficient unit (50,734 cells at D = 4) and the operand staging (166,751 cells) are over 40,000 cells with no size parameter but D and no sub-units, so they need to be split in the RTL before they can be laid out. The drain at D = 4 is not measured and not run, and the glue of `sq_array` is not laid out. |
 | `make pnr-units` incomplete | The split of the other units is defined (table above), but only `sq_csr` has been laid out. The logic of a split unit outside its sub-units is not laid out, and for `sq_hbuf` that is 73,236 cells (bank arbitration and word multiplexers), over 40,000 with no sub-unit to take it (35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is laid out at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
