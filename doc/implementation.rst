@@ -647,6 +647,24 @@ margin of 0 ps, the other runs with the 20 ps of the configuration.
      - +30.2 / 0.0
      - 0
      - 39:09, 3.7 GB
+   * - ``sq_dma_wr``
+     - 4,220
+     - 46.1 %
+     - +640.1 / 0.0
+     - +867.2 / 0.0
+     - +22.1 / 0.0
+     - +28.3 / 0.0
+     - 0
+     - 18:27, 3.7 GB
+   * - ``sq_fp_add``
+     - 2,268
+     - 43.5 %
+     - +994.7 / 0.0
+     - +1,457.9 / 0.0
+     - +7.8 / 0.0
+     - +23.3 / 0.0
+     - 0
+     - 13:18, 1.7 GB
 
 The cell's macro is 52.4 um square (2,744 um2, 203 pins) with 1,030 um2 of cells, routed on M2 to
 M5. Its tightest setup path at WC runs from the row operand port (``i_row_im``) through the
@@ -667,7 +685,19 @@ The scheduler (``sq_sched`` at D = 16, 45 um square die) has its tightest setup 
 ``i_cmd_ready`` to ``o_retry_ready`` and its tightest hold path from ``i_dma_idle`` into the
 register of ``o_flush_done``. The fetch table of ``sq_dma`` (34 um square die) has its tightest
 setup paths from ``i_done_ref`` into the sample counters and its tightest hold paths from
-``i_ev_ref`` into the closed flags. Each timing took under 13 seconds (0.3 GB).
+``i_ev_ref`` into the closed flags. The write path of ``sq_dma`` (``sq_dma_wr``) has its tightest
+setup paths from ``i_resp_code`` to the error outputs and its tightest hold paths from
+``i_resp_info`` into ``grp_resp_r``. The binary32 adder (``sq_fp_add``) has its tightest setup
+paths from ``i_a`` into its first stage and its tightest hold paths from ``i_a`` and ``i_b``
+into that stage, the tightest at WC at 7.8 ps. Each timing took under 13 seconds (0.3 GB).
+
+The channel bank of ``sq_hbuf`` (``sq_hbuf_bank``) fails hold in clock-tree synthesis. Its ports
+go straight to the pins of its two 64 x 256 RAM macros, whose models ask for 50 ps of hold at the
+write data, so each of the 512 write data pins misses hold by the macro's clock latency and that
+hold against the 40 ps minimum input delay. The repair starts at a hold WNS of -167.6 ps at 529
+endpoints and stops at its buffer limit (20 % of the run's 4,041 instances with tap cells) after
+822 hold buffers, with a hold WNS of -128.0 ps and a TNS of -53,814 ps as the repair reports them
+(``make pnr-units``). The run has no routed figure.
 
 The quad run (``sq_array_quad_d4``) fails hold in clock-tree synthesis. Its die is 171 um square
 for the four cell macros and 1,151 cells, and its clock tree reaches the registers 180 to 540 ps
