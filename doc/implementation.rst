@@ -665,6 +665,15 @@ margin of 0 ps, the other runs with the 20 ps of the configuration.
      - +23.3 / 0.0
      - 0
      - 13:18, 1.7 GB
+   * - ``sq_gj_rdout``
+     - 3,184
+     - 48.5 %
+     - +866.3 / 0.0
+     - +981.2 / 0.0
+     - +27.2 / 0.0
+     - +30.2 / 0.0
+     - 0
+     - 10:09, 1.9 GB
 
 The cell's macro is 52.4 um square (2,744 um2, 203 pins) with 1,030 um2 of cells, routed on M2 to
 M5. Its tightest setup path at WC runs from the row operand port (``i_row_im``) through the
@@ -689,12 +698,15 @@ setup paths from ``i_done_ref`` into the sample counters and its tightest hold p
 setup paths from ``i_resp_code`` to the error outputs and its tightest hold paths from
 ``i_resp_info`` into ``grp_resp_r``. The binary32 adder (``sq_fp_add``) has its tightest setup
 paths from ``i_a`` into its first stage and its tightest hold paths from ``i_a`` and ``i_b``
-into that stage, the tightest at WC at 7.8 ps. Each timing took under 13 seconds (0.3 GB).
+into that stage, the tightest at WC at 7.8 ps. The read-out of ``sq_gj`` (``sq_gj_rdout``) has
+its tightest setup paths from the permutations (``i_perm``, ``i_invperm``) to the read address
+and bank, and its tightest hold paths from ``i_term`` into its column and pass registers. Each
+timing took under 13 seconds (0.3 GB).
 
 The channel bank of ``sq_hbuf`` (``sq_hbuf_bank``) fails hold in clock-tree synthesis. Its ports
 go straight to the pins of its two 64 x 256 RAM macros, whose models ask for 50 ps of hold at the
-write data, so each of the 512 write data pins misses hold by the macro's clock latency and that
-hold against the 40 ps minimum input delay. The repair starts at a hold WNS of -167.6 ps at 529
+write data, so the 512 write data pins miss hold by the macro's clock latency and that hold
+against the 40 ps minimum input delay. The repair starts at a hold WNS of -167.6 ps at 529
 endpoints and stops at its buffer limit (20 % of the run's 4,041 instances with tap cells) after
 822 hold buffers, with a hold WNS of -128.0 ps and a TNS of -53,814 ps as the repair reports them
 (``make pnr-units``). The run has no routed figure.

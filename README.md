@@ -173,7 +173,7 @@ not made (Known issues).
 | `sq_gj_slot` | `sq_gj_slot` of `sq_gj` | 6,725 | 8 | not run |
 | `sq_gj_store` | `sq_gj_store` of `sq_gj` | 18,916 | 1 | not run |
 | `sq_gj_pivot` | `sq_gj_pivot` of `sq_gj` | 25,262 | 1 | not run |
-| `sq_gj_rdout` | `sq_gj_rdout` of `sq_gj` | 1,827 | 1 | not run |
+| `sq_gj_rdout` | `sq_gj_rdout` of `sq_gj` | 1,827 | 1 | passes (`make pnr-units`): setup +866.3 / +981.2 ps, hold +27.2 / +30.2 ps at WC / BC, no DRC, 3,184 cells |
 | `sq_gj_mag2` | `sq_gj_mag2` of `sq_gj`, `SIDE_W = 7` | 8,342 | 2 | not run |
 | `sq_fp_cmsub` | `sq_fp_cmsub` of `sq_gj` | 18,624 | 4 | not run |
 | `sq_post_factor` | `sq_post_factor` of `sq_post` | 39,578 | 1 | not run |
