@@ -674,6 +674,15 @@ margin of 0 ps, the other runs with the 20 ps of the configuration.
      - +30.2 / 0.0
      - 0
      - 10:09, 1.9 GB
+   * - ``sq_dma_gather``
+     - 5,833
+     - 45.3 %
+     - +746.0 / 0.0
+     - +919.1 / 0.0
+     - +28.8 / 0.0
+     - +30.8 / 0.0
+     - 0
+     - 21:15, 2.5 GB
 
 The cell's macro is 52.4 um square (2,744 um2, 203 pins) with 1,030 um2 of cells, routed on M2 to
 M5. Its tightest setup path at WC runs from the row operand port (``i_row_im``) through the
@@ -700,8 +709,10 @@ setup paths from ``i_resp_code`` to the error outputs and its tightest hold path
 paths from ``i_a`` into its first stage and its tightest hold paths from ``i_a`` and ``i_b``
 into that stage, the tightest at WC at 7.8 ps. The read-out of ``sq_gj`` (``sq_gj_rdout``) has
 its tightest setup paths from the permutations (``i_perm``, ``i_invperm``) to the read address
-and bank, and its tightest hold paths from ``i_term`` into its column and pass registers. Each
-timing took under 13 seconds (0.3 GB).
+and bank, and its tightest hold paths from ``i_term`` into its column and pass registers. The
+gather of ``sq_dma`` (``sq_dma_gather``) has its tightest setup paths from ``i_fetch`` to
+``o_alloc_valid`` and ``o_fetch_ready``, and its tightest hold paths from the job fields into
+its plane registers. Each timing took under 14 seconds (0.3 GB).
 
 The channel bank of ``sq_hbuf`` (``sq_hbuf_bank``) fails hold in clock-tree synthesis. Its ports
 go straight to the pins of its two 64 x 256 RAM macros, whose models ask for 50 ps of hold at the

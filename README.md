@@ -164,7 +164,7 @@ not made (Known issues).
 | `sq_cvt_load` | `sq_cvt_load` of `sq_cvt` | 22,392 | 1 | not run |
 | `sq_cvt_coef` | `sq_cvt_coef` of `sq_cvt` | 33,902 | 1 | not run |
 | `sq_dma_fetch_tab` | `sq_dma_fetch_tab` of `sq_dma` | 2,631 | 1 | passes (`make pnr-units`): setup +1,449.2 / +1,688.5 ps, hold +22.8 / +30.2 ps at WC / BC, no DRC, 3,302 cells |
-| `sq_dma_gather` | `sq_dma_gather` of `sq_dma` | 3,600 | 1 | not run |
+| `sq_dma_gather` | `sq_dma_gather` of `sq_dma` | 3,600 | 1 | passes (`make pnr-units`): setup +746.0 / +919.1 ps, hold +28.8 / +30.8 ps at WC / BC, no DRC, 5,833 cells |
 | `sq_dma_rd` | `sq_dma_rd` of `sq_dma` | 14,515 | 2 | not run |
 | `sq_dma_wr` | `sq_dma_wr` of `sq_dma` | 2,738 | 1 | passes (`make pnr-units`): setup +640.1 / +867.2 ps, hold +22.1 / +28.3 ps at WC / BC, no DRC, 4,220 cells |
 | `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma`, `INFO_W = 11` | 7,801 | 2 | not run |
