@@ -683,6 +683,15 @@ margin of 0 ps, the other runs with the 20 ps of the configuration.
      - +30.8 / 0.0
      - 0
      - 21:15, 2.5 GB
+   * - ``sq_fp_mul``
+     - 4,811
+     - 41.3 %
+     - +854.8 / 0.0
+     - +1,408.7 / 0.0
+     - +18.2 / 0.0
+     - +25.8 / 0.0
+     - 0
+     - 20:53, 3.7 GB
 
 The cell's macro is 52.4 um square (2,744 um2, 203 pins) with 1,030 um2 of cells, routed on M2 to
 M5. Its tightest setup path at WC runs from the row operand port (``i_row_im``) through the
@@ -712,7 +721,9 @@ its tightest setup paths from the permutations (``i_perm``, ``i_invperm``) to th
 and bank, and its tightest hold paths from ``i_term`` into its column and pass registers. The
 gather of ``sq_dma`` (``sq_dma_gather``) has its tightest setup paths from ``i_fetch`` to
 ``o_alloc_valid`` and ``o_fetch_ready``, and its tightest hold paths from the job fields into
-its plane registers. Each timing took under 14 seconds (0.3 GB).
+its plane registers. The binary32 multiplier (``sq_fp_mul``) has its tightest setup and hold
+paths from its operands into the partial products of its first stage. Each timing took under 17
+seconds (0.3 GB).
 
 The channel bank of ``sq_hbuf`` (``sq_hbuf_bank``) fails hold in clock-tree synthesis. Its ports
 go straight to the pins of its two 64 x 256 RAM macros, whose models ask for 50 ps of hold at the
@@ -721,6 +732,13 @@ against the 40 ps minimum input delay. The repair starts at a hold WNS of -167.6
 endpoints and stops at its buffer limit (20 % of the run's 4,041 instances with tap cells) after
 822 hold buffers, with a hold WNS of -128.0 ps and a TNS of -53,814 ps as the repair reports them
 (``make pnr-units``). The run has no routed figure.
+
+The landing queue of ``sq_hbuf`` (``sq_hbuf_land``) fails hold in clock-tree synthesis in the same
+way. Its input entry (``i_entry``) goes through one multiplexer into every entry register, and
+1,050 endpoints miss hold before repair, by up to 106.3 ps. The repair stops at its buffer limit
+(20 % of the run's 6,256 instances with tap cells) after 1,275 hold buffers, with a hold WNS of
+-87.2 ps and a TNS of -23,065 ps as the repair reports them (``make pnr-units``). The run has no
+routed figure.
 
 The quad run (``sq_array_quad_d4``) fails hold in clock-tree synthesis. Its die is 171 um square
 for the four cell macros and 1,151 cells, and its clock tree reaches the registers 180 to 540 ps

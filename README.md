@@ -158,7 +158,7 @@ not made (Known issues).
 | `sq_sched` | `sq_sched`, whole, `D = 16` | 4,439 | 1 | passes (`make pnr-units`): setup +848.9 / +970.3 ps, hold +30.3 / +29.5 ps at WC / BC, no DRC, 5,908 cells |
 | `sq_jobq` | `sq_jobq`, whole, `D = 16` | 12,636 | 1 | not run |
 | `sq_fp_add` | `sq_fp_add` of `sq_fpu` | 1,314 | 2 | passes (`make pnr-units`): setup +994.7 / +1,457.9 ps, hold +7.8 / +23.3 ps at WC / BC, no DRC, 2,268 cells |
-| `sq_fp_mul` | `sq_fp_mul` of `sq_fpu` | 3,273 | 3 | not run |
+| `sq_fp_mul` | `sq_fp_mul` of `sq_fpu` | 3,273 | 3 | passes (`make pnr-units`): setup +854.8 / +1,408.7 ps, hold +18.2 / +25.8 ps at WC / BC, no DRC, 4,811 cells |
 | `sq_fp_recip` | `sq_fp_recip` of `sq_fpu` | 16,549 | 1 | not run |
 | `sq_fp_rsqrt` | `sq_fp_rsqrt` of `sq_fpu` | 23,844 | 1 | not run |
 | `sq_cvt_load` | `sq_cvt_load` of `sq_cvt` | 22,392 | 1 | not run |
@@ -169,7 +169,7 @@ not made (Known issues).
 | `sq_dma_wr` | `sq_dma_wr` of `sq_dma` | 2,738 | 1 | passes (`make pnr-units`): setup +640.1 / +867.2 ps, hold +22.1 / +28.3 ps at WC / BC, no DRC, 4,220 cells |
 | `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma`, `INFO_W = 11` | 7,801 | 2 | not run |
 | `sq_hbuf_bank` | `sq_hbuf_bank` of `sq_hbuf` | 2,058 and 2 macros | 28 (16 channel, 12 sample) | fails hold in clock-tree synthesis (`make pnr-units`, -128.0 ps), not routed (known issues) |
-| `sq_hbuf_land` | `sq_hbuf_land` of `sq_hbuf` | 3,687 | 2 | not run |
+| `sq_hbuf_land` | `sq_hbuf_land` of `sq_hbuf` | 3,687 | 2 | fails hold in clock-tree synthesis (`make pnr-units`, -87.2 ps), not routed (known issues) |
 | `sq_gj_slot` | `sq_gj_slot` of `sq_gj` | 6,725 | 8 | not run |
 | `sq_gj_store` | `sq_gj_store` of `sq_gj` | 18,916 | 1 | not run |
 | `sq_gj_pivot` | `sq_gj_pivot` of `sq_gj` | 25,262 | 1 | not run |
