@@ -740,6 +740,15 @@ way. Its input entry (``i_entry``) goes through one multiplexer into every entry
 -87.2 ps and a TNS of -23,065 ps as the repair reports them (``make pnr-units``). The run has no
 routed figure.
 
+The record writer of ``sq_post`` (``sq_post_record`` at ``LAYERS = 16``) and the matrix slot of
+``sq_gj`` (``sq_gj_slot``) fail hold in clock-tree synthesis with the same buffer limit. In
+``sq_post_record`` 594 endpoints miss hold before repair (by up to 99.6 ps), and the repair stops
+after 1,695 buffers (20 % of 8,319 instances) at a hold WNS of -10.6 ps and a TNS of -633 ps, at
+the record registers (``rec_beat0_r``). In ``sq_gj_slot`` 1,253 endpoints miss hold (by up to
+73.7 ps), and the repair stops after 1,922 buffers (20 % of 9,454 instances) at -50.9 ps and
+-15,888 ps, at the pivot row registers (``o_pivrow``). Both figures are from ``make pnr-units``,
+as the repair reports them; neither run has a routed figure.
+
 The quad run (``sq_array_quad_d4``) fails hold in clock-tree synthesis. Its die is 171 um square
 for the four cell macros and 1,151 cells, and its clock tree reaches the registers 180 to 540 ps
 after the clock port, with a first stage of about 100 ps and leaf stages of 170 to 210 ps on the
