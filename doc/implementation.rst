@@ -748,6 +748,10 @@ the record registers (``rec_beat0_r``). In ``sq_gj_slot`` 1,253 endpoints miss h
 73.7 ps), and the repair stops after 1,922 buffers (20 % of 9,454 instances) at -50.9 ps and
 -15,888 ps, at the pivot row registers (``o_pivrow``). Both figures are from ``make pnr-units``,
 as the repair reports them; neither run has a routed figure.
+The repair of these runs aims at the 20 ps hold margin of the configuration. On the placed
+database of ``sq_post_record``, a repair that aims at zero slack meets hold within the buffer
+limit (OpenROAD's ``repair_timing -hold`` after ``clock_tree_synthesis``), so that run misses
+through the margin, which the extracted wires of ``sq_sched`` need.
 
 The quad run (``sq_array_quad_d4``) fails hold in clock-tree synthesis. Its die is 171 um square
 for the four cell macros and 1,151 cells, and its clock tree reaches the registers 180 to 540 ps
