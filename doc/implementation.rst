@@ -727,8 +727,8 @@ seconds (0.3 GB).
 
 The channel bank of ``sq_hbuf`` (``sq_hbuf_bank``) fails hold in clock-tree synthesis. Its ports
 go straight to the pins of its two 64 x 256 RAM macros, whose models ask for 50 ps of hold at the
-write data, so the 512 write data pins miss hold by the macro's clock latency and that hold
-against the 40 ps minimum input delay. The repair starts at a hold WNS of -167.6 ps at 529
+write data, so the 512 write data pins miss hold: the macro's clock latency and that hold
+exceed the 40 ps minimum input delay and the input wire. The repair starts at a hold WNS of -167.6 ps at 529
 endpoints and stops at its buffer limit (20 % of the run's 4,041 instances with tap cells) after
 822 hold buffers, with a hold WNS of -128.0 ps and a TNS of -53,814 ps as the repair reports them
 (``make pnr-units``). The run has no routed figure.
@@ -748,10 +748,11 @@ the record registers (``rec_beat0_r``). In ``sq_gj_slot`` 1,253 endpoints miss h
 73.7 ps), and the repair stops after 1,922 buffers (20 % of 9,454 instances) at -50.9 ps and
 -15,888 ps, at the pivot row registers (``o_pivrow``). Both figures are from ``make pnr-units``,
 as the repair reports them; neither run has a routed figure.
+
 The repair of these runs aims at the 20 ps hold margin of the configuration. On the placed
-database of ``sq_post_record``, a repair that aims at zero slack meets hold within the buffer
-limit (OpenROAD's ``repair_timing -hold`` after ``clock_tree_synthesis``), so that run misses
-through the margin, which the extracted wires of ``sq_sched`` need.
+database of ``sq_post_record`` a repair that aims at zero slack meets hold within the buffer
+limit (OpenROAD's ``repair_timing -hold`` after ``clock_tree_synthesis``), so this run misses
+hold through the margin, which ``sq_sched`` needs on its extracted wires.
 
 The quad run (``sq_array_quad_d4``) fails hold in clock-tree synthesis. Its die is 171 um square
 for the four cell macros and 1,151 cells, and its clock tree reaches the registers 180 to 540 ps
