@@ -68,8 +68,8 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # The flow repairs hold on estimated wires, and the routed run is timed on extracted ones, which
-# put a port-to-register path of sq_sched 3.3 ps below the estimate. The repair aims 20 ps above
-# zero hold slack.
+# left a port-to-register path of sq_sched at -3.3 ps when the repair aimed at zero. The repair
+# aims at 20 ps of hold slack.
 export HOLD_SLACK_MARGIN = 20
 
 # layout runs, each with its own name and reduced sizes in SQ_PARAMS
