@@ -741,13 +741,16 @@ way. Its input entry (``i_entry``) goes through one multiplexer into every entry
 routed figure.
 
 The record writer of ``sq_post`` (``sq_post_record`` at ``LAYERS = 16``) and the matrix slot of
-``sq_gj`` (``sq_gj_slot``) fail hold in clock-tree synthesis with the same buffer limit. In
+``sq_gj`` (``sq_gj_slot``) fail hold in clock-tree synthesis at the same buffer limit. In
 ``sq_post_record`` 594 endpoints miss hold before repair (by up to 99.6 ps), and the repair stops
 after 1,695 buffers (20 % of 8,319 instances) at a hold WNS of -10.6 ps and a TNS of -633 ps, at
 the record registers (``rec_beat0_r``). In ``sq_gj_slot`` 1,253 endpoints miss hold (by up to
 73.7 ps), and the repair stops after 1,922 buffers (20 % of 9,454 instances) at -50.9 ps and
--15,888 ps, at the pivot row registers (``o_pivrow``). Both figures are from ``make pnr-units``,
-as the repair reports them; neither run has a routed figure.
+-15,888 ps, at the pivot row registers (``o_pivrow``). The write port of ``sq_dma``
+(``sq_dma_wr_port`` at ``INFO_W = 11``) fails the same way: 1,916 endpoints miss hold (by up to
+130.9 ps), and the repair stops after 2,098 buffers (20 % of 10,271 instances) at -84.8 ps and
+-65,179 ps, at its response and write data registers. These figures are from
+``make pnr-units``, as the repair reports them; none of these runs has a routed figure.
 
 The repair of these runs aims at the 20 ps hold margin of the configuration. On the placed
 database of ``sq_post_record`` a repair that aims at zero slack meets hold within the buffer

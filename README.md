@@ -167,7 +167,7 @@ not made (Known issues).
 | `sq_dma_gather` | `sq_dma_gather` of `sq_dma` | 3,600 | 1 | passes (`make pnr-units`): setup +746.0 / +919.1 ps, hold +28.8 / +30.8 ps at WC / BC, no DRC, 5,833 cells |
 | `sq_dma_rd` | `sq_dma_rd` of `sq_dma` | 14,515 | 2 | not run |
 | `sq_dma_wr` | `sq_dma_wr` of `sq_dma` | 2,738 | 1 | passes (`make pnr-units`): setup +640.1 / +867.2 ps, hold +22.1 / +28.3 ps at WC / BC, no DRC, 4,220 cells |
-| `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma`, `INFO_W = 11` | 7,801 | 2 | not run |
+| `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma`, `INFO_W = 11` | 7,801 | 2 | fails hold in clock-tree synthesis (`make pnr-units`, -84.8 ps), not routed (known issues) |
 | `sq_hbuf_bank` | `sq_hbuf_bank` of `sq_hbuf` | 2,058 and 2 macros | 28 (16 channel, 12 sample) | fails hold in clock-tree synthesis (`make pnr-units`, -128.0 ps), not routed (known issues) |
 | `sq_hbuf_land` | `sq_hbuf_land` of `sq_hbuf` | 3,687 | 2 | fails hold in clock-tree synthesis (`make pnr-units`, -87.2 ps), not routed (known issues) |
 | `sq_gj_slot` | `sq_gj_slot` of `sq_gj` | 6,725 | 8 | fails hold in clock-tree synthesis (`make pnr-units`, -50.9 ps), not routed (known issues) |
@@ -198,7 +198,7 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
 | Gate level of the whole netlist not run | The whole D = 4 netlist (1.4 million cells) needs about 14 GB to compile in Icarus and more in Verilator, over the 5 GB that was available, so `make gate` and `make gate-x` have not been run whole. Two mixed runs (`sq_csr` and `sq_dma`, then `sq_jobq`, `sq_sched` and `sq_hbuf`, as netlists in the RTL) pass `gate_smoke`, and the Icarus check with five units left out is undecided (verification chapter, Gate level). |
 | `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is. Of its runs, the cell macro and the sequencer pass, and the quad fails hold in clock-tree synthesis after two attempts (best: hold WNS -309.0 ps, TNS -28,618 ps before route, `make pnr`, from the input ports into the operand registers). On its 171 um die the clock tree reaches the registers 180 to 540 ps after the clock port, against the 40 ps minimum input delay of the SDC, and the hold repair stops at its buffer limit after 800 buffers. Balancing the cells' clock pins instead of their inner flops, or smaller sink clusters, changes the misses by less than 35 ps (implementation chapter, Layout). The coefficient unit (50,734 cells at D = 4) and the operand staging (166,751 cells) are over 40,000 cells with no size parameter but D and no sub-units, so they need to be split in the RTL before they can be laid out. The drain at D = 4 is not measured and not run, and the glue of `sq_array` is not laid out. |
-| `make pnr-units` incomplete | Of the runs of `make pnr-units`, `sq_csr`, `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_fp_add`, `sq_fp_mul` and `sq_gj_rdout` pass. `sq_hbuf_bank`, `sq_hbuf_land`, `sq_post_record` and `sq_gj_slot` fail hold in clock-tree synthesis after one attempt each: 529 to 1,253 endpoints miss hold before repair, against the clock latency of the run's tree and the 40 ps minimum input delay of the SDC (in `sq_hbuf_bank` the write data pins of its RAM macros, which take the input ports, and in `sq_hbuf_land` the entry registers behind one multiplexer from `i_entry`), and the hold repair stops at its buffer limit of 20 % of the run's instances. Best figures before route, as the repair reports them: `sq_hbuf_bank` hold WNS -128.0 ps, TNS -53,814 ps; `sq_hbuf_land` -87.2 ps, -23,065 ps; `sq_post_record` -10.6 ps, -633 ps; `sq_gj_slot` -50.9 ps, -15,888 ps. The configuration has no setting for that limit, so a second attempt with it gives the same figures. Not run: `sq_jobq`, `sq_fp_recip`, `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_dma_rd`, `sq_dma_wr_port`, `sq_gj_store`, `sq_gj_pivot`, `sq_gj_mag2`, `sq_fp_cmsub`, `sq_post_factor`, `sq_post_scale`, `sq_post_round` and `sq_post_pack`. The logic of a split unit outside its sub-units is not laid out, and for `sq_hbuf` that is 73,236 cells (bank arbitration and word multiplexers), over 40,000 with no sub-unit to take it (35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
+| `make pnr-units` incomplete | Of the runs of `make pnr-units`, `sq_csr`, `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_fp_add`, `sq_fp_mul` and `sq_gj_rdout` pass. `sq_hbuf_bank`, `sq_hbuf_land`, `sq_post_record`, `sq_gj_slot` and `sq_dma_wr_port` fail hold in clock-tree synthesis after one attempt each: 529 to 1,916 endpoints miss hold before repair, against the clock latency of the run's tree and the 40 ps minimum input delay of the SDC (in `sq_hbuf_bank` the write data pins of its RAM macros, which take the input ports, and in `sq_hbuf_land` the entry registers behind one multiplexer from `i_entry`), and the hold repair stops at its buffer limit of 20 % of the run's instances. Best figures before route, as the repair reports them: `sq_hbuf_bank` hold WNS -128.0 ps, TNS -53,814 ps; `sq_hbuf_land` -87.2 ps, -23,065 ps; `sq_post_record` -10.6 ps, -633 ps; `sq_gj_slot` -50.9 ps, -15,888 ps; `sq_dma_wr_port` -84.8 ps, -65,179 ps. The configuration has no setting for that limit, so a second attempt with it gives the same figures. The repair aims at the 20 ps hold margin of the configuration, without which `sq_post_record` meets hold in clock-tree synthesis (implementation chapter, Layout). Not run: `sq_jobq`, `sq_fp_recip`, `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_dma_rd`, `sq_gj_store`, `sq_gj_pivot`, `sq_gj_mag2`, `sq_fp_cmsub`, `sq_post_factor`, `sq_post_scale`, `sq_post_round` and `sq_post_pack`. The logic of a split unit outside its sub-units is not laid out, and for `sq_hbuf` that is 73,236 cells (bank arbitration and word multiplexers), over 40,000 with no sub-unit to take it (35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | Downlink at N = 8 bound by the matrix slots | At N = 8 and G = 1 the array never waits for layer symbols (`dl_fetch_n8_l4`, `dl_fetch_n8_l8`), but every Gauss-Jordan matrix slot is taken for about 95 % of the job, because a downlink group holds its slot through its norm pass until the second read-out of its inverse. An 8 x 8 job then takes about 289 cycles per group against the 164 array and 160 inversion cycles that admission charges. A single job fits its slot, but at RETRY_MAX = 0 three 273-group 8 x 8 jobs are admitted to one slot and take 236,697 cycles against SLOT_LEN 184,320 (`dl_n8_slot_shared`, a known failure of the test suite). |
