@@ -147,7 +147,7 @@ not made (Known issues).
 | run | top and parameters | cells | copies | result |
 | --- | --- | --- | --- | --- |
 | `sq_array_cell` | `sq_array_cell`, hard macro | 8,401 (flow) | 16 in the array | passes (`make pnr`): setup +455.3 / +1,221.3 ps, hold +7.9 / +20.5 ps at WC / BC, no DRC, 8,817 cells |
-| `sq_array_quad_d4` | `sq_array_quad`, `Q = 2`, four cell macros | 1,151 and 4 macros (flow) | 4 | fails hold in clock-tree synthesis (-308.9 ps), not routed (known issues) |
+| `sq_array_quad_d4` | `sq_array_quad`, `Q = 2`, four cell macros | 1,151 and 4 macros (flow) | 4 | fails hold in clock-tree synthesis (`make pnr`, -309.0 ps), not routed (known issues) |
 | `sq_array_seq_d4` | `sq_array_seq`, `D = 4` | 3,395 | 1 | passes (`make pnr`): setup +685.5 / +1,314.7 ps, hold +9.3 / +23.5 ps at WC / BC, no DRC, 5,379 cells |
 | `sq_array_coef_bank_d4` | `sq_array_coef_bank` of `sq_array_coef`, `D = 4` | 10,093 | 4 | not run |
 | `sq_array_drain_d4` | `sq_array_drain`, `D = 4` | not measured | 1 | not run |
@@ -158,32 +158,32 @@ not made (Known issues).
 | `sq_array_stage_build_d4` | `sq_array_stage_build` of `sq_array_stage`, `D = 4` | 12,021 | 1 | not run |
 | `sq_array_delay_flt` | `sq_array_delay` of `sq_array_stage`, `WIDTH = 512`, `DEPTH = 4`, no reset | 2,048 | 1 | not run |
 | `sq_csr` | `sq_csr`, whole | 3,683 | 1 | passes (`make pnr-units`): setup +809.3 / +946.2 ps, hold +3.8 / +17.4 ps at WC / BC, no DRC, 6,075 cells |
-| `sq_sched` | `sq_sched`, whole, `D = 16` | 4,439 | 1 | not run |
+| `sq_sched` | `sq_sched`, whole, `D = 16` | 4,439 | 1 | passes (`make pnr-units`): setup +848.9 / +970.3 ps, hold +30.3 / +29.5 ps at WC / BC, no DRC, 5,908 cells |
 | `sq_jobq` | `sq_jobq`, whole, `D = 16` | 12,636 | 1 | not run |
-| `sq_fp_add` | `sq_fp_add` of `sq_fpu` | 1,314 | 2 | not run |
-| `sq_fp_mul` | `sq_fp_mul` of `sq_fpu` | 3,273 | 3 | not run |
+| `sq_fp_add` | `sq_fp_add` of `sq_fpu` | 1,314 | 2 | passes (`make pnr-units`): setup +994.7 / +1,457.9 ps, hold +7.8 / +23.3 ps at WC / BC, no DRC, 2,268 cells |
+| `sq_fp_mul` | `sq_fp_mul` of `sq_fpu` | 3,273 | 3 | passes (`make pnr-units`): setup +854.8 / +1,408.7 ps, hold +18.2 / +25.8 ps at WC / BC, no DRC, 4,811 cells |
 | `sq_fp_recip` | `sq_fp_recip` of `sq_fpu` | 16,549 | 1 | not run |
 | `sq_fp_rsqrt` | `sq_fp_rsqrt` of `sq_fpu` | 23,844 | 1 | not run |
 | `sq_cvt_load` | `sq_cvt_load` of `sq_cvt` | 22,392 | 1 | not run |
 | `sq_cvt_coef` | `sq_cvt_coef` of `sq_cvt` | 33,902 | 1 | not run |
-| `sq_dma_fetch_tab` | `sq_dma_fetch_tab` of `sq_dma` | 2,631 | 1 | not run |
-| `sq_dma_gather` | `sq_dma_gather` of `sq_dma` | 3,600 | 1 | not run |
+| `sq_dma_fetch_tab` | `sq_dma_fetch_tab` of `sq_dma` | 2,631 | 1 | passes (`make pnr-units`): setup +1,449.2 / +1,688.5 ps, hold +22.8 / +30.2 ps at WC / BC, no DRC, 3,302 cells |
+| `sq_dma_gather` | `sq_dma_gather` of `sq_dma` | 3,600 | 1 | passes (`make pnr-units`): setup +746.0 / +919.1 ps, hold +28.8 / +30.8 ps at WC / BC, no DRC, 5,833 cells |
 | `sq_dma_rd` | `sq_dma_rd` of `sq_dma` | 14,515 | 2 | not run |
-| `sq_dma_wr` | `sq_dma_wr` of `sq_dma` | 2,738 | 1 | not run |
-| `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma`, `INFO_W = 11` | 7,801 | 2 | not run |
-| `sq_hbuf_bank` | `sq_hbuf_bank` of `sq_hbuf` | 2,058 and 2 macros | 28 (16 channel, 12 sample) | not run |
-| `sq_hbuf_land` | `sq_hbuf_land` of `sq_hbuf` | 3,687 | 2 | not run |
-| `sq_gj_slot` | `sq_gj_slot` of `sq_gj` | 6,725 | 8 | not run |
+| `sq_dma_wr` | `sq_dma_wr` of `sq_dma` | 2,738 | 1 | passes (`make pnr-units`): setup +640.1 / +867.2 ps, hold +22.1 / +28.3 ps at WC / BC, no DRC, 4,220 cells |
+| `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma`, `INFO_W = 11` | 7,801 | 2 | fails hold in clock-tree synthesis (`make pnr-units`, -84.8 ps), not routed (known issues) |
+| `sq_hbuf_bank` | `sq_hbuf_bank` of `sq_hbuf` | 2,058 and 2 macros | 28 (16 channel, 12 sample) | fails hold in clock-tree synthesis (`make pnr-units`, -128.0 ps), not routed (known issues) |
+| `sq_hbuf_land` | `sq_hbuf_land` of `sq_hbuf` | 3,687 | 2 | fails hold in clock-tree synthesis (`make pnr-units`, -87.2 ps), not routed (known issues) |
+| `sq_gj_slot` | `sq_gj_slot` of `sq_gj` | 6,725 | 8 | fails hold in clock-tree synthesis (`make pnr-units`, -50.9 ps), not routed (known issues) |
 | `sq_gj_store` | `sq_gj_store` of `sq_gj` | 18,916 | 1 | not run |
 | `sq_gj_pivot` | `sq_gj_pivot` of `sq_gj` | 25,262 | 1 | not run |
-| `sq_gj_rdout` | `sq_gj_rdout` of `sq_gj` | 1,827 | 1 | not run |
+| `sq_gj_rdout` | `sq_gj_rdout` of `sq_gj` | 1,827 | 1 | passes (`make pnr-units`): setup +866.3 / +981.2 ps, hold +27.2 / +30.2 ps at WC / BC, no DRC, 3,184 cells |
 | `sq_gj_mag2` | `sq_gj_mag2` of `sq_gj`, `SIDE_W = 7` | 8,342 | 2 | not run |
 | `sq_fp_cmsub` | `sq_fp_cmsub` of `sq_gj` | 18,624 | 4 | not run |
 | `sq_post_factor` | `sq_post_factor` of `sq_post` | 39,578 | 1 | not run |
 | `sq_post_scale` | `sq_post_scale` of `sq_post` | 17,158 | 1 | not run |
 | `sq_post_round` | `sq_post_round` of `sq_post`, `LAYERS = 4` (8 in `sq_post`) | 23,175 (46,319 at `LAYERS = 8`) | 1 | not run |
 | `sq_post_pack` | `sq_post_pack` of `sq_post` | 15,330 | 1 | not run |
-| `sq_post_record` | `sq_post_record` of `sq_post`, `LAYERS = 16` | 5,378 | 1 | not run |
+| `sq_post_record` | `sq_post_record` of `sq_post`, `LAYERS = 16` | 5,378 | 1 | fails hold in clock-tree synthesis (`make pnr-units`, -10.6 ps), not routed (known issues) |
 
 ## Known issues
 
@@ -200,8 +200,8 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 26 of the 31 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
 | `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
 | Gate level of the whole netlist not run | The whole D = 4 netlist (1.4 million cells) needs about 14 GB to compile in Icarus and more in Verilator, over the 5 GB that was available, so `make gate` and `make gate-x` have not been run whole. Two mixed runs (`sq_csr` and `sq_dma`, then `sq_jobq`, `sq_sched` and `sq_hbuf`, as netlists in the RTL) pass `gate_smoke`, and the Icarus check with five units left out is undecided (verification chapter, Gate level). |
-| `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is. Of its runs, the cell macro and the sequencer pass, and the quad fails hold in clock-tree synthesis after two attempts (best: hold WNS -308.9 ps, TNS -33,360 ps before route, from the input ports into the operand registers). Clock-tree synthesis balances the register tree against the cells, whose models carry their own insertion delay and whose clock wires are long, so the miss is taken to be the register clock latency against the 40 ps minimum input delay of the SDC; the hold repair reaches its buffer limit. The coefficient unit and the operand staging are laid out as their sub-units (2,048 to 22,796 cells at D = 4), which have not been run. The drain at D = 4 is not measured and not run, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. |
-| `make pnr-units` incomplete | The split of the other units is defined (table above), but only `sq_csr` has been laid out. The logic of a split unit outside its sub-units is not laid out, and for `sq_hbuf` that is 73,236 cells (bank arbitration and word multiplexers), over 40,000 with no sub-unit to take it (35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is laid out at 4 of its 8 layers. |
+| `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is. Of its runs, the cell macro and the sequencer pass, and the quad fails hold in clock-tree synthesis after two attempts (best: hold WNS -309.0 ps, TNS -28,618 ps before route, `make pnr`, from the input ports into the operand registers). On its 171 um die the clock tree reaches the registers 180 to 540 ps after the clock port, against the 40 ps minimum input delay of the SDC, and the hold repair stops at its buffer limit after 800 buffers. Balancing the cells' clock pins instead of their inner flops, or smaller sink clusters, changes the misses by less than 35 ps (implementation chapter, Layout). The coefficient unit and the operand staging are laid out as their sub-units (2,048 to 22,796 cells at D = 4), which have not been run. The drain at D = 4 is not measured and not run, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. The hold misses at input ports are common to every run whose inputs feed registers or RAM pins directly (`make pnr-units` below): the SDC gives each port its delays against the clock edge at the port, while the run's own clock tree delays its registers by a few hundred picoseconds, and the flow's hold repair may add buffers for at most 20 % of a run's instances. Referencing the minimum input delay to the clock of the register that a port feeds lets the quad pass (201 hold buffers), but it would take the run's own clock tree out of the check and assume that the driving logic in the array is clocked within 40 ps of the quad, which no run checks, so the SDC is unchanged. |
+| `make pnr-units` incomplete | Of the runs of `make pnr-units`, `sq_csr`, `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_fp_add`, `sq_fp_mul` and `sq_gj_rdout` pass. `sq_hbuf_bank`, `sq_hbuf_land`, `sq_post_record`, `sq_gj_slot` and `sq_dma_wr_port` fail hold in clock-tree synthesis after one attempt each: 529 to 1,916 endpoints miss hold before repair, against the clock latency of the run's tree and the 40 ps minimum input delay of the SDC (in `sq_hbuf_bank` the write data pins of its RAM macros, which take the input ports, and in `sq_hbuf_land` the entry registers behind one multiplexer from `i_entry`), and the hold repair stops at its buffer limit of 20 % of the run's instances. Best figures before route, as the repair reports them: `sq_hbuf_bank` hold WNS -128.0 ps, TNS -53,814 ps; `sq_hbuf_land` -87.2 ps, -23,065 ps; `sq_post_record` -10.6 ps, -633 ps; `sq_gj_slot` -50.9 ps, -15,888 ps; `sq_dma_wr_port` -84.8 ps, -65,179 ps. The configuration has no setting for that limit, so a second attempt with it gives the same figures. The repair aims at the 20 ps hold margin of the configuration, without which `sq_post_record` meets hold in clock-tree synthesis (implementation chapter, Layout). Not run: `sq_jobq`, `sq_fp_recip`, `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_dma_rd`, `sq_gj_store`, `sq_gj_pivot`, `sq_gj_mag2`, `sq_fp_cmsub`, `sq_post_factor`, `sq_post_scale`, `sq_post_round` and `sq_post_pack`. The logic of a split unit outside its sub-units is not laid out, and for `sq_hbuf` that is 73,236 cells (bank arbitration and word multiplexers), over 40,000 with no sub-unit to take it (35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Output writes under random backpressure | With every ready and valid line of the testbench's default bus high 70 % of the cycles, the two sample managers together take the output writes at 0.71 beats per cycle, about half of what two managers at 70 % could take, so a long downlink job, which writes one beat per array cycle, runs past SLOT_LEN on that bus (the 64 x 16 reference job at G = 4 and S = 11 takes 212,257 cycles, design review row V18). Admission charges array and inversion cycles only, and every budget figure is measured with latency alone. The cause (presumably one write-beat stream that feeds both managers, so that one stalled manager holds the other) has not been investigated. |
 | Release review, points left | The release review of the binary32 operators, the Gauss-Jordan engine and `sq_post` led to the design review's rows V9 to V17. Three points were noted and left: `sq_post_scale` drops operator responses while a termination drains, which would lose the responses of a new job's requests in that window (taken to be unreachable, because the operator latency is about 35 cycles and a new job's first norm beat comes much later, but not shown by an assertion or a proof); `sq_cvt_load` still encodes a converter latency as the width of `diag_busy_r`; and a downlink inverse row with an infinite or NaN part gets a column scale clamped at `2^-98`, a factor of two away from the `2^-99` that its unclamped exponent would give (numerics chapter, Column scale). The files that the first part of the release review had left (the binary32 multiplier, complex multiply-subtract and reciprocal square root, the seed tables, the Gauss-Jordan engine and its sub-units, `sq_post` and `sq_post_scale`) were read in full. |
