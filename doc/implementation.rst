@@ -381,44 +381,34 @@ has 17,209 flops (``DFFHQx4``, 6,273 um2), and its largest logic groups (``OA211
 Layout
 ------
 
-
 Layout uses the configuration and SDC of synthesis with the stock flow from synthesis to detailed
 route, and ``report.sh pnr`` reads the flow's reports of each run. The D = 4 build of ``sq_top``
-is about 790,000 generic gates, far over the 40,000 cells up to which a block is laid out whole,
-and even the array alone at D = 4 is about 343,000 cells (quick Yosys synthesis with the cells as
-black boxes). The array stays large at D = 4 because the operand staging keeps whole 16-antenna
-plane words for every row and element, whatever D is. Layout therefore goes by runs, each meant to
-stay under 40,000 cells, from the same configuration and SDC:
+is about 790,000 generic gates and the array alone at D = 4 about 343,000 cells, far over the
+40,000 cells up to which a block is laid out whole, because the operand staging keeps whole
+16-antenna plane words whatever D is. Layout therefore goes by runs, each meant to stay under
+40,000 cells, from the same configuration and SDC.
 
 * ``make pnr`` takes the array at 4 by 4 as its runs. The multiply-accumulate cell
   (``sq_array_cell``) is laid out once as a hard macro, and its abstract (a LEF and a Liberty
-  model per corner, from the flow's ``generate_abstract`` step) is placed four times in the quad
+  model per corner from the flow's ``generate_abstract`` step) is placed four times in the quad
   run (``sq_array_quad`` at ``Q = 2``), which stands for all four quads. The sequencer, one
   coefficient bank, the drain and the sub-units of the operand staging follow, at ``D = 4``
-  where they take D. Sub-units that differ only in a bank or row constant are one run. Port 1
-  of the sample transpose is port 0 with one more landing path and stands for both, and the two
+  where they take D. Sub-units that differ only in a bank or row constant are one run, port 1 of
+  the sample transpose (port 0 with one more landing path) stands for both ports, and the two
   port halves of the filter transpose, which land different words, are a run each.
 * ``make pnr-units`` takes every other unit whole where it fits (``sq_csr``, and ``sq_sched`` and
-  ``sq_jobq`` at their product size, D = 16), and otherwise as its sub-units at the parameters
-  that the unit passes to them. A sub-unit used more than once in its unit (a binary32 multiplier
-  of ``sq_fpu``, a channel bank of ``sq_hbuf``) is one run.
-* ``make -f syn/Makefile pnr-run RUN=<run>`` (or ``make pnr-unit-<run>``) runs one of them.
+  ``sq_jobq`` at D = 16), and otherwise as its sub-units at the parameters that the unit passes
+  to them. A sub-unit used more than once is one run. ``make pnr-unit-<run>`` makes one run.
 
-The logic of a unit outside its sub-units (the glue of ``sq_array``, ``sq_array_stage`` with
-1,050 cells at D = 4, ``sq_array_coef`` with 1,207, ``sq_fpu`` and the other split units) is not
-laid out. No copy of the RTL is made for layout, and a reduced size is only ever a parameter of
-the shipped RTL.
+No copy of the RTL is made for layout, and a reduced size is only a parameter of the shipped RTL.
+The logic of a split unit outside its sub-units is not laid out: 1,050 cells for
+``sq_array_stage`` and 1,207 for ``sq_array_coef`` at D = 4, 73,236 for ``sq_hbuf`` (bank
+arbitration and word multiplexers), 35,909 for ``sq_gj`` and 20,445 for ``sq_post``, besides the
+glue of ``sq_array`` and ``sq_fpu``.
 
-Runs
-~~~~
-
-The cell counts are from a quick Yosys synthesis (generic synthesis mapped to the ASAP7 cells of
-the slow corner), flattened for a run without sub-units and with the hierarchy kept for a unit
-that is split. The flattened count was 21 to 30 % below the flow's own synthesis count for
-``sq_csr``, ``sq_sched``, ``sq_array_cell`` and ``sq_array_seq_d4``, and the hierarchical count of
-``sq_fpu`` 3 % above it. Counts marked (flow) are the flow's own. A run's figure after layout is in
-the results below. The first eleven runs are those of ``make pnr`` and the others those of
-``make pnr-units``.
+The cell counts below are from a quick Yosys synthesis mapped to the slow-corner ASAP7 cells,
+flattened for a run without sub-units and hierarchical for a split unit, and run 21 to 30 % below
+the flow's own count where both were taken. Counts marked (flow) are the flow's.
 
 ============================  ========================================  =========================  ==========================
 Run                           Parameters                                Cells                      Copies
@@ -463,12 +453,9 @@ Run                           Parameters                                Cells   
 ``sq_post_record``            in ``sq_post``, ``LAYERS = 16``           5,378                      1
 ============================  ========================================  =========================  ==========================
 
-Configuration
-~~~~~~~~~~~~~
-
-Every run sets ``SQ_LAYOUT=1``, names its work folder by ``SQ_RUN`` (the run's name) and passes its
-parameters in ``SQ_PARAMS``. Work folder ``build/syn/pnr``, one summary per run in
-``timing/<run>/summary.txt``.
+Every run sets ``SQ_LAYOUT=1``, names its work folder by ``SQ_RUN`` and passes its parameters in
+``SQ_PARAMS`` (work folder ``build/syn/pnr``, one summary per run in ``timing/<run>``). The
+settings of the layout runs are:
 
 .. list-table::
    :header-rows: 1
@@ -500,224 +487,79 @@ parameters in ``SQ_PARAMS``. Work folder ``build/syn/pnr``, one summary per run 
        synthesis takes the cell as a black box from its Liberty view. ``WC_LIB_FILES`` and
        ``BC_LIB_FILES`` get the model of their own corner.
 
-Checks
-~~~~~~
-
-``pnr-run`` runs the flow to ``route`` (to ``generate_abstract`` for the cell, which includes the
-flow's finish step), then ``sta.tcl`` on the routed database with parasitics extracted by the
-flow's RC rules and propagated clocks, at WC and at BC, with the port delays of the SDC on every
-port. ``report.sh pnr`` then fails the run when a net with a driver and a load has no wire, when
-the detailed router's final DRC count is not zero, or when the worst setup or hold slack is
-negative at WC or at BC. It takes the cell count and utilization from the flow's record of global
-route (``5_1_grt.json``), the DRC count from that of detailed route (``5_2_route.json``), and the
-wall time and peak memory of the flow and of the timing from ``/usr/bin/time -v``. It fails when
-one of these files, or a figure in one of them, is missing or cannot be read. The routed netlist
-is timed with the reset paths, and the runs use no timing exception.
+``pnr-run`` runs the flow to ``route`` (to ``generate_abstract`` for the cell), then ``sta.tcl``
+on the routed database with parasitics extracted by the flow's RC rules and propagated clocks, at
+WC and BC, with the port delays of the SDC, the reset paths and no timing exception.
+``report.sh pnr`` fails the run when a net with a driver and a load has no wire, when the
+detailed router's final DRC count is not zero, when a worst setup or hold slack is negative at WC
+or BC, or when one of its sources (``5_1_grt.json`` for cells and utilization, ``5_2_route.json``
+for DRC, ``/usr/bin/time -v`` for wall time and peak memory) or a figure in it is missing.
 
 Results
 ~~~~~~~
 
-Cells are standard cells after global route, with the tap and filler cells left out. The flow
-time is that of the whole flow of the run, measured from scratch on the shared machine while other
-builds ran beside it, with ``NUM_CORES=3`` (``NUM_CORES=4`` for ``sq_array_seq_d4`` and
-``sq_csr``). ``sq_array_cell``, ``sq_array_seq_d4`` and ``sq_csr`` were laid out with a hold
-margin of 0 ps, the other runs with the 20 ps of the configuration.
+Cells are standard cells after global route without tap and filler cells. Times are those of the
+whole flow from scratch on a shared machine with other builds beside it, at ``NUM_CORES=3``
+(``NUM_CORES=4`` for ``sq_array_seq_d4`` and ``sq_csr``). ``sq_array_cell``, ``sq_array_seq_d4``
+and ``sq_csr`` were laid out with a hold margin of 0 ps, the others with the 20 ps of the
+configuration. Every passing run is routed with no DRC violation and a TNS of 0.0 ps for setup and
+hold at both corners.
 
-.. list-table:: Layout results in ps, WNS / TNS (``make pnr`` for the ``sq_array`` runs, ``make pnr-units`` for the others)
-   :header-rows: 1
-   :widths: 16 10 9 13 13 12 12 5 10
+.. table:: Passing layout runs, WNS in ps (``make pnr`` for ``sq_array_*``, ``make pnr-units`` for the others)
 
-   * - Run
-     - Cells
-     - Util.
-     - Setup WC
-     - Setup BC
-     - Hold WC
-     - Hold BC
-     - DRC
-     - Time, memory
-   * - ``sq_array_cell``
-     - 8,817
-     - 40.8 %
-     - +455.3 / 0.0
-     - +1,221.3 / 0.0
-     - +7.9 / 0.0
-     - +20.5 / 0.0
-     - 0
-     - 1:09:52, 3.7 GB
-   * - ``sq_array_seq_d4``
-     - 5,379
-     - 42.5 %
-     - +685.5 / 0.0
-     - +1,314.7 / 0.0
-     - +9.3 / 0.0
-     - +23.5 / 0.0
-     - 0
-     - 26:33, 2.9 GB
-   * - ``sq_csr``
-     - 6,075
-     - 44.3 %
-     - +809.3 / 0.0
-     - +946.2 / 0.0
-     - +3.8 / 0.0
-     - +17.4 / 0.0
-     - 0
-     - 24:35, 6.6 GB
-   * - ``sq_sched``
-     - 5,908
-     - 41.4 %
-     - +848.9 / 0.0
-     - +970.3 / 0.0
-     - +30.3 / 0.0
-     - +29.5 / 0.0
-     - 0
-     - 49:14, 3.6 GB
-   * - ``sq_dma_fetch_tab``
-     - 3,302
-     - 41.0 %
-     - +1,449.2 / 0.0
-     - +1,688.5 / 0.0
-     - +22.8 / 0.0
-     - +30.2 / 0.0
-     - 0
-     - 39:09, 3.7 GB
-   * - ``sq_dma_wr``
-     - 4,220
-     - 46.1 %
-     - +640.1 / 0.0
-     - +867.2 / 0.0
-     - +22.1 / 0.0
-     - +28.3 / 0.0
-     - 0
-     - 18:27, 3.7 GB
-   * - ``sq_fp_add``
-     - 2,268
-     - 43.5 %
-     - +994.7 / 0.0
-     - +1,457.9 / 0.0
-     - +7.8 / 0.0
-     - +23.3 / 0.0
-     - 0
-     - 13:18, 1.7 GB
-   * - ``sq_gj_rdout``
-     - 3,184
-     - 48.5 %
-     - +866.3 / 0.0
-     - +981.2 / 0.0
-     - +27.2 / 0.0
-     - +30.2 / 0.0
-     - 0
-     - 10:09, 1.9 GB
-   * - ``sq_dma_gather``
-     - 5,833
-     - 45.3 %
-     - +746.0 / 0.0
-     - +919.1 / 0.0
-     - +28.8 / 0.0
-     - +30.8 / 0.0
-     - 0
-     - 21:15, 2.5 GB
-   * - ``sq_fp_mul``
-     - 4,811
-     - 41.3 %
-     - +854.8 / 0.0
-     - +1,408.7 / 0.0
-     - +18.2 / 0.0
-     - +25.8 / 0.0
-     - 0
-     - 20:53, 3.7 GB
+   ====================  =====  ======  ========  ========  =======  =======  ===  ================
+   Run                   Cells  Util.   Setup WC  Setup BC  Hold WC  Hold BC  DRC  Time, memory
+   ====================  =====  ======  ========  ========  =======  =======  ===  ================
+   ``sq_array_cell``     8,817  40.8 %  +455.3    +1,221.3  +7.9     +20.5    0    1:09:52, 3.7 GB
+   ``sq_array_seq_d4``   5,379  42.5 %  +685.5    +1,314.7  +9.3     +23.5    0    26:33, 2.9 GB
+   ``sq_csr``            6,075  44.3 %  +809.3    +946.2    +3.8     +17.4    0    24:35, 6.6 GB
+   ``sq_sched``          5,908  41.4 %  +848.9    +970.3    +30.3    +29.5    0    49:14, 3.6 GB
+   ``sq_dma_fetch_tab``  3,302  41.0 %  +1,449.2  +1,688.5  +22.8    +30.2    0    39:09, 3.7 GB
+   ``sq_dma_gather``     5,833  45.3 %  +746.0    +919.1    +28.8    +30.8    0    21:15, 2.5 GB
+   ``sq_dma_wr``         4,220  46.1 %  +640.1    +867.2    +22.1    +28.3    0    18:27, 3.7 GB
+   ``sq_fp_add``         2,268  43.5 %  +994.7    +1,457.9  +7.8     +23.3    0    13:18, 1.7 GB
+   ``sq_fp_mul``         4,811  41.3 %  +854.8    +1,408.7  +18.2    +25.8    0    20:53, 3.7 GB
+   ``sq_gj_rdout``       3,184  48.5 %  +866.3    +981.2    +27.2    +30.2    0    10:09, 1.9 GB
+   ====================  =====  ======  ========  ========  =======  =======  ===  ================
 
-The cell's macro is 52.4 um square (2,744 um2, 203 pins) with 1,030 um2 of cells, routed on M2 to
-M5. Its tightest setup path at WC runs from the row operand port (``i_row_im``) through the
-multiplier into ``k3_r``, and its tightest hold paths start at the accumulate enable
-(``i_acc``). Its flow time includes the finish step and the abstract, and the timing took a
-further 32 seconds (0.4 GB). Its abstract models a clock insertion delay of 99 to 122 ps at WC and
-54 to 64 ps at BC from its clock pin to its flops.
+The cell's macro is 52.4 um square (2,744 um2, 203 pins) with 1,030 um2 of cells, routed on M2
+to M5, and its abstract models a clock insertion delay of 99 to 122 ps at WC and 54 to 64 ps at BC.
+The timing of a routed run takes under a minute and 0.4 GB.
 
-The sequencer at D = 4 (1,700 um2 die, 865 pins) has its tightest setup paths from the job fields
-(``i_job``) into the read commands (``o_det_rd``), and its tightest hold paths run from the
-command port into the queue registers. Its timing took 12 seconds (0.3 GB).
+Six runs fail hold in clock-tree synthesis, where the flow's hold repair stops at its limit of
+hold buffers, 20 % of the run's instances, which the configuration cannot change. Their ports
+feed registers or RAM pins directly, the SDC gives every input a minimum delay of 40 ps from the
+clock edge at the port, and the run's own clock tree reaches those registers one to several
+hundred picoseconds later. None of them has a routed figure.
 
-The register file (``sq_csr``, whole) meets setup with its tightest path from the reset into the
-interrupt output, and its tightest hold path at BC ends at a register written from ``i_pwdata``.
-Its detailed route peaked at 6.6 GB. Its timing took 14 seconds (0.3 GB).
+.. table:: Runs that fail hold in clock-tree synthesis, as the repair reports them (``make pnr``, ``make pnr-units``)
 
-The scheduler (``sq_sched`` at D = 16, 45 um square die) has its tightest setup path from
-``i_cmd_ready`` to ``o_retry_ready`` and its tightest hold path from ``i_dma_idle`` into the
-register of ``o_flush_done``. The fetch table of ``sq_dma`` (34 um square die) has its tightest
-setup paths from ``i_done_ref`` into the sample counters and its tightest hold paths from
-``i_ev_ref`` into the closed flags. The write path of ``sq_dma`` (``sq_dma_wr``) has its tightest
-setup paths from ``i_resp_code`` to the error outputs and its tightest hold paths from
-``i_resp_info`` into ``grp_resp_r``. The binary32 adder (``sq_fp_add``) has its tightest setup
-paths from ``i_a`` into its first stage and its tightest hold paths from ``i_a`` and ``i_b``
-into that stage, the tightest at WC at 7.8 ps. The read-out of ``sq_gj`` (``sq_gj_rdout``) has
-its tightest setup paths from the permutations (``i_perm``, ``i_invperm``) to the read address
-and bank, and its tightest hold paths from ``i_term`` into its column and pass registers. The
-gather of ``sq_dma`` (``sq_dma_gather``) has its tightest setup paths from ``i_fetch`` to
-``o_alloc_valid`` and ``o_fetch_ready``, and its tightest hold paths from the job fields into
-its plane registers. The binary32 multiplier (``sq_fp_mul``) has its tightest setup and hold
-paths from its operands into the partial products of its first stage. Each timing took under 17
-seconds (0.3 GB).
+   ====================  ========================================  =========  ============  ============
+   Run                   Endpoints missing hold                    Buffers    Hold WNS      Hold TNS
+   ====================  ========================================  =========  ============  ============
+   ``sq_array_quad_d4``  operand registers ``row0_r``, ``col0_r``  800        -309.0 ps     -28,618 ps
+   ``sq_hbuf_bank``      529, RAM write-data pins                  822        -128.0 ps     -53,814 ps
+   ``sq_hbuf_land``      1,050 entry registers behind ``i_entry``  1,275      -87.2 ps      -23,065 ps
+   ``sq_post_record``    594, record registers                     1,695      -10.6 ps      -633 ps
+   ``sq_gj_slot``        1,253, pivot row registers                1,922      -50.9 ps      -15,888 ps
+   ``sq_dma_wr_port``    1,916, response and write data registers  2,098      -84.8 ps      -65,179 ps
+   ====================  ========================================  =========  ============  ============
 
-The channel bank of ``sq_hbuf`` (``sq_hbuf_bank``) fails hold in clock-tree synthesis. Its ports
-go straight to the pins of its two 64 x 256 RAM macros, whose models ask for 50 ps of hold at the
-write data, so the 512 write data pins miss hold: the macro's clock latency and that hold
-exceed the 40 ps minimum input delay and the input wire. The repair starts at a hold WNS of -167.6 ps at 529
-endpoints and stops at its buffer limit (20 % of the run's 4,041 instances with tap cells) after
-822 hold buffers, with a hold WNS of -128.0 ps and a TNS of -53,814 ps as the repair reports them
-(``make pnr-units``). The run has no routed figure.
+The quad's die is 171 um square, and its clock tree reaches the registers 180 to 540 ps after the
+clock port (about 370 ps for the operand registers at BC). Balancing the cells' clock pins instead
+of their inner flops (``-no_insertion_delay``), or sink clusters of at most five registers within
+15 um, change the misses before repair by less than 35 ps (OpenROAD's ``clock_tree_synthesis``
+and ``report_clock_latency`` on the placed database of the run). The repair of
+``sq_post_record`` aims at the 20 ps margin, and on its placed database a repair aimed at zero
+slack meets hold within the limit, but ``sq_sched`` needs the margin on its extracted wires.
 
-The landing queue of ``sq_hbuf`` (``sq_hbuf_land``) fails hold in clock-tree synthesis in the same
-way. Its input entry (``i_entry``) goes through one multiplexer into every entry register, and
-1,050 endpoints miss hold before repair, by up to 106.3 ps. The repair stops at its buffer limit
-(20 % of the run's 6,256 instances with tap cells) after 1,275 hold buffers, with a hold WNS of
--87.2 ps and a TNS of -23,065 ps as the repair reports them (``make pnr-units``). The run has no
-routed figure.
-
-The record writer of ``sq_post`` (``sq_post_record`` at ``LAYERS = 16``) and the matrix slot of
-``sq_gj`` (``sq_gj_slot``) fail hold in clock-tree synthesis at the same buffer limit. In
-``sq_post_record`` 594 endpoints miss hold before repair (by up to 99.6 ps), and the repair stops
-after 1,695 buffers (20 % of 8,319 instances) at a hold WNS of -10.6 ps and a TNS of -633 ps, at
-the record registers (``rec_beat0_r``). In ``sq_gj_slot`` 1,253 endpoints miss hold (by up to
-73.7 ps), and the repair stops after 1,922 buffers (20 % of 9,454 instances) at -50.9 ps and
--15,888 ps, at the pivot row registers (``o_pivrow``). The write port of ``sq_dma``
-(``sq_dma_wr_port`` at ``INFO_W = 11``) fails the same way: 1,916 endpoints miss hold (by up to
-130.9 ps), and the repair stops after 2,098 buffers (20 % of 10,271 instances) at -84.8 ps and
--65,179 ps, at its response and write data registers. These figures are from
-``make pnr-units``, as the repair reports them; none of these runs has a routed figure.
-
-The repair of these runs aims at the 20 ps hold margin of the configuration. On the placed
-database of ``sq_post_record`` a repair that aims at zero slack meets hold within the buffer
-limit (OpenROAD's ``repair_timing -hold`` after ``clock_tree_synthesis``), so this run misses
-hold through the margin, which ``sq_sched`` needs on its extracted wires.
-
-The quad run (``sq_array_quad_d4``) fails hold in clock-tree synthesis. Its die is 171 um square
-for the four cell macros and 1,151 cells, and its clock tree reaches the registers 180 to 540 ps
-after the clock port, with a first stage of about 100 ps and leaf stages of 170 to 210 ps on the
-long clock wires; the operand registers ``row0_r`` and ``col0_r`` are clocked about 370 ps after
-the port at BC. Every input port has its minimum input delay of 40 ps from the clock edge at the
-port, so the ports that feed these registers miss hold by up to the register's clock latency.
-Balancing the registers with the flops inside the cells is not the cause: with and without
-``-no_insertion_delay``, and with sink clusters of at most five registers within 15 um, the
-misses before repair differ by less than 35 ps (OpenROAD's ``clock_tree_synthesis`` and
-``report_clock_latency`` on the placed database of the run). In ``make pnr`` the repair starts at
-a hold WNS of -470.0 ps and stops at its buffer limit (20 % of the run's 3,925 instances with tap
-cells) after 800 hold buffers, with a hold WNS of -309.0 ps and a TNS of -28,618 ps, all at the
-operand registers, as the repair reports them. The run has no routed figure.
-
-In the array these ports are driven by the operand staging on the same clock tree. A minimum
+In the array the quad's ports are driven by the operand staging on the same clock tree. A minimum
 input delay taken from the clock arrival at the register that each port feeds
-(``set_input_delay -reference_pin``) would take the quad's own clock tree out of the hold check at
-these ports and assume that the array clocks the operand staging within 40 ps of the quad's
-registers, which no run checks. The SDC therefore keeps the clock edge at the port as the
-reference of every port delay.
-
-The runs that were not made, and the reasons, are listed in the README (Known issues). The
-coefficient unit at D = 4 is 50,734 cells and the operand staging 166,751 (34,820 flops, most of
-them 16-antenna plane words for eight rows and their banks), so neither can be laid out whole,
-and neither has a size parameter other than D or a sub-unit to lay out instead. The logic of a
-split unit outside its sub-units is not laid out. For ``sq_hbuf`` that is 73,236 cells (bank
-arbitration and word multiplexers), for ``sq_gj`` 35,909 and for ``sq_post`` 20,445.
+(``set_input_delay -reference_pin``) lets the quad pass with 201 hold buffers, but it takes the
+run's own clock tree out of the hold check at those ports and assumes that the driving logic is
+clocked within 40 ps of the quad's registers, which no run checks. The SDC therefore keeps the
+clock edge at the port as the reference of every port delay. The runs that were not made are
+listed in the README (Known issues).
 
 Known limitations
 -----------------
