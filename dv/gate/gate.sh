@@ -39,13 +39,16 @@ if [ -n "$units" ]; then
     [[ " $units " == *" $(basename "$file" .sv) "* ]] || rtl+=("$root/$file")
   done
   sources=("${rtl[@]}" "$build/cells.v" "$root"/dv/gate/macros/*.sv "${netlists[@]}")
-  # The RTL top passes D to units whose netlists no longer have it, which is waived for that
-  # message alone. The monitors and bound properties reach into the units named in the loop.
+  # The RTL top passes D and GJ_LANES (at its default, which the netlist of sq_gj was
+  # synthesized with) to units whose netlists no longer have them, which is waived for those
+  # messages alone. The monitors and bound properties reach into the units named in the loop.
   printf '%s\n' '`verilator_config' \
-    "lint_off -rule PINNOTFOUND -file \"*rtl/sq_top.sv\" -match \"Parameter not found: 'D'\"" > "$build/params.vlt"
+    "lint_off -rule PINNOTFOUND -file \"*rtl/sq_top.sv\" -match \"Parameter not found: 'D'\"" \
+    "lint_off -rule PINNOTFOUND -file \"*rtl/sq_top.sv\" -match \"Parameter not found: 'LANES'\"" \
+    > "$build/params.vlt"
   defines=-GD=4
   props=(TB_PROPS="$root/dv/tb/sq_tb_props.sv")
-  for unit in sq_jobq sq_sched sq_array sq_gj sq_post; do
+  for unit in sq_jobq sq_sched sq_array sq_gj sq_post sq_dma sq_hbuf; do
     if [[ " $units " == *" $unit "* ]]; then
       defines="-GD=4 +define+SQ_TB_NO_TAPS"
       props=(TB_PROPS=)
