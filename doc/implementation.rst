@@ -250,9 +250,7 @@ OpenSTA does not read them.
 
 The netlists have no wire parasitics and are timed with ideal clocks. ABC buffers high-fanout nets
 while it maps them, and the flow's own buffering and sizing follow only at floorplan. Cells are
-the instances of the OpenROAD database, and area is its design area, macros included. The runs of
-``sq_gj`` and ``sq_post`` were synthesized before assertion blocks for formal verification only
-were added to them, which the flow does not read, because ``FORMAL`` is not defined in synthesis.
+the instances of the OpenROAD database, and area is its design area, macros included.
 
 Results
 -------
@@ -265,20 +263,20 @@ are hold before clock-tree synthesis in two runs (below).
    ==================  ==============  ==============  ===========  ============
    Run                 Setup at WC     Setup at BC     Hold at WC   Hold at BC
    ==================  ==============  ==============  ===========  ============
-   ``sq_csr``          +1,390.9 / 0.0  +1,658.4 / 0.0  +51.7 / 0.0  +45.2 / 0.0
-   ``sq_jobq``         +932.0 / 0.0    +1,431.5 / 0.0  +33.1 / 0.0  +36.4 / 0.0
+   ``sq_csr``          +1,408.8 / 0.0  +1,662.2 / 0.0  +49.8 / 0.0  +45.2 / 0.0
+   ``sq_jobq``         +971.5 / 0.0    +1,456.3 / 0.0  +33.0 / 0.0  +36.4 / 0.0
    ``sq_dma``          +575.2 / 0.0    +841.0 / 0.0    +46.8 / 0.0  +44.3 / 0.0
    ``sq_hbuf``         +1,084.3 / 0.0  +1,481.7 / 0.0  +17.8 / 0.0  +3.4 / 0.0
-   ``sq_sched``        +827.3 / 0.0    +961.7 / 0.0    +52.6 / 0.0  +36.7 / 0.0
+   ``sq_sched``        +744.9 / 0.0    +1,008.6 / 0.0  +52.4 / 0.0  +36.7 / 0.0
    ``sq_array_stage``  +495.0 / 0.0    +799.2 / 0.0    +28.1 / 0.0  +34.5 / 0.0
    ``sq_array_quad``   +1,023.4 / 0.0  +1,850.9 / 0.0  +25.9 / 0.0  +33.7 / 0.0
-   ``sq_array_drain``  +433.0 / 0.0    +1,002.5 / 0.0  +71.6 / 0.0  +36.7 / 0.0
+   ``sq_array_drain``  +392.6 / 0.0    +1,002.5 / 0.0  +71.6 / 0.0  +36.7 / 0.0
    ``sq_array_coef``   +518.0 / 0.0    +810.7 / 0.0    +65.9 / 0.0  +50.9 / 0.0
-   ``sq_array_seq``    +676.5 / 0.0    +1,315.7 / 0.0  +80.4 / 0.0  +45.2 / 0.0
-   ``sq_cvt``          +100.9 / 0.0    +900.5 / 0.0    +5.1 / 0.0   -2.8 / -53.2
-   ``sq_gj``           +832.5 / 0.0    +966.6 / 0.0    +28.1 / 0.0  +19.7 / 0.0
+   ``sq_array_seq``    +897.6 / 0.0    +1,414.7 / 0.0  +83.9 / 0.0  +45.2 / 0.0
+   ``sq_cvt``          +86.3 / 0.0     +834.5 / 0.0    +5.1 / 0.0   -2.8 / -83.4
+   ``sq_gj``           +827.3 / 0.0    +959.0 / 0.0    +28.1 / 0.0  +19.7 / 0.0
    ``sq_fpu``          +769.0 / 0.0    +932.5 / 0.0    +49.9 / 0.0  +36.7 / 0.0
-   ``sq_post``         +378.8 / 0.0    +779.8 / 0.0    +25.9 / 0.0  -1.7 / -16.4
+   ``sq_post``         +414.8 / 0.0    +764.8 / 0.0    +25.9 / 0.0  -1.7 / -16.4
    ==================  ==============  ==============  ===========  ============
 
 .. table:: Setup slack between registers and macros per run in ps, WNS / TNS (``make synth``)
@@ -286,20 +284,20 @@ are hold before clock-tree synthesis in two runs (below).
    ==================  ==============  ==============
    Run                 At WC           At BC
    ==================  ==============  ==============
-   ``sq_csr``          +2,105.7 / 0.0  +2,421.8 / 0.0
-   ``sq_jobq``         +1,624.9 / 0.0  +2,198.6 / 0.0
+   ``sq_csr``          +2,114.7 / 0.0  +2,426.2 / 0.0
+   ``sq_jobq``         +1,678.4 / 0.0  +2,216.6 / 0.0
    ``sq_dma``          +1,308.6 / 0.0  +2,033.5 / 0.0
    ``sq_hbuf``         +1,847.1 / 0.0  +2,274.2 / 0.0
-   ``sq_sched``        +1,428.6 / 0.0  +2,097.0 / 0.0
+   ``sq_sched``        +1,388.9 / 0.0  +2,074.1 / 0.0
    ``sq_array_stage``  +2,221.6 / 0.0  +2,473.0 / 0.0
    ``sq_array_quad``   +1,023.4 / 0.0  +1,916.7 / 0.0
-   ``sq_array_drain``  +433.0 / 0.0    +1,634.2 / 0.0
+   ``sq_array_drain``  +392.6 / 0.0    +1,606.6 / 0.0
    ``sq_array_coef``   +2,159.0 / 0.0  +2,447.5 / 0.0
-   ``sq_array_seq``    +1,450.1 / 0.0  +2,104.5 / 0.0
-   ``sq_cvt``          +1,372.7 / 0.0  +1,950.7 / 0.0
-   ``sq_gj``           +1,157.9 / 0.0  +1,964.9 / 0.0
+   ``sq_array_seq``    +1,268.3 / 0.0  +2,019.8 / 0.0
+   ``sq_cvt``          +1,343.3 / 0.0  +1,937.2 / 0.0
+   ``sq_gj``           +1,148.1 / 0.0  +1,968.7 / 0.0
    ``sq_fpu``          +1,444.4 / 0.0  +2,101.2 / 0.0
-   ``sq_post``         +1,119.8 / 0.0  +1,962.2 / 0.0
+   ``sq_post``         +1,214.7 / 0.0  +2,006.2 / 0.0
    ==================  ==============  ==============
 
 .. table:: Cells, area and peak memory by unit (``make synth``)
@@ -307,25 +305,25 @@ are hold before clock-tree synthesis in two runs (below).
    =====================  ======  =======  ==========  ===========================
    Unit                   Copies  Cells    Area (um2)  Peak GB, synthesis / timing
    =====================  ======  =======  ==========  ===========================
-   ``sq_csr``             1       5,139    728         0.3 / 0.3
-   ``sq_jobq``            1       15,782   2,344       0.3 / 0.4
+   ``sq_csr``             1       5,076    724         0.3 / 0.3
+   ``sq_jobq``            1       15,706   2,329       0.3 / 0.4
    ``sq_dma``             1       61,689   8,759       0.4 / 0.6
    ``sq_hbuf``            1       155,141  111,169     0.7 / 1.0
-   ``sq_sched``           1       5,652    753         0.3 / 0.3
-   ``sq_array_stage``     1       338,273  42,848      1.1 / 1.7
+   ``sq_sched``           1       5,583    741         0.3 / 0.3
+   ``sq_array_stage``     1       338,273  42,848      1.2 / 1.7
    ``sq_array_quad``      4       541,773  65,791      4.1 / 2.5
-   ``sq_array_drain``     1       259,986  30,451      1.2 / 1.4
+   ``sq_array_drain``     1       259,891  30,427      1.2 / 1.4
    ``sq_array_coef``      1       45,453   6,038       0.4 / 0.6
-   ``sq_array_seq``       1       4,482    576         0.3 / 0.3
-   ``sq_cvt``             1       65,507   14,816      0.4 / 0.6
-   ``sq_gj``              1       255,485  40,430      1.1 / 1.3
+   ``sq_array_seq``       1       4,956    634         0.3 / 0.3
+   ``sq_cvt``             1       66,135   14,868      0.4 / 0.6
+   ``sq_gj``              1       255,716  40,474      1.1 / 1.3
    ``sq_fpu``             1       52,516   7,076       0.4 / 0.5
-   ``sq_post``            1       180,945  25,308      1.8 / 1.1
-   glue and whole design  1       7,025    1,518       0.2 / 3.7
+   ``sq_post``            1       181,772  25,468      1.8 / 1.1
+   glue and whole design  1       6,847    1,479       0.2 / 3.7
    =====================  ======  =======  ==========  ===========================
 
-The split and the glue come to 3,620,167 cells and 555,978 um2, of which the four quads take
-2,167,092 cells (59.9 %) and 263,164 um2 (47.3 %). The quad's figures leave out the
+The split and the glue come to 3,621,846 cells and 556,198 um2, of which the four quads take
+2,167,092 cells (59.8 %) and 263,164 um2 (47.3 %). The quad's figures leave out the
 ``sq_array_cell`` run that it reads (8,401 cells, 1,015 um2, 0.3 GB). The glue row includes the
 whole-design timing of ``sq_top`` and ``sq_array``.
 
@@ -341,40 +339,45 @@ whole-design timing of ``sq_top`` and ``sq_array``.
 
 No array run contains a macro.
 
-With the port delays the tightest run is ``sq_cvt`` at WC (+100.9 ps), from the row field of
+With the port delays the tightest run is ``sq_cvt`` at WC (+86.3 ps), from the row field of
 ``i_gram`` to the write address of the Gram-store banks, where one ``AO21x1`` drives 24 macro pins
 (120 fF, 785 ps) because nothing sizes or buffers a net before floorplan. The tightest
-register-to-register path is in ``sq_array_drain`` at WC (+433.0 ps), from the registered quadrant
-rows (``gram_sel_r``) through the sum of the four quadrants into ``o_gram``. Outside the array it
-is in the lanes of ``sq_gj`` (+1,157.9 ps, multiplier partial products).
+register-to-register path is in ``sq_array_drain`` at WC (+392.6 ps), from the squared magnitudes
+of the norm path (``norm_sq_r``) through the sum of a quarter of the antennas into the partial
+energies (``norm_part_r``). Next come the paths from the registered quadrant rows (``gram_sel_r``)
+through the sum of the four quadrants into ``o_gram`` (+416.2 ps). Outside the array it is in
+``sq_gj`` (+1,148.1 ps, from the state of a matrix slot into the magnitude register of the pivot
+search, with the multiplier partial products of the reciprocal within 0.5 ps).
 
 Hold before clock-tree synthesis fails at BC in ``sq_cvt`` and ``sq_post``, the only negative
-figures of ``make synth``. Every failing endpoint is an address pin of a register-file macro
-driven straight from a flop (the tag bits of ``i_fpu_rsp``, modelled by the 40 ps minimum input
-delay, and the output register of ``u_load.u_diag_fix2f`` in ``sq_cvt``, the request queue
-pointers in ``sq_post``). The fakeregfile views ask for a flat 50 ps of hold, a flop reaches its
-output after about 48 ps at BC, and the clocks are ideal. The flow repairs such paths with delay
-cells after clock-tree synthesis, which the RTL cannot express, so the RTL is not changed.
+figures of ``make synth``. The failing endpoints are address pins of a register-file macro driven
+straight from a flop: in ``sq_cvt`` the worst are the tag bits of ``i_fpu_rsp``, modelled by the
+40 ps minimum input delay, into the load store (-2.8 ps), and in ``sq_post`` the read and write
+pointers of the request queue (-1.1 to -1.7 ps). The fakeregfile views ask for a flat 50 ps of
+hold, a flop reaches its output after about 48 ps at BC, and the clocks are ideal. The flow
+repairs such paths with delay cells after clock-tree synthesis, which the RTL cannot express, so
+the RTL is not changed.
 
 .. table:: Whole design in ps, WNS / TNS (``make synth``)
 
    =============  ============  ==============  ===========  ===========
    Paths          Setup WC      Setup BC        Hold WC      Hold BC
    =============  ============  ==============  ===========  ===========
-   All            +433.0 / 0.0  +1,286.5 / 0.0  +57.2 / 0.0  +14.5 / 0.0
-   Between units  +433.0 / 0.0  +1,408.6 / 0.0  +62.4 / 0.0  +14.5 / 0.0
+   All            +392.6 / 0.0  +1,284.5 / 0.0  +55.3 / 0.0  +14.5 / 0.0
+   Between units  +392.6 / 0.0  +1,379.8 / 0.0  +62.4 / 0.0  +14.5 / 0.0
    =============  ============  ==============  ===========  ===========
 
 The first row has the port delays at the ports of ``sq_top``, the second cuts those ports. The
 whole design is timed with the models of twelve runs (the quad's model serving all four
 quads) and the netlists of ``sq_array_stage`` and ``sq_array_drain``, so every unit is in it. At
-WC the worst setup path is the tightest path of the drain (+433.0 ps), and the worst path from
-one unit into another runs from ``sq_array_drain`` into ``sq_cvt`` (+784.7 ps). At BC the worst
-setup path runs from ``i_m0_awready`` into ``sq_post`` (+1,286.5 ps), and between units from
-``o_job`` of ``sq_jobq`` through ``sq_fpu`` into ``i_fpu_req_ready`` of ``sq_post`` (+1,408.6
-ps). The worst hold paths run from ``i_dm_bresp`` into ``sq_jobq`` (+57.2 ps at WC), from the
-response register of ``sq_fpu`` into ``sq_cvt`` (+62.4 ps between units at WC), and from the
-write-data registers of ``sq_array_drain`` into ``sq_hbuf`` (+14.5 ps at BC).
+WC the worst setup path is the tightest path of the drain (+392.6 ps), and the worst path from
+one unit into another runs from ``sq_array_drain`` into ``sq_cvt`` (+765.7 ps). At BC the worst
+setup path runs from ``i_m0_awready`` into ``sq_post`` (+1,284.5 ps), and between units from
+``o_job`` of ``sq_jobq`` through the FPU request of ``sq_post`` and ``sq_fpu`` back into
+``i_fpu_req_ready`` of ``sq_post`` (+1,379.8 ps). The worst hold paths run from ``i_pwdata`` into
+``sq_csr`` (+55.3 ps at WC), from the response register of ``sq_fpu`` into ``sq_cvt`` (+62.4 ps
+between units at WC), and from the write-data registers of ``sq_array_drain`` into ``sq_hbuf``
+(+14.5 ps at BC).
 
 With ``sq_post`` and ``sq_csr`` also read as netlists (``make -f syn/Makefile top-timing
 NETLIST_UNITS="sq_array_drain sq_array_stage sq_csr sq_post"``) the worst path from ``sq_jobq``
@@ -391,24 +394,24 @@ input) are taken at WC, each as the largest over the pair's paths.
    ==================  ================  ========  ========  ======  =======  =======
    Start               End               Slack WC  Slack BC  Launch  Between  Capture
    ==================  ================  ========  ========  ======  =======  =======
-   ``sq_array_drain``  ``sq_cvt``        +784.7    +1,803.2  296.5   0.0      1,798.0
-   ``sq_jobq``         ``sq_post``       +1,073.9  +1,408.6  150.3   969.5    1,520.1
-   ``sq_gj``           ``sq_cvt``        +1,115.6  +1,757.0  407.2   0.0      1,204.5
-   ``sq_gj``           ``sq_post``       +1,122.2  +1,749.9  403.7   0.0      1,212.4
-   ``sq_jobq``         ``sq_dma``        +1,300.8  +1,975.2  125.5   0.0      1,316.4
-   ``sq_jobq``         ``sq_cvt``        +1,362.2  +1,554.9  125.5   886.4    1,212.6
-   ``sq_sched``        ``sq_dma``        +1,373.1  +2,014.0  110.6   0.0      1,248.8
-   ``sq_jobq``         ``sq_array_seq``  +1,390.5  +2,026.6  116.5   0.0      1,222.3
-   ``sq_array_seq``    ``sq_sched``      +1,394.2  +1,590.7  940.2   68.5     568.4
-   ``sq_jobq``         ``sq_fpu``        +1,507.4  +1,755.1  125.5   650.1    429.6
+   ``sq_array_drain``  ``sq_cvt``        +765.7    +1,802.6  296.5   0.0      1,812.6
+   ``sq_jobq``         ``sq_post``       +1,079.5  +1,379.8  134.1   993.9    1,405.7
+   ``sq_gj``           ``sq_cvt``        +1,105.8  +1,754.6  407.6   0.0      1,225.9
+   ``sq_gj``           ``sq_post``       +1,184.1  +1,792.1  397.4   0.0      1,153.1
+   ``sq_array_seq``    ``sq_jobq``       +1,234.6  +1,469.5  964.2   142.6    371.3
+   ``sq_array_seq``    ``sq_csr``        +1,243.6  +1,474.8  991.2   184.5    390.3
+   ``sq_array_seq``    ``sq_sched``      +1,280.6  +1,528.9  964.2   68.4     610.4
+   ``sq_jobq``         ``sq_dma``        +1,301.4  +1,975.4  134.1   0.0      1,316.4
+   ``sq_jobq``         ``sq_cvt``        +1,356.4  +1,552.5  134.1   910.1    1,222.2
+   ``sq_sched``        ``sq_dma``        +1,373.0  +2,013.8  109.8   0.0      1,248.8
    ==================  ================  ========  ========  ======  =======  =======
 
 A flop that drives a port through at most a buffer launches at about 90 to 155 ps at WC. By that
-measure the outputs of ``sq_csr``, ``sq_sched``, ``sq_fpu``, the tap lines of ``sq_array`` and
-``sq_jobq`` (except toward ``sq_csr``, 212 ps) are registered. The others drive some outputs
-through logic, ``sq_gj`` (229 to 504 ps), ``sq_cvt`` (460 to 704 ps), ``sq_dma`` (up to 681 ps),
-``sq_post`` (550 ps), ``sq_hbuf`` (161 ps), ``sq_array_seq`` (940 ps) and ``sq_array_drain`` (up
-to 343 ps). Few inputs are registered. The full list of pairs is in the summary.
+measure the outputs of ``sq_csr``, ``sq_sched``, ``sq_fpu``, the quads, the tap lines of
+``sq_array`` and ``sq_jobq`` (except toward ``sq_csr``, 261 ps) are registered. The others drive
+some outputs through logic, ``sq_gj`` (229 to 422 ps), ``sq_cvt`` (414 to 942 ps), ``sq_dma`` (up
+to 681 ps), ``sq_post`` (540 ps), ``sq_hbuf`` (161 ps), ``sq_array_seq`` (up to 991 ps) and
+``sq_array_drain`` (up to 343 ps). Few inputs are registered. The full list of pairs is in the summary.
 
 Operand staging and drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -451,7 +454,7 @@ step places the value 17 places up, so each part needs one arithmetic right shif
 instead of a left and a right one. The filter and the norm path keep 32 shifters each, because
 the norm path knows its word exponent one stage after the filter path shifts. The drain netlist
 has 17,209 flops (``DFFHQx4``, 6,273 um2), and its largest logic groups (``OA211x2``,
-``XNOR2x2``, ``AO21x1``, ``AND2x2``, 2,300 to 3,300 um2 each) form the selects and the adders.
+``XNOR2x2``, ``AO21x1``, ``AND2x2``, 2,257 to 3,347 um2 each) form the selects and the adders.
 
 Layout
 ------

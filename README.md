@@ -112,9 +112,9 @@ Working and tested at the top level:
 | downlink ZF inter-layer leakage of `H^H W` on the bit-exact model, condition number up to 100, 200 draws per row | none stated | worst -57.4 dB (condition number 100) | `make -C dv/model test` |
 | downlink RZF column error against the closed-form precoder on the model, condition number up to 100 | none stated | worst -69.3 dB | `make -C dv/model test` |
 | reciprocal, reciprocal square root error over all normal inputs | none stated | 1.98 ulp, 2.16 ulp | `make fpu-sweep` |
-| setup slack of the whole full-size design at 368.64 MHz (2,712.7 ps), before placement, every path between units and the glue of `sq_top` and `sq_array` included | no negative slack at WC and BC | WC +433.0 ps, BC +1,286.5 ps, TNS 0 (worst path inside `sq_array_drain`; worst path between two units +784.7 ps, drain to `sq_cvt`) | `make synth` |
-| setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +433.0 ps, `sq_array_drain` at WC) | `make synth` |
-| cells and area at D = 16 (split and glue) | none stated | 3,620,167 cells and 555,978 um2, of which 141 macros take 108,350 um2; operand staging 42,848 um2, drain 30,451 um2 | `make synth` |
+| setup slack of the whole full-size design at 368.64 MHz (2,712.7 ps), before placement, every path between units and the glue of `sq_top` and `sq_array` included | no negative slack at WC and BC | WC +392.6 ps, BC +1,284.5 ps, TNS 0 (worst path inside `sq_array_drain`; worst path between two units +765.7 ps, drain to `sq_cvt`) | `make synth` |
+| setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +392.6 ps, `sq_array_drain` at WC) | `make synth` |
+| cells and area at D = 16 (split and glue) | none stated | 3,621,846 cells and 556,198 um2, of which 141 macros take 108,350 um2; operand staging 42,848 um2, drain 30,427 um2 | `make synth` |
 | line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.9 % of lines (1,201 of 1,214), 98.1 % of branches (1,688 of 1,720), 247 of 247 cover bins | `make coverage` |
 | formal proofs at small sizes | ownership, admission, tag order | six proofs by k-induction (depth 3 or 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), and the status report within 10 cycles of the job end, with write channels that stall at most 2 cycles per handshake and answer within 4 | `make formal` |
 
@@ -128,12 +128,11 @@ that job at most 0.2 % of its cycles.
 `make sinr-rtl` runs the draws through the RTL with the scoreboard on, reads the filter back from
 the outputs and compares each layer's SINR with NumPy's double-precision MMSE. Timing figures of
 the synthesized units and of the whole design are in the implementation chapter (`make synth`).
-The figures of `make synth`, `make sinr-rtl` and `make fpu-sweep` were measured on the RTL before
-the fixes of the design review's V rows and were not run again on this tree (Known issues). Those
-fixes leave the binary32 operators unchanged, and change the conversion only where a loaded
-diagonal is negative, which the SINR draws never have. The figures of `make test` (the inversion
-batch figures included, which its `gj` suite reproduced), `make coverage` and `make formal` are
-from this tree.
+The figures of `make sinr-rtl` and `make fpu-sweep` were measured on the RTL before the fixes of
+the design review's V rows and were not run again on this tree. Those fixes leave the binary32
+operators unchanged, and change the conversion only where a loaded diagonal is negative, which the
+SINR draws never have. The figures of `make test` (the inversion batch figures included, which its
+`gj` suite reproduced), `make synth`, `make coverage` and `make formal` are from this tree.
 
 ## Layout
 
@@ -191,7 +190,6 @@ top level, and no known issue below is data corruption or a hang, but a release 
 
 | item | reason |
 | --- | --- |
-| `make synth` figures predate the release fixes | The figures of `make synth` were measured on the RTL before the fixes of the design review's V rows (job queue, scheduler, array sequencer, `sq_post`, `sq_cvt_load`). The sequencer now keeps the job shape of each command, which adds registers and a select in front of its plane and layer paths. `make synth` has not been run on this tree. |
 | Downlink capacity at the reset value of RETRY_MAX | Admission charges a retry for every group by default, which doubles the inversion cycles. A 273-block 64 x 16 downlink job then fits a slot only at G = 4 (S up to 11), and at most 69 groups at G = 1. Software can lower RETRY_MAX to fit larger jobs, and a group that fails beyond the allowance is delivered singular with RETRY_DENIED (interface chapter, Admission). |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 26 of the 31 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
