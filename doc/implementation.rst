@@ -381,8 +381,9 @@ between units at WC), and from the write-data registers of ``sq_array_drain`` in
 
 With ``sq_post`` and ``sq_csr`` also read as netlists (``make -f syn/Makefile top-timing
 NETLIST_UNITS="sq_array_drain sq_array_stage sq_csr sq_post"``) the worst path from ``sq_jobq``
-into ``sq_post`` keeps 1,066.6 ps at WC against 1,073.9 ps with the model, and the setup asked
-for inside ``sq_post`` is 1,520.5 ps against 1,520.1 ps.
+into ``sq_post`` keeps 1,106.9 ps at WC against 1,079.5 ps with the model, and the setup asked
+for inside ``sq_post`` is 1,378.4 ps against 1,405.7 ps, so the model of ``sq_post`` is the more
+pessimistic of the two on that path.
 
 The next table gives the pairs of units with the least setup slack at WC, each over the worst
 path of every endpoint. Launch (the delay inside the start unit up to its output), between (the
