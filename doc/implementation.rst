@@ -183,47 +183,30 @@ Results
 Every run of the split and the whole design meet setup at WC and BC. The only negative figures
 are hold before clock-tree synthesis in two runs (below).
 
-.. table:: Slack per run with port delays in ps, WNS / TNS (``make synth``)
+.. table:: Worst slack per run in ps (``make synth``)
 
-   ==================  ==============  ==============  ===========  ============
-   Run                 Setup at WC     Setup at BC     Hold at WC   Hold at BC
-   ==================  ==============  ==============  ===========  ============
-   ``sq_csr``          +1,408.8 / 0.0  +1,662.2 / 0.0  +49.8 / 0.0  +45.2 / 0.0
-   ``sq_jobq``         +971.5 / 0.0    +1,456.3 / 0.0  +33.0 / 0.0  +36.4 / 0.0
-   ``sq_dma``          +575.2 / 0.0    +841.0 / 0.0    +46.8 / 0.0  +44.3 / 0.0
-   ``sq_hbuf``         +1,084.3 / 0.0  +1,481.7 / 0.0  +17.8 / 0.0  +3.4 / 0.0
-   ``sq_sched``        +744.9 / 0.0    +1,008.6 / 0.0  +52.4 / 0.0  +36.7 / 0.0
-   ``sq_array_stage``  +495.0 / 0.0    +799.2 / 0.0    +28.1 / 0.0  +34.5 / 0.0
-   ``sq_array_quad``   +1,023.4 / 0.0  +1,850.9 / 0.0  +25.9 / 0.0  +33.7 / 0.0
-   ``sq_array_drain``  +392.6 / 0.0    +1,002.5 / 0.0  +71.6 / 0.0  +36.7 / 0.0
-   ``sq_array_coef``   +518.0 / 0.0    +810.7 / 0.0    +65.9 / 0.0  +50.9 / 0.0
-   ``sq_array_seq``    +897.6 / 0.0    +1,414.7 / 0.0  +83.9 / 0.0  +45.2 / 0.0
-   ``sq_cvt``          +86.3 / 0.0     +834.5 / 0.0    +5.1 / 0.0   -2.8 / -83.4
-   ``sq_gj``           +827.3 / 0.0    +959.0 / 0.0    +28.1 / 0.0  +19.7 / 0.0
-   ``sq_fpu``          +769.0 / 0.0    +932.5 / 0.0    +49.9 / 0.0  +36.7 / 0.0
-   ``sq_post``         +414.8 / 0.0    +764.8 / 0.0    +25.9 / 0.0  -1.7 / -16.4
-   ==================  ==============  ==============  ===========  ============
+   ==================  ========  ========  =======  =============  ==========  ==========
+   Run                 Setup WC  Setup BC  Hold WC  Hold BC        Reg. WC     Reg. BC
+   ==================  ========  ========  =======  =============  ==========  ==========
+   ``sq_csr``          +1,408.8  +1,662.2  +49.8    +45.2          +2,114.7    +2,426.2
+   ``sq_jobq``         +971.5    +1,456.3  +33.0    +36.4          +1,678.4    +2,216.6
+   ``sq_dma``          +575.2    +841.0    +46.8    +44.3          +1,308.6    +2,033.5
+   ``sq_hbuf``         +1,084.3  +1,481.7  +17.8    +3.4           +1,847.1    +2,274.2
+   ``sq_sched``        +744.9    +1,008.6  +52.4    +36.7          +1,388.9    +2,074.1
+   ``sq_array_stage``  +495.0    +799.2    +28.1    +34.5          +2,221.6    +2,473.0
+   ``sq_array_quad``   +1,023.4  +1,850.9  +25.9    +33.7          +1,023.4    +1,916.7
+   ``sq_array_drain``  +392.6    +1,002.5  +71.6    +36.7          +392.6      +1,606.6
+   ``sq_array_coef``   +518.0    +810.7    +65.9    +50.9          +2,159.0    +2,447.5
+   ``sq_array_seq``    +897.6    +1,414.7  +83.9    +45.2          +1,268.3    +2,019.8
+   ``sq_cvt``          +86.3     +834.5    +5.1     -2.8 (-83.4)   +1,343.3    +1,937.2
+   ``sq_gj``           +827.3    +959.0    +28.1    +19.7          +1,148.1    +1,968.7
+   ``sq_fpu``          +769.0    +932.5    +49.9    +36.7          +1,444.4    +2,101.2
+   ``sq_post``         +414.8    +764.8    +25.9    -1.7 (-16.4)   +1,214.7    +2,006.2
+   ==================  ========  ========  =======  =============  ==========  ==========
 
-.. table:: Setup slack between registers and macros per run in ps, WNS / TNS (``make synth``)
-
-   ==================  ==============  ==============
-   Run                 At WC           At BC
-   ==================  ==============  ==============
-   ``sq_csr``          +2,114.7 / 0.0  +2,426.2 / 0.0
-   ``sq_jobq``         +1,678.4 / 0.0  +2,216.6 / 0.0
-   ``sq_dma``          +1,308.6 / 0.0  +2,033.5 / 0.0
-   ``sq_hbuf``         +1,847.1 / 0.0  +2,274.2 / 0.0
-   ``sq_sched``        +1,388.9 / 0.0  +2,074.1 / 0.0
-   ``sq_array_stage``  +2,221.6 / 0.0  +2,473.0 / 0.0
-   ``sq_array_quad``   +1,023.4 / 0.0  +1,916.7 / 0.0
-   ``sq_array_drain``  +392.6 / 0.0    +1,606.6 / 0.0
-   ``sq_array_coef``   +2,159.0 / 0.0  +2,447.5 / 0.0
-   ``sq_array_seq``    +1,268.3 / 0.0  +2,019.8 / 0.0
-   ``sq_cvt``          +1,343.3 / 0.0  +1,937.2 / 0.0
-   ``sq_gj``           +1,148.1 / 0.0  +1,968.7 / 0.0
-   ``sq_fpu``          +1,444.4 / 0.0  +2,101.2 / 0.0
-   ``sq_post``         +1,214.7 / 0.0  +2,006.2 / 0.0
-   ==================  ==============  ==============
+The first four columns are with the port delays, the last two between the run's own registers and
+macros (setup), which ``make synth`` judges. Every TNS is 0.0 ps except the two hold figures in
+parentheses.
 
 .. table:: Cells, area and peak memory by unit (``make synth``)
 
@@ -252,17 +235,8 @@ The split and the glue come to 3,621,846 cells and 556,198 um2, of which the fou
 ``sq_array_cell`` run that it reads (8,401 cells, 1,015 um2, 0.3 GB). The glue row includes the
 whole-design timing of ``sq_top`` and ``sq_array``.
 
-.. table:: Macros by unit (``make synth``)
-
-   ======================  =====  ============================================
-   Macro                   Count  Units
-   ======================  =====  ============================================
-   ``fakeram7_64x256``     56     ``sq_hbuf`` 56
-   ``fakeregfile_128x64``  28     ``sq_hbuf`` 16, ``sq_post`` 10, ``sq_cvt`` 2
-   ``fakeregfile_64x64``   57     ``sq_gj`` 32, ``sq_cvt`` 24, ``sq_post`` 1
-   ======================  =====  ============================================
-
-No array run contains a macro.
+The 141 macros are in ``sq_hbuf`` (56 ``fakeram7_64x256``, 16 ``fakeregfile_128x64``), ``sq_gj``
+(32 ``fakeregfile_64x64``), ``sq_cvt`` (24 and 2) and ``sq_post`` (1 and 10); no array run has one.
 
 With the port delays the tightest run is ``sq_cvt`` at WC (+86.3 ps), from the row field of
 ``i_gram`` to the write address of the Gram-store banks, where one ``AO21x1`` drives 24 macro pins
@@ -292,28 +266,20 @@ the RTL is not changed.
    Between units  +392.6 / 0.0  +1,379.8 / 0.0  +62.4 / 0.0  +14.5 / 0.0
    =============  ============  ==============  ===========  ===========
 
-The first row has the port delays at the ports of ``sq_top``, the second cuts those ports. The
-whole design is timed with the models of twelve runs (the quad's model serving all four
-quads) and the netlists of ``sq_array_stage`` and ``sq_array_drain``, so every unit is in it. At
-WC the worst setup path is the tightest path of the drain (+392.6 ps), and the worst path from
-one unit into another runs from ``sq_array_drain`` into ``sq_cvt`` (+765.7 ps). At BC the worst
-setup path runs from ``i_m0_awready`` into ``sq_post`` (+1,284.5 ps), and between units from
-``o_job`` of ``sq_jobq`` through the FPU request of ``sq_post`` and ``sq_fpu`` back into
-``i_fpu_req_ready`` of ``sq_post`` (+1,379.8 ps). The worst hold paths run from ``i_pwdata`` into
-``sq_csr`` (+55.3 ps at WC), from the response register of ``sq_fpu`` into ``sq_cvt`` (+62.4 ps
-between units at WC), and from the write-data registers of ``sq_array_drain`` into ``sq_hbuf``
-(+14.5 ps at BC).
+The first row has the port delays at the ports of ``sq_top``, the second cuts those ports. Every
+unit is in the whole design, twelve runs as models (the quad's serving all four) and the staging
+and the drain as netlists. At WC the worst setup path is the tightest path of the drain, and the
+worst path between two units runs from ``sq_array_drain`` into ``sq_cvt`` (+765.7 ps). At BC the
+worst setup path runs from ``i_m0_awready`` into ``sq_post``. The worst hold path at BC runs from
+the write-data registers of ``sq_array_drain`` into ``sq_hbuf``. With ``sq_post`` and ``sq_csr``
+also read as netlists (``make -f syn/Makefile top-timing NETLIST_UNITS="sq_array_drain
+sq_array_stage sq_csr sq_post"``) the path from ``sq_jobq`` into ``sq_post`` keeps 1,106.9 ps at
+WC against 1,079.5 ps with the model, so the model is the more pessimistic there.
 
-With ``sq_post`` and ``sq_csr`` also read as netlists (``make -f syn/Makefile top-timing
-NETLIST_UNITS="sq_array_drain sq_array_stage sq_csr sq_post"``) the worst path from ``sq_jobq``
-into ``sq_post`` keeps 1,106.9 ps at WC against 1,079.5 ps with the model, and the setup asked
-for inside ``sq_post`` is 1,378.4 ps against 1,405.7 ps, so the model of ``sq_post`` is the more
-pessimistic of the two on that path.
-
-The next table gives the pairs of units with the least setup slack at WC, each over the worst
-path of every endpoint. Launch (the delay inside the start unit up to its output), between (the
-delay to the input of the end unit) and capture (the setup that the end unit asks for at its
-input) are taken at WC, each as the largest over the pair's paths.
+The next table gives the pairs of units with the least setup slack at WC. Launch is the delay
+inside the start unit up to its output, between the delay to the input of the end unit, and
+capture the setup that the end unit asks for at its input, each the largest over the pair's paths
+at WC. The full list is in the summary.
 
 .. table:: Worst pairs of units in ps (``make synth``)
 
@@ -332,22 +298,12 @@ input) are taken at WC, each as the largest over the pair's paths.
    ``sq_sched``        ``sq_dma``        +1,373.0  +2,013.8  109.8   0.0      1,248.8
    ==================  ================  ========  ========  ======  =======  =======
 
-A flop that drives a port through at most a buffer launches at about 90 to 155 ps at WC. By that
-measure the outputs of ``sq_csr``, ``sq_sched``, ``sq_fpu``, the quads, the tap lines of
-``sq_array`` and ``sq_jobq`` (except toward ``sq_csr``, 261 ps) are registered. The others drive
-some outputs through logic, ``sq_gj`` (229 to 422 ps), ``sq_cvt`` (414 to 942 ps), ``sq_dma`` (up
-to 681 ps), ``sq_post`` (540 ps), ``sq_hbuf`` (161 ps), ``sq_array_seq`` (up to 991 ps) and
-``sq_array_drain`` (up to 343 ps). Few inputs are registered. The full list of pairs is in the summary.
-
 Operand staging and drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table splits the netlist of the ``sq_array_stage`` run of ``make synth`` by register array.
-Every flop (``smp_r``, ``flt_r``, ``gram_r``, ``flt_delay_r``, ``ring_shift_r``) counts for its
-array. A logic cell that drives an output port counts as a read of the arrays in its fan-in, and a
-cell that drives only flops as write logic of their array. The reads of ports only take the
-coefficients, the precoding filter words and the controls. The figures were taken from
-``1_2_yosys.v`` of the run with the WC Liberty files of the flow.
+The table splits the netlist of the ``sq_array_stage`` run by register array, before the staging
+was split into sub-units. A logic cell that drives an output counts as a read of the arrays in its
+fan-in, and a cell that drives only flops as write logic of their array.
 
 .. table:: Area of ``sq_array_stage`` by part (``make synth``)
 
@@ -365,14 +321,12 @@ coefficients, the precoding filter words and the controls. The figures were take
    Other reads and shared write logic             6,494   643         1.5 %
    =============================================  ======  ==========  ======
 
-The flow maps every staging flop to ``DFFHQx4_ASAP7_75t_R`` (0.3645 um2). ``AO21x1`` (13.6 %),
-``OA211x2`` (9.1 %) and ``AND2x2`` (8.5 %) make up most of the selection logic, and ABC adds
-40,820 ``BUFx2`` (6.9 %) on nets of high fanout. ASAP7 has no flop with an enable, so every
-staging flop carries a hold multiplexer, and a flop with two landing sources a second one. The
-rest of the staging is set by the rates: the filter transpose lands one word of 16 antennas per
-cycle while the operand tap frees one antenna of at most eight layers, so it cannot be written in
-place, the Gram transpose receives a plane while the previous one is reduced (``GRAM_LEAD``), and
-detection uses one antenna of 32 elements and 16 filter rows per cycle.
+Every staging flop maps to ``DFFHQx4_ASAP7_75t_R``, and as ASAP7 has no flop with an enable,
+each carries a hold multiplexer (two with two landing sources). ABC adds 40,820 ``BUFx2`` on nets
+of high fanout. The size follows from the rates: the filter transpose lands a 16-antenna word per
+cycle while the tap frees one antenna of at most eight layers, so it cannot be written in place,
+the Gram transpose receives a plane while the previous one is reduced, and detection uses one
+antenna of 32 elements and 16 filter rows per cycle.
 
 The drain selects one row and two columns of the four quadrants per beat in its first stage, and
 every path takes its lanes from these, so its widest multiplexer is 768 bits. The first rounding
@@ -568,14 +522,11 @@ listed in the README (Known issues).
 Known limitations
 -----------------
 
-* The whole top at D = 16 is timed from the runs of the split. A timing model has one setup and
-  one hold value per input and clock edge, the worst over every register that the input reaches,
-  and its checks and delays do not depend on the input slew.
-* The synthesized netlists are timed without wires and with ideal clocks, in the runs and in the
-  whole design. Their high-fanout nets carry only the buffers that ABC inserts, so a net into many
-  macro pins can carry a slew of over a nanosecond.
-* With ``--no-implicit-memories`` the memory limit of the flow does not catch a large register array
-  outside the wrappers. Such an array shows up as flops in the unit's area.
+* The whole design is timed from timing models with one setup and hold value per input and no
+  dependence on slew, and the synthesized netlists have no wires and ideal clocks, so a net into
+  many macro pins can carry a slew of over a nanosecond before floorplan.
+* With ``--no-implicit-memories`` the flow's memory limit does not catch a large register array
+  outside the wrappers; it shows up as flops in the unit's area.
 * The fakeregfile Liberty files have one typical characterisation (25 C), used at both corners,
   and the fake macros' timing is not physical.
 * The platform's fakeregfile Verilog models have one address port and do not match their LEF and
