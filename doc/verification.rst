@@ -801,21 +801,23 @@ Make target      Run and result
 ``make gate``    ``GATE_UNITS="sq_cvt sq_fpu sq_hbuf"`` (72 macros). ``gate_smoke`` passes.
 ``make gate``    ``GATE_UNITS="sq_array"`` (D = 4). Not run.
 ``make gate``    Whole netlist. Not run.
-``make gate-x``  Whole netlist. Not run.
+``make gate-x``  Whole netlist. Passes: the 18 control outputs are known from reset to cycle 202 and
+                 the ID read in the first cycle after reset returns the ID (compile 3:04 at
+                 14.9 GB, run 3:09 at 5.0 GB).
 ``make gate-x``  ``GATE_X_STUBS="sq_array sq_gj"``. Undecided: 14 of the 18 control outputs are
                  known from reset, but the AW and W valids of both sample managers are X from
                  cycles 10 and 11, fed by inputs of ``sq_post`` from the units left out.
 ===============  ==================================================================================
 
 Every passing run ended after 1,152 cycles with no error. The netlists are those of the RTL before
-the split of the operand staging and the coefficient store, which is proved equivalent (array
-chapter). Every unit but ``sq_array`` has passed ``gate_smoke`` as a netlist inside the RTL of the
+the design review's rows V8 to V17 and the split of the operand staging and the coefficient store,
+which is proved equivalent (array chapter). Every unit but ``sq_array`` has passed ``gate_smoke`` as a netlist inside the RTL of the
 rest. With ``sq_dma``, ``sq_hbuf``, ``sq_jobq``, ``sq_sched``, ``sq_array``, ``sq_gj`` or
 ``sq_post`` named, the monitors and bound properties that tap them are left out, and the top's
-``GJ_LANES`` parameter is waived for the ``sq_gj`` netlist as ``D`` is. Neither simulation has been
-run on the whole D = 4 netlist (about 1.42 million cell and macro instances, 624,254 in the array).
-Icarus takes about 10.3 KB per cell to compile, so the whole netlist needs about 15 GB, and the
-mixed Verilator builds took up to 71 minutes and 5.2 GB.
+``GJ_LANES`` parameter is waived for the ``sq_gj`` netlist as ``D`` is. The whole D = 4 netlist (about 1.42 million cell and macro instances, 624,254 in the array) has
+been run from X in Icarus, but not through ``gate_smoke`` in Verilator, whose mixed builds took up
+to 71 minutes and 5.2 GB for a quarter of the cells, so ``sq_array`` has not been simulated as a
+netlist with stimulus.
 
 Running
 -------
@@ -910,9 +912,9 @@ Not checked
 * The SINR target is missed below a channel rms of about 2^-6.5 (Accuracy).
 * ``ul_full_backpressure`` is not held to the uplink target, and the DMA testbench reaches 1.53 to
   1.70 read beats per cycle against the 1.73 of the budget (sample DMA chapter).
-* ``make gate`` and ``make gate-x`` have not been run on the whole netlist, which needs about 15 GB
-  to compile in Icarus and more in Verilator, ``sq_array`` has not been simulated as a netlist, and
-  the check from X with units left out is undecided (Gate level).
+* ``make gate`` has not been run on the whole netlist, which would take hours to build in
+  Verilator, and ``sq_array`` has not been simulated as a netlist with stimulus (Gate level).
+  ``make gate-x`` passes on the whole netlist of the RTL before the rows V8 to V17 and the split.
 * The product rows E02 to E04 of ``make elab-faults`` are caught at D = 4, but their run at D = 16
   with the present script (``python3 scripts/elab_faults.py --sizes 16 --parallel 1 E02 E03 E04``,
   about 14 minutes and 12 GB each) has not completed, and two rows at once at D = 16 need about
