@@ -480,8 +480,8 @@ column names the test or run that covers each finding.
      - low
      - ``sq_gj`` and ``sq_top`` accepted any lane count, although the lane operations and the
        bank layout exist for 2 and 4 lanes only.
-     - Elaboration checks on ``LANES`` in ``sq_gj`` and on ``GJ_LANES`` in ``sq_top``, as
-       ``sq_gj_rr`` checks its size.
+     - An elaboration check on ``LANES`` in ``sq_gj``, which ``sq_top`` passes ``GJ_LANES`` to,
+       as ``sq_gj_rr`` checks its size.
      - ``make lint`` on both builds. An elaboration with 3 or 8 lanes stops with the message.
    * - V12
      - low
@@ -509,8 +509,8 @@ column names the test or run that covers each finding.
        ``sq_post_scale`` and the lane work counter of ``sq_gj_slot`` had no stated bound.
      - ``CVT_FIX2F_LAT`` and ``POST_ROUND_LAT`` in the package set both, and each of the two
        units asserts its own latency. The request counter holds at most two requests per layer
-       (32) and the lane work counter at most the lane latency (20), each with an elaboration
-       check of its width and an assertion (``outstanding_bounded``,
+       (32) and the lane work counter at most the lane latency (20). Each counter's width is
+       taken from its bound, and an assertion holds it there (``outstanding_bounded``,
        ``inflight_within_latency``).
      - Unit suites of the output, conversion and Gauss-Jordan units, top-level tests.
    * - V16

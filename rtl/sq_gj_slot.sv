@@ -66,7 +66,7 @@ module sq_gj_slot
   // one grant per cycle, retired 20 cycles later (three lane stages, the operator, write-back
   // and the candidate magnitude), so at most 20 operations are in flight
   localparam int unsigned INFLIGHT_MAX = 4 + FP_CMSUB_LAT + GJ_MAG2_LAT;
-  localparam int unsigned INFLIGHT_W = 6;
+  localparam int unsigned INFLIGHT_W = $clog2(INFLIGHT_MAX + 1);
   localparam int unsigned DRAIN_W = $clog2(LOAD_DRAIN + 1);
 
   gj_slot_state_e state_r;
@@ -328,10 +328,6 @@ module sq_gj_slot
   assign o_perm = perm_r;
   assign o_invperm = invperm_r;
   assign o_pivrow = pivrow_r;
-
-  if (INFLIGHT_MAX >= 2 ** INFLIGHT_W) begin : g_inflight_check
-    $error("sq_gj_slot: INFLIGHT_W too narrow for the lane latency");
-  end
 
 `ifndef SYNTHESIS
   header_only_when_open :

@@ -39,7 +39,7 @@ module sq_post_scale
   // one operation per layer in flight, and as many again from a terminated group while they
   // are counted out
   localparam int unsigned OUTSTANDING_MAX = 2 * LAYERS;
-  localparam int unsigned OUTSTANDING_W = 6;
+  localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING_MAX + 1);
   localparam int unsigned EXP_ARITH_W = 10;
   localparam int signed SCALE_EXP_BASE = 30;
   localparam int signed FLOOR_EXP = 42;
@@ -395,10 +395,6 @@ module sq_post_scale
 
   assign o_idle = state_r == SC_ACCUM && !last_seen_r && conv_busy_r == '0 && !conv_valid
       && term_count == '0 && !req_valid_r && outstanding_r == '0 && !out_valid_r;
-
-  if (OUTSTANDING_MAX >= 2 ** OUTSTANDING_W) begin : g_outstanding_check
-    $error("sq_post_scale: OUTSTANDING_W too narrow for two operations per layer");
-  end
 
 `ifndef SYNTHESIS
   fac_stable :

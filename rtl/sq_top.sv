@@ -127,10 +127,6 @@ module sq_top
     output logic o_irq
 );
 
-  if (GJ_LANES != 2 && GJ_LANES != 4) begin : g_lanes_check
-    $error("sq_top needs 2 or 4 Gauss-Jordan lanes");
-  end
-
   // configuration and job
   cfg_t cfg;
   logic abort;
