@@ -72,6 +72,14 @@ export MACRO_PLACE_HALO = 2 2
 # aims at 20 ps of hold slack.
 export HOLD_SLACK_MARGIN = 20
 
+# The platform keeps every cell of drive below 1 out of use, which takes the library's hold buffers
+# (HB1xp67 to HB4xp67) with it. They are allowed again, because the hold repair picks the buffer with
+# the most delay per area, and a port that feeds a register directly needs a few hundred ps of it.
+SQ_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SQ_WEAK_CELLS := $(shell zcat -f $(SQ_LIB_DIR)/*RVT_SS_nldm*.lib* | \
+                   sed -n 's/^ *cell (\(.*xp.*_ASAP7_75t_R\)).*/\1/p' | sort -u)
+override export DONT_USE_CELLS = $(filter-out HB%,$(SQ_WEAK_CELLS)) *x1p*_ASAP7* SDF* ICG*
+
 # layout runs, each with its own name and reduced sizes in SQ_PARAMS
 SQ_LAYOUT ?= 0
 SQ_RUN ?=
