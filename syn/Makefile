@@ -174,6 +174,9 @@ PNR_PARAMS_sq_gj_mag2 = SIDE_W 7
 # reduced size, half the layers of the instance in sq_post
 PNR_PARAMS_sq_post_round = LAYERS 4
 
+# A run with more port bits than the die's edge takes at 40 % utilization gets a larger die.
+PNR_UTIL_sq_array_delay_flt = 20
+
 # the cell's run ends with its abstract, the LEF and a Liberty model per corner
 PNR_GOAL_sq_array_cell = generate_abstract
 PNR_GOAL = $(or $(PNR_GOAL_$(RUN)),route)
@@ -186,7 +189,8 @@ pnr-run: check-flow
 	mkdir -p $(PNR_TIMING)
 	rm -f $(PNR_TIMING)/*.rpt
 	$(MEASURE) -o $(PNR_TIMING)/time_flow.txt $(FLOW) SQ_LAYOUT=1 SQ_TOP=$(PNR_TOP) \
-	  SQ_PARAMS="$(PNR_PARAMS_$(RUN))" SQ_RUN=$(RUN) WORK_HOME=$(PNR_WORK) $(PNR_GOAL)
+	  SQ_PARAMS="$(PNR_PARAMS_$(RUN))" SQ_RUN=$(RUN) WORK_HOME=$(PNR_WORK) \
+	  $(if $(PNR_UTIL_$(RUN)),CORE_UTILIZATION=$(PNR_UTIL_$(RUN))) $(PNR_GOAL)
 	$(MEASURE) -o $(PNR_TIMING)/time_sta.txt $(FLOW) SQ_LAYOUT=1 SQ_TOP=$(PNR_TOP) \
 	  SQ_PARAMS="$(PNR_PARAMS_$(RUN))" SQ_RUN=$(RUN) WORK_HOME=$(PNR_WORK) run \
 	  RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=sta_route SQ_STAGE=route \
