@@ -325,7 +325,7 @@ module sq_dma
   logic [AXI_LEN_W-1:0] piece_len;
   logic [INFO_W-1:0] piece_info;
   logic [1:0] piece_ready;
-  logic [1:0][$clog2(SMP_WR_TAGS+1)-1:0] wr_busy_count;
+  logic [1:0][$clog2(SMP_WR_TAGS*MAX_BURST_BEATS+1)-1:0] wr_owed_beats;
   logic [1:0] beat_valid;
   logic beat_last;
   logic [1:0] beat_ready;
@@ -358,7 +358,7 @@ module sq_dma
       .o_piece_len(piece_len),
       .o_piece_info(piece_info),
       .i_piece_ready(piece_ready),
-      .i_busy_count(wr_busy_count),
+      .i_owed_beats(wr_owed_beats),
       .o_beat_valid(beat_valid),
       .o_beat_last(beat_last),
       .i_beat_ready(beat_ready),
@@ -386,7 +386,7 @@ module sq_dma
       .i_piece_len(piece_len),
       .i_piece_info(piece_info),
       .o_piece_ready(piece_ready[0]),
-      .o_busy_count(wr_busy_count[0]),
+      .o_owed_beats(wr_owed_beats[0]),
       .i_beat_valid(beat_valid[0]),
       .i_beat_data(i_wr_beat.data),
       .i_beat_strb(i_wr_beat.strb),
@@ -428,7 +428,7 @@ module sq_dma
       .i_piece_len(piece_len),
       .i_piece_info(piece_info),
       .o_piece_ready(piece_ready[1]),
-      .o_busy_count(wr_busy_count[1]),
+      .o_owed_beats(wr_owed_beats[1]),
       .i_beat_valid(beat_valid[1]),
       .i_beat_data(i_wr_beat.data),
       .i_beat_strb(i_wr_beat.strb),

@@ -23,7 +23,7 @@ module sq_dma_wr
     output logic [AXI_LEN_W-1:0] o_piece_len,
     output logic [GROUP_W+1:0] o_piece_info,
     input logic [1:0] i_piece_ready,
-    input logic [1:0][$clog2(SMP_WR_TAGS+1)-1:0] i_busy_count,
+    input logic [1:0][$clog2(SMP_WR_TAGS*MAX_BURST_BEATS+1)-1:0] i_owed_beats,
 
     // beats to the managers
     output logic [1:0] o_beat_valid,
@@ -88,7 +88,6 @@ module sq_dma_wr
   logic cur_group_last_r;
   logic [ADDR_W-1:0] cur_addr_r;
   logic [LEFT_W-1:0] cur_left_r;
-  logic cur_manager_r;
   logic [ENTRY_W-1:0] cur_entry_r;
   logic req_take;
   logic new_group;
@@ -104,6 +103,7 @@ module sq_dma_wr
   // piece split at 16 beats and 4 KB
   logic [LEFT_W-1:0] to_page;
   logic [LEFT_W-1:0] piece_beats;
+  logic piece_manager;
   logic route_full;
   piece_info_t piece_info;
 
@@ -123,8 +123,10 @@ module sq_dma_wr
   assign piece_info.kind = cur_kind_r;
   assign piece_info.group_end = piece_end && (cur_group_last_r || cur_kind_r == WR_RECORD || i_term);
   assign piece_info.group = GROUP_W'(cur_entry_r);
-  assign o_piece_valid[0] = cur_valid_r && !route_full && !cur_manager_r;
-  assign o_piece_valid[1] = cur_valid_r && !route_full && cur_manager_r;
+  // each sample piece goes to the manager with fewer beats owed, records to manager 1
+  assign piece_manager = cur_kind_r == WR_RECORD || i_owed_beats[1] < i_owed_beats[0];
+  assign o_piece_valid[0] = cur_valid_r && !route_full && !piece_manager;
+  assign o_piece_valid[1] = cur_valid_r && !route_full && piece_manager;
   assign o_piece_addr = cur_addr_r;
   assign o_piece_len = AXI_LEN_W'(piece_beats - 1'b1);
   assign o_piece_info = piece_info;
@@ -146,7 +148,6 @@ module sq_dma_wr
       cur_group_last_r <= i_wr_req.group_last;
       cur_addr_r <= i_wr_req.addr;
       cur_left_r <= LEFT_W'(i_wr_req.len) + 1'b1;
-      cur_manager_r <= i_wr_req.kind == WR_RECORD || i_busy_count[1] < i_busy_count[0];
       cur_entry_r <= (i_wr_req.kind == WR_SAMPLES && grp_open_r) ? grp_open_idx_r : grp_tail_r;
     end else if (piece_take) begin
       cur_addr_r <= cur_addr_r + (ADDR_W'(piece_beats) << BEAT_SHIFT);
@@ -194,7 +195,7 @@ module sq_dma_wr
 
   always_ff @(posedge i_clk) begin
     if (piece_take) begin
-      route_r[route_tail_r].manager <= cur_manager_r;
+      route_r[route_tail_r].manager <= piece_manager;
       route_r[route_tail_r].last_beat <= 4'(piece_beats - 1'b1);
       route_r[route_tail_r].request_end <= piece_end;
     end

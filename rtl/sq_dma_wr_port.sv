@@ -1,8 +1,9 @@
 module sq_dma_wr_port
   import sq_pkg::*;
 #(
-    parameter int unsigned TAGS   = SMP_WR_TAGS,
-    parameter int unsigned INFO_W = 12
+    parameter int unsigned TAGS    = SMP_WR_TAGS,
+    parameter int unsigned INFO_W  = 12,
+    parameter int unsigned W_DEPTH = SMP_W_DEPTH
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -14,7 +15,7 @@ module sq_dma_wr_port
     input logic [AXI_LEN_W-1:0] i_piece_len,
     input logic [INFO_W-1:0] i_piece_info,
     output logic o_piece_ready,
-    output logic [$clog2(TAGS+1)-1:0] o_busy_count,
+    output logic [$clog2(TAGS*MAX_BURST_BEATS+1)-1:0] o_owed_beats,
 
     // beats
     input logic i_beat_valid,
@@ -53,6 +54,9 @@ module sq_dma_wr_port
 
   localparam int unsigned TAG_IDX_W = $clog2(TAGS);
   localparam int unsigned BUSY_W = $clog2(TAGS + 1);
+  localparam int unsigned OWED_W = $clog2(TAGS * MAX_BURST_BEATS + 1);
+  localparam int unsigned W_ENTRY_W = SMP_DATA_W + SMP_STRB_W + 1;
+  localparam int unsigned W_COUNT_W = $clog2(W_DEPTH + 2);
 
   logic [TAGS-1:0] busy_r;
   logic [TAGS-1:0][INFO_W-1:0] info_r;
@@ -108,36 +112,47 @@ module sq_dma_wr_port
   assign o_awprot = 3'b000;
   assign o_awvalid = aw_valid_r && i_rst_n;
 
-  // data channel
-  logic w_valid_r;
-  logic [SMP_DATA_W-1:0] w_data_r;
-  logic [SMP_STRB_W-1:0] w_strb_r;
-  logic w_last_r;
+  // data channel, the queue head register drives W
+  logic beat_take;
+  logic w_valid;
+  logic w_take;
+  logic [W_ENTRY_W-1:0] w_head;
+  logic [W_COUNT_W-1:0] w_count;
 
-  assign o_beat_ready = !w_valid_r || i_wready;
+  assign o_beat_ready = 32'(w_count) < W_DEPTH;
+  assign beat_take = i_beat_valid && o_beat_ready;
+  assign w_take = w_valid && i_wready;
+
+  sq_cvt_fifo #(
+      .DEPTH(W_DEPTH),
+      .WIDTH(W_ENTRY_W)
+  ) u_w_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_push (beat_take),
+      .i_data ({i_beat_last, i_beat_strb, i_beat_data}),
+      .i_pop  (w_take),
+      .o_valid(w_valid),
+      .o_data (w_head),
+      .o_count(w_count)
+  );
+
+  assign {o_wlast, o_wstrb, o_wdata} = w_head;
+  assign o_wvalid = w_valid && i_rst_n;
+
+  // beats of taken pieces not yet sent, which the splitter balances the managers on
+  logic [OWED_W-1:0] owed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      w_valid_r <= 1'b0;
-    end else if (i_beat_valid && o_beat_ready) begin
-      w_valid_r <= 1'b1;
-    end else if (i_wready) begin
-      w_valid_r <= 1'b0;
+      owed_r <= '0;
+    end else begin
+      owed_r <= owed_r + (aw_take ? OWED_W'(i_piece_len) + 1'b1 : '0) - OWED_W'(w_take);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_beat_valid && o_beat_ready) begin
-      w_data_r <= i_beat_data;
-      w_strb_r <= i_beat_strb;
-      w_last_r <= i_beat_last;
-    end
-  end
-
-  assign o_wdata  = w_data_r;
-  assign o_wstrb  = w_strb_r;
-  assign o_wlast  = w_last_r;
-  assign o_wvalid = w_valid_r && i_rst_n;
+  assign o_owed_beats = owed_r;
 
   // responses
   logic b_take;
@@ -189,8 +204,7 @@ module sq_dma_wr_port
   );
 
   assign o_resp_valid = resp_valid_r;
-  assign o_busy_count = busy_count_r;
-  assign o_idle = busy_count_r == '0 && !aw_valid_r && !w_valid_r && !resp_valid_r;
+  assign o_idle = busy_count_r == '0 && !aw_valid_r && w_count == '0 && !resp_valid_r;
 
   // assertions
 `ifndef SYNTHESIS
@@ -240,6 +254,15 @@ module sq_dma_wr_port
   w_after_aw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wvalid |-> w_owed_r != '0)
   else $error("W beat ahead of its AW");
+
+  queued_beats_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(w_count) <= 32'(owed_r))
+  else $error("more beats queued than pieces taken");
+
+  beats_owed_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(owed_r) <= 32'(busy_count_r) * MAX_BURST_BEATS)
+  else $error("beats owed beyond the outstanding bursts");
 
   b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -39,6 +39,9 @@ package sq_pkg;
   localparam int unsigned SMP_RD_TAGS = 32;
   localparam int unsigned SMP_WR_TAGS = 16;
   localparam int unsigned MAX_BURST_BEATS = 16;
+  // write beats queued in each sample manager, so that one stalled W channel does not hold the
+  // beat stream of the other
+  localparam int unsigned SMP_W_DEPTH = 16;
   localparam int unsigned AXI_LEN_W = 8;
   localparam int unsigned BEAT_BYTES = SMP_DATA_W / 8;
   localparam int unsigned PAGE_BYTES = 4096;

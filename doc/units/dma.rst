@@ -28,7 +28,7 @@ Structure
    * - ``sq_dma_wr``
      - Write request splitter, beat routing and the acknowledgement ring.
    * - ``sq_dma_wr_port``
-     - One per manager: AW and W registers, 16-entry write tag table, B handling.
+     - One per manager: AW register, 16-beat W queue, 16-entry write tag table, B handling.
 
 Ports other than the two managers:
 
@@ -159,13 +159,23 @@ kind is full.
 Writes
 ------
 
-A write request is split like a read run, into bursts of at most 16 beats that never cross 4 KB,
-and all its bursts go to one manager. Records (``WR_RECORD``) always use m1. Sample writes use the
-manager with fewer write bursts outstanding when the request is accepted, m0 on a tie. The AWID
-is the write tag, 0 to 15 on each manager. The AW of a burst is valid at least one cycle before its
-first W beat. Beats from the packer are routed in burst order through a four-entry queue, and
-WLAST is generated at every burst end. The packer's ``last`` flag must mark the last beat of the
-request, which an assertion checks.
+A write request is split like a read run, into bursts of at most 16 beats that never cross 4 KB.
+Records (``WR_RECORD``) always use m1. Each sample burst goes to the manager with fewer beats
+owed, m0 on a tie, where a manager owes the beats of the bursts it has taken that have not yet
+been sent on W. The owed counts are registers of the two ports, so the choice adds one compare
+to the burst's valid and nothing that depends on the other manager's ready. The AWID is the
+write tag, 0 to 15 on each manager. Beats from the packer are routed in burst order through a
+four-entry queue into the W queue of the burst's manager, and WLAST is generated at every burst
+end. The packer's ``last`` flag must mark the last beat of the request, which an assertion
+checks.
+
+The W queue holds 16 beats on each manager, and its head register drives W. The packer delivers
+one beat per cycle in burst order, so without the queues a manager with WREADY low held the
+beats of the other manager as well, and the pair took no more than one manager alone. A beat
+enters a queue while fewer than 16 beats are queued there, and the first W beat of a burst is
+valid three cycles after its AW register is loaded, so the AW of a burst is valid before its
+first W beat. The queue of each manager is a one-read one-write RAM of 16 words of 577 bits
+(data, strobes and last) behind the RAM wrapper.
 
 Acknowledgements come from a 16-entry ring in request order. A sample group opens an entry with its
 first request, and the entry is closed once the last burst of the request marked ``group_last`` is
@@ -242,7 +252,8 @@ Counters and idle
 neither manager had a free read tag, so it counts cycles lost to the 32-tag limit.
 
 ``o_idle`` is high, one cycle late, when no fetch request is in the pipeline or the fetch table,
-no read or write tag is in use on either manager, no AR, AW, W or landing register is full, no
+no read or write tag is in use on either manager, no AR, AW or landing register is full, no W
+queue holds a beat, no
 write request or beat route is pending, no acknowledgement or error report is pending and neither
 ``i_fetch_valid`` nor ``i_wr_req_valid`` is high.
 
@@ -270,6 +281,9 @@ Assertions
      - No burst crosses 4 KB, is longer than 16 beats or is misaligned.
    * - ``w_after_aw``
      - No W beat before the AW of its burst.
+   * - ``queued_beats_owed``, ``beats_owed_bounded``
+     - The W queue holds no beat of a burst not taken, and the beats owed stay within the
+       outstanding bursts.
    * - ``rlast_matches``
      - RLAST arrives exactly on the last beat of the burst.
    * - ``records_on_m1``, ``beat_last_matches``, ``group_continues``
@@ -315,6 +329,10 @@ most the AR held in each manager) and ready or valid in reset.
        read-starved cycles required.
    * - read bandwidth
      - N = 64, L = 8, G = 1, S = 12, 12 groups, read latency 100 to 200 cycles, no backpressure.
+   * - write bandwidth
+     - Downlink N = 64, L = 16, G = 4, S = 14, 12 groups, the packer model offering one beat per
+       cycle, every ready and valid line of both managers high 70 % of the cycles, latency up to
+       200 cycles. Fails below 0.9 output beats per cycle.
    * - outstanding write limit
      - Single-beat writes with responses held up to 400 cycles, 16 writes outstanding per
        manager.
@@ -351,7 +369,7 @@ most the AR held in each manager) and ready or valid in reset.
 
 ``bash dv/dma/run.sh`` builds into ``$BUILD/dma`` (``build/mem/dma`` when ``BUILD`` is not set)
 with ``JOBS`` compile jobs (all cores when not set) and runs the seeds listed in ``SEEDS``
-(default 1 to 5), printing the cases passed and failed. Each seed runs 44 cases, and a seed that
+(default 1 to 5), printing the cases passed and failed. Each seed runs 45 cases, and a seed that
 ends without its closing line counts as a failure.
 
 In the read bandwidth case the two managers together return 1.53 to 1.70 read beats per cycle over

@@ -346,6 +346,7 @@ module sq_dma_tb;
   bit active;
   longint unsigned now;
   int busy_pct;
+  localparam real WR_RATE_FLOOR = 0.9;
 
   function automatic int group_rbs(int g);
     int rb0 = cfg.first + g * cfg.g;
@@ -1197,6 +1198,15 @@ module sq_dma_tb;
   int starved_cycles;
 
   always @(posedge clk) if (active && read_starved) starved_cycles++;
+
+  // output write window, from the first beat offered to the last W beat taken
+  longint unsigned wr_first;
+  longint unsigned wr_last;
+
+  always @(posedge clk) begin
+    if (active && wr_beat_valid && wr_first == 0) wr_first = now;
+    if (active && (m0_wvalid && m0_wready || m1_wvalid && m1_wready)) wr_last = now;
+  end
   int max_rd;
   int max_wr;
 
@@ -1494,6 +1504,34 @@ module sq_dma_tb;
     quiet = 0;
     u_axi_m0.min_lat = 1;
     u_axi_m1.min_lat = 1;
+
+    // Output writes at one beat per cycle against 70 % on every ready and valid line of both
+    // managers. The packer delivers at most one beat per cycle, so the floor is set below that
+    // rather than at the 1.4 beats per cycle of the two buses.
+    random_dl_cfg(64, 16, MODE_NORMAL);
+    cfg.g = 4;
+    cfg.s = 14;
+    cfg.first = 100;
+    cfg.last = 147;
+    busy_pct = 100;
+    knobs(200, 70);
+    u_axi_m1.r_pct = 70;
+    u_axi_m1.w_pct = 70;
+    wr_first = 0;
+    wr_last = 0;
+    quiet = 1;
+    run_case("write bandwidth N=64 L=16 G=4 S=14");
+    quiet = 0;
+    begin
+      real rate;
+      rate = real'(u_axi_m0.w_beats + u_axi_m1.w_beats) / real'(wr_last - wr_first + 1);
+      $display("write bandwidth: %0d beats on m0, %0d on m1 in %0d cycles, %0.3f beats per cycle",
+               u_axi_m0.w_beats, u_axi_m1.w_beats, wr_last - wr_first + 1, rate);
+      if (rate < WR_RATE_FLOOR) begin
+        $display("ERROR write bandwidth %0.3f beats per cycle, floor %0.2f", rate, WR_RATE_FLOOR);
+        failed++;
+      end
+    end
 
     // single-beat writes with slow responses
     random_cfg(8, MODE_NORMAL);
