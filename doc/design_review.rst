@@ -191,7 +191,7 @@ column names the test or run that covers each finding.
        the queue and precoding falls to about seven cycles per element.
      - One precoding command per plane, one credit each. A credit returns about 80 cycles after
        its command, so downlink jobs get eight output credits and the beat queue 128 entries.
-     - Top-level test ``dl_budget``: the largest accepted 64 x 16 job in 165,121 cycles
+     - Top-level test ``dl_budget``: the largest accepted 64 x 16 job in 164,956 cycles
        (JOB_CYCLES, seed 1), 4.001 precoding cycles per element from CNT_PRECODE.
    * - D4
      - high
@@ -553,3 +553,20 @@ column names the test or run that covers each finding.
        its cost.
      - Top-level test ``dl_small_l_budget``, the cost monitor in every top-level test and in
        ``tb_core``.
+   * - V19
+     - medium
+     - Under the default backpressure of the testbench (every ready and valid line high 70 % of
+       the cycles) the two sample managers together took the output writes at 0.70 beats per
+       cycle, the rate of one manager, so the 64 x 16 job at G = 4 and S = 11 of row V18 took
+       212,257 cycles against SLOT_LEN 184,320. The packer sends one beat stream in burst order
+       and each manager had a W register of one beat, so a manager with WREADY low held the beats
+       of the other.
+     - Each sample manager queues 16 W beats, and each sample burst goes to the manager with
+       fewer beats owed (beats of its taken bursts not yet sent on W), compared from registers of
+       the two ports. Records stay on m1 behind the acknowledgement of their group, and the
+       outstanding limits, burst split and acknowledgement order are unchanged. The path takes
+       at most the packer's one beat per cycle, against the 1.4 of the two buses. With the same
+       bus it takes 0.996 to 0.998 beats per cycle, against 0.92 with queues of 8 beats (seed 1),
+       and the 64 x 16 job ends in 165,057 cycles (JOB_CYCLES, seed 1).
+     - Unit suite ``dma``, case write bandwidth (fails below 0.9 beats per cycle), top-level
+       test ``dl_budget_backpressure``.

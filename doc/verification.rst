@@ -170,8 +170,9 @@ at random 64-byte offsets within a page, so that bursts cross pages. Uplink jobs
 stated otherwise, and every test runs with the scoreboard, the monitors and all assertions. The last
 column names the design-review row (design review chapter) or the cover group that the test serves.
 Suite ``tb`` runs the ``all`` list at D = 16 and suite ``tb4`` the ``d4`` list at D = 4 (Running).
-Tests named ``d4_*`` need D = 4, and ``dl_budget``, ``dl_fetch_n8_l4``, ``dl_fetch_n8_l8``,
-``dl_n8_slot_shared`` and ``dl_small_l_budget`` need D = 16.
+Tests named ``d4_*`` need D = 4, and ``dl_budget``, ``dl_budget_backpressure``,
+``dl_fetch_n8_l4``, ``dl_fetch_n8_l8``, ``dl_n8_slot_shared`` and ``dl_small_l_budget`` need
+D = 16.
 
 .. rubric:: Uplink
 
@@ -273,6 +274,9 @@ Test                          What it checks                                    
                               per group. S = 12 REFUSED (177,396 array cycles),
                               S = 11 DONE (164,340 and 165,600) with JOB_CYCLES
                               within SLOT_LEN.
+``dl_budget_backpressure``    The S = 11 job of ``dl_budget`` under the default       V19
+                              backpressure. JOB_CYCLES within SLOT_LEN, each sample
+                              manager at least 40 % of the write beats.
 ``ul_retry_allowance``        RETRY_MAX 2, a ZF job with five failing groups and an   A1
                               all-zero group, then jobs with their own allowance.
                               Denied groups with loading 0 and zero outputs.
@@ -408,12 +412,13 @@ Every top-level test passed at seed 1 in the CI run (Running).
 ``ul_full_backpressure`` is not held to the target, because the default backpressure limits each
 sample manager to 0.7 beats per cycle (scheduler chapter).
 
-=================================  ==================  ========  ============================
-Job                                Target              Measured  Make target
-=================================  ==================  ========  ============================
-``ul_full``, JOB_CYCLES, seed 1    110,592             101,397   ``make test`` (suite ``tb``)
-``dl_budget``, JOB_CYCLES, seed 1  184,320 (SLOT_LEN)  165,121   ``make test`` (suite ``tb``)
-=================================  ==================  ========  ============================
+==============================================  ==================  ========  ============================
+Job                                             Target              Measured  Make target
+==============================================  ==================  ========  ============================
+``ul_full``, JOB_CYCLES, seed 1                 110,592             101,365   ``make test`` (suite ``tb``)
+``dl_budget``, JOB_CYCLES, seed 1               184,320 (SLOT_LEN)  164,956   ``make test`` (suite ``tb``)
+``dl_budget_backpressure``, JOB_CYCLES, seed 1  184,320 (SLOT_LEN)  165,057   ``make test`` (suite ``tb``)
+==============================================  ==================  ========  ============================
 
 Cover points and coverage
 -------------------------

@@ -169,13 +169,14 @@ four-entry queue into the W queue of the burst's manager, and WLAST is generated
 end. The packer's ``last`` flag must mark the last beat of the request, which an assertion
 checks.
 
-The W queue holds 16 beats on each manager, and its head register drives W. The packer delivers
-one beat per cycle in burst order, so without the queues a manager with WREADY low held the
-beats of the other manager as well, and the pair took no more than one manager alone. A beat
-enters a queue while fewer than 16 beats are queued there, and the first W beat of a burst is
-valid three cycles after its AW register is loaded, so the AW of a burst is valid before its
-first W beat. The queue of each manager is a one-read one-write RAM of 16 words of 577 bits
-(data, strobes and last) behind the RAM wrapper.
+The W queue holds 16 beats on each manager, and its head register drives W. The queues let one
+manager take beats while the other has WREADY low. The packer delivers one beat per cycle in burst
+order, so with a single W register per manager a stalled manager would hold the beats of the
+other, and the pair would take no more than one manager alone. A beat enters a queue while fewer
+than 16 beats are queued there. The first W beat of a burst is valid at the earliest three cycles
+after its AW register is loaded, so the AW of a burst is valid before its first W beat. The queue
+of each manager is a one-read one-write RAM of 16 words of 577 bits (data, strobes and last)
+behind the RAM wrapper.
 
 Acknowledgements come from a 16-entry ring in request order. A sample group opens an entry with its
 first request, and the entry is closed once the last burst of the request marked ``group_last`` is
@@ -372,12 +373,19 @@ with ``JOBS`` compile jobs (all cores when not set) and runs the seeds listed in
 (default 1 to 5), printing the cases passed and failed. Each seed runs 45 cases, and a seed that
 ends without its closing line counts as a failure.
 
-In the read bandwidth case the two managers together return 1.53 to 1.70 read beats per cycle over
+In the read bandwidth case the two managers together return 1.55 to 1.61 read beats per cycle over
 the whole job (seeds 1 to 5 of ``dv/dma/run.sh``, which is the suite ``dma`` of ``make test``, fill
 and tail included). The 768-word sample buffer of the testbench's scheduler is full for most of
 that job, because it holds only 16 sample fetches of 48 words while each waits up to 200 cycles for
 its slowest burst. Both managers reach 32 reads outstanding only while the buffer fills at the
 start.
+
+In the write bandwidth case the two managers together take 0.996 to 0.998 output beats per cycle
+(seeds 1 to 5 of ``dv/dma/run.sh``), which is the rate at which the packer model offers them and
+the most the write path can take. Two buses at 70 % could take 1.4 beats per cycle, but the beats
+come from the packer in one stream. With a W register of one beat per manager in place of the
+queues the same case gives 0.70 beats per cycle, with queues of 8 beats 0.92 and with 4 beats
+0.75 (seed 1, ``SMP_W_DEPTH`` of ``sq_pkg`` changed).
 
 Downlink
 --------
@@ -407,7 +415,7 @@ strobe set, split and acknowledged as in the uplink. Error channels are those of
 symbol reads report ``CH_SMP_READ`` and ``z`` writes ``CH_SMP_WRITE``.
 
 At N = 64 and L = 16 the job reads one beat per resource element and writes four, about 0.25 read
-and 1 write beat per cycle. Write bursts are as long as a symbol run of one plane allows (12 lines
+and 1 write beat per cycle, which the W queues let the two managers share (Writes). Write bursts are as long as a symbol run of one plane allows (12 lines
 at G = 1), so the 32 write bursts outstanding on both managers hold about 250 beats, which covers
 200 cycles of write-response latency.
 
@@ -440,13 +448,13 @@ figures below are from ``make test`` (suite tb) at seed 1.
      - Array waiting for symbols
      - CNT_STARVED
    * - 4
-     - 50,719
+     - 50,595
      - 53,508 and 82,992 (44,772 and 61,152)
-     - 1,872 cycles
+     - 1,777 cycles
      - 0 cycles
      - 0
    * - 8
-     - 78,930
+     - 79,144
      - 53,508 and 139,776 (44,772 and 96,096)
      - 558 cycles
      - 0 cycles

@@ -229,7 +229,7 @@ include the 2,136 cycles in which a filter plane waits for the drain of the prec
 pass, which the admission cost bounds by its drain term (8 cycles per group at this shape).
 
 With 70 % ready and valid on every AXI channel as well (``ul_full_backpressure``, seed 1 of ``make
-test``) the job takes 125,672 cycles (JOB_CYCLES). The two read ports then carry at most 1.4 beats
+test``) the job takes 125,675 cycles (JOB_CYCLES). The two read ports then carry at most 1.4 beats
 per cycle, while the job reads about 166,000 beats (608 per group), so read bandwidth alone bounds
 it near 119,000 cycles.
 

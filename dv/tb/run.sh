@@ -24,7 +24,7 @@ ci_tests="ul_full ul_full_backpressure sinr_rtl smoke regs ul_antennas ul_layers
   abort_last_record err_chan_read_late err_desc_prefetch err_status_write_invalid err_record_last
   err_desc_discarded dl_coef_single_slot dl_record_wait dl_odd_first dl_single_symbol
   dl_identical_power dl_phase_counters reset_first_cycle dl_fetch_n8_l4 dl_fetch_n8_l8 abort_record_read ul_heavy_rready ul_retry_negative_load
-  dl_n8_slot_shared dl_small_l_budget"
+  dl_n8_slot_shared dl_small_l_budget dl_budget_backpressure"
 long_tests="ul_full ul_full_backpressure"
 
 # tests listed in the known issues run in the full list only, so that the mutant runs, which use

@@ -351,6 +351,37 @@
                real'(precode_stop - precode_start) / real'(elements));
     endtask
 
+    // The same 64 x 16 job under the default bus, every ready and valid line high 70 % of the
+    // cycles. Precoding writes one beat per array cycle, so the job ends within SLOT_LEN only if
+    // the two managers together take more than one manager alone can.
+    task automatic test_dl_budget_backpressure();
+      sq_tb_job jobs[$];
+      bit [31:0] job_cycles, held_start, held_stop;
+      longint unsigned beats_start[2], beats[2];
+      set_watchdog(2000000);
+      bring_up(RING_LOG2);
+      use_bus(BUS_DEFAULT, 0);
+      jobs.push_back(dl_job(MODE_ZF, 64, 16, 0, 272, 4, 11));
+      dl_layout(jobs);
+      read_reg(REG_CNT_BACKPRESSURE, held_start);
+      beats_start = '{port_stats[PORT_M0].w_beats, port_stats[PORT_M1].w_beats};
+      run_batch(jobs, "64 x 16 job at G = 4 under backpressure");
+      expect_done(jobs, "64 x 16 job at G = 4 under backpressure");
+      read_reg(REG_CNT_BACKPRESSURE, held_stop);
+      read_reg(REG_JOB_CYCLES, job_cycles);
+      beats = '{port_stats[PORT_M0].w_beats - beats_start[0],
+                port_stats[PORT_M1].w_beats - beats_start[1]};
+      $display("dl_budget_backpressure: JOB_CYCLES %0d of SLOT_LEN %0d, CNT_BACKPRESSURE %0d, write beats %0d on m0 and %0d on m1",
+               job_cycles, regs.slot_len, held_stop - held_start, beats[0], beats[1]);
+      if (job_cycles > regs.slot_len)
+        fail($sformatf("dl_budget_backpressure: JOB_CYCLES %0d exceeds SLOT_LEN %0d", job_cycles, regs.slot_len));
+      // the bursts are balanced on beats owed, so each manager carries close to half
+      if (5 * beats[0] < 2 * (beats[0] + beats[1]) || 5 * beats[1] < 2 * (beats[0] + beats[1]))
+        fail($sformatf("dl_budget_backpressure: write beats split %0d and %0d between the managers", beats[0],
+                       beats[1]));
+      print_bus_stats();
+    endtask
+
     // reset while precoding and output writes are in flight, the memory models reset with the block
     task automatic test_dl_reset_mid_job();
       sq_tb_job interrupted[$];
@@ -484,7 +515,8 @@
 
     function automatic void list_downlink_tests();
       $display("gate_smoke dl_smoke dl_zf dl_rzf dl_random dl_layers_one dl_square_8x8_zf dl_zero_group dl_identical_zf");
-      $display("ul_dl_switch dl_abort dl_err_read dl_budget dl_reset_mid_job d4_dl_64x16 d4_dl_shapes");
+      $display("ul_dl_switch dl_abort dl_err_read dl_budget dl_budget_backpressure dl_reset_mid_job d4_dl_64x16");
+      $display("d4_dl_shapes");
     endfunction
 
     task automatic run_downlink_test(input string name, output bit found);
@@ -503,6 +535,7 @@
         "dl_abort": test_dl_abort();
         "dl_err_read": test_dl_err_read();
         "dl_budget": test_dl_budget();
+        "dl_budget_backpressure": test_dl_budget_backpressure();
         "dl_reset_mid_job": test_dl_reset_mid_job();
         "d4_dl_64x16": test_d4_dl_64x16();
         "d4_dl_shapes": test_d4_dl_shapes();

@@ -29,6 +29,7 @@ package sq_tb_pkg;
   localparam bit [11:0] REG_CNT_FILTER = 12'h088;
   localparam bit [11:0] REG_CNT_DETECT = 12'h08c;
   localparam bit [11:0] REG_CNT_RETRY = 12'h0a4;
+  localparam bit [11:0] REG_CNT_BACKPRESSURE = 12'h0ac;
 
   // register values
   localparam bit [31:0] ID_VALUE = 32'h5351_0100;

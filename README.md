@@ -83,7 +83,7 @@ Working and tested at the top level:
   build's array size, checked group by group at the top level, with a retry allowance per job
   (RETRY_MAX, by default a retry for every group) that admission charges in full.
 - Two 512-bit managers with 32 tagged reads and 16 writes outstanding each, read data landing by
-  ID, 4 KB-safe bursts of up to 16 beats.
+  ID, a 16-beat write queue each, 4 KB-safe bursts of up to 16 beats.
 - Gauss-Jordan engine with eight interleaved slots on four complex lanes, partial pivoting, retry
   with added loading and in-order retirement.
 - binary32 operators with round to nearest even and flush to zero, Newton-Raphson reciprocal and
@@ -100,10 +100,12 @@ Working and tested at the top level:
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,397 cycles (JOB_CYCLES, seed 1); CNT_STARVED 311 cycles, array idle waiting for samples 227 cycles | `make test` (suite tb, test `ul_full`) |
-| largest accepted downlink job (64 x 16, 273 RB, G = 4, S = 11, AXI latency up to 200) | within SLOT_LEN, 184,320 cycles | 165,121 cycles (JOB_CYCLES, seed 1), precoding 4.001 array cycles per resource element; CNT_STARVED 463 cycles, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_budget`) |
-| downlink 8 x 4, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 50,719 cycles (JOB_CYCLES, seed 1) against 53,508 array and 82,992 inversion cycles admitted (44,772 and 61,152 without the retry allowance); CNT_STARVED 0, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_fetch_n8_l4`) |
-| downlink 8 x 8, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 78,930 cycles (JOB_CYCLES, seed 1) against 53,508 array and 139,776 inversion cycles admitted (44,772 and 96,096 without the retry allowance); CNT_STARVED 0, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_fetch_n8_l8`) |
+| reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,365 cycles (JOB_CYCLES, seed 1); CNT_STARVED 311 cycles, array idle waiting for samples 126 cycles | `make test` (suite tb, test `ul_full`) |
+| largest accepted downlink job (64 x 16, 273 RB, G = 4, S = 11, AXI latency up to 200) | within SLOT_LEN, 184,320 cycles | 164,956 cycles (JOB_CYCLES, seed 1), precoding 4.001 array cycles per resource element; CNT_STARVED 463 cycles, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_budget`) |
+| the same downlink job with every ready and valid line of both sample managers high 70 % of the cycles | within SLOT_LEN, 184,320 cycles | 165,057 cycles (JOB_CYCLES, seed 1); CNT_BACKPRESSURE 265 cycles, 73,824 write beats on m0 and 70,458 on m1 | `make test` (suite tb, test `dl_budget_backpressure`) |
+| output writes offered at one beat per cycle, every ready and valid line of both sample managers high 70 % of the cycles | one beat per cycle, the rate of downlink precoding | 0.996 to 0.998 beats per cycle (seeds 1 to 5) | `make test` (suite dma, case write bandwidth) |
+| downlink 8 x 4, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 50,595 cycles (JOB_CYCLES, seed 1) against 53,508 array and 82,992 inversion cycles admitted (44,772 and 61,152 without the retry allowance); CNT_STARVED 0, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_fetch_n8_l4`) |
+| downlink 8 x 8, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 79,144 cycles (JOB_CYCLES, seed 1) against 53,508 array and 139,776 inversion cycles admitted (44,772 and 96,096 without the retry allowance); CNT_STARVED 0, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_fetch_n8_l8`) |
 | 8 x 8 inverse, batch | 1 per 160 cycles | 1 per 143.1 cycles | `make -C dv/gj test` |
 | 16 x 16 inverse, batch | 1 per 1,200 cycles | 1 per 1,019.6 cycles | `make -C dv/gj test` |
 | worst `||XG - I||_F / sqrt(n)`, n = 1 to 16, condition number up to 100 | 2^-12 (2.4e-4) | 5.3e-6 | `make -C dv/gj test` |
@@ -121,7 +123,7 @@ Working and tested at the top level:
 CNT_STARVED counts the cycles in which a read burst waits for a free read tag. The cycles in
 which the array waits for samples are counted by the testbench: the array has no command queued
 or running, and the next detection or precoding pass has its filter but not its samples. In the
-reference uplink job the read tags run out for 311 cycles and the array waits 227 cycles for
+reference uplink job the read tags run out for 311 cycles and the array waits 126 cycles for
 samples, so waiting for samples, from the shortfall of the DMA testbench or from latency, costs
 that job at most 0.2 % of its cycles.
 
@@ -131,11 +133,13 @@ the synthesized units and of the whole design are in the implementation chapter 
 The figures of `make synth` were measured on the RTL with the fixes of the design review's rows V1
 to V7, before those of V8 to V17 (the read-out charge of the cost unit, a header check and
 elaboration checks in `sq_gj`, named latencies, dead flops removed from `sq_fp_rsqrt`, tag-order
-helpers left out of synthesis) and before the split
+helpers left out of synthesis), before the split
 of the operand staging and the coefficient store into sub-units, which is proved equivalent with
-the former modules at D = 4 and D = 16 (array chapter). The figures of `make test` (the inversion
-batch figures included, which its `gj` suite reproduced), `make coverage`, `make formal`,
-`make sinr-rtl` and `make fpu-sweep` are from this tree.
+the former modules at D = 4 and D = 16 (array chapter), and before the W queues of the sample
+managers (V19). The figures of `make test` (the inversion
+batch figures included, which its `gj` suite reproduced), `make formal`,
+`make sinr-rtl` and `make fpu-sweep` are from this tree, and those of `make coverage` from the
+tree before V19, which has not been measured again.
 
 ## Layout
 
@@ -146,7 +150,9 @@ as a hard macro that the quad run places four times and one quad standing for fo
 `make pnr-units` runs the others, each unit whole where it fits and otherwise as its sub-units at
 the parameters that the unit passes to them. `make pnr-unit-<run>` makes one run. Cells are from a
 quick Yosys synthesis (flow synthesis where marked), before layout. A run over 40,000 cells is
-not made (Known issues).
+not made (Known issues). The figures of `sq_dma_wr` and `sq_dma_wr_port` are of the RTL before
+the W queue of each sample manager (design review row V19), which adds a RAM of 16 words of 577
+bits to every `sq_dma_wr_port`, and have not been measured again.
 
 | run | top and parameters | cells | copies | result |
 | --- | --- | --- | --- | --- |
@@ -207,8 +213,8 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is. Of its runs, the cell macro and the sequencer pass, and the quad fails hold in clock-tree synthesis after two attempts (best: hold WNS -309.0 ps, TNS -28,618 ps before route, `make pnr`, from the input ports into the operand registers). On its 171 um die the clock tree reaches the registers 180 to 540 ps after the clock port, against the 40 ps minimum input delay of the SDC, and the hold repair stops at its buffer limit after 800 buffers. Balancing the cells' clock pins instead of their inner flops, or smaller sink clusters, changes the misses by less than 35 ps (implementation chapter, Layout). The coefficient unit and the operand staging are laid out as their sub-units (2,048 to 22,796 cells at D = 4), which have not been run. The drain at D = 4 is not measured and not run, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. The hold misses at input ports are common to every run whose inputs feed registers or RAM pins directly (`make pnr-units` below): the SDC gives each port its delays against the clock edge at the port, while the run's own clock tree delays its registers by a few hundred picoseconds, and the flow's hold repair may add buffers for at most 20 % of a run's instances. Referencing the minimum input delay to the clock of the register that a port feeds lets the quad pass (201 hold buffers), but it would take the run's own clock tree out of the check and assume that the driving logic in the array is clocked within 40 ps of the quad, which no run checks, so the SDC is unchanged. |
 | `make pnr-units` incomplete | Of the runs of `make pnr-units`, `sq_csr`, `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_fp_add`, `sq_fp_mul` and `sq_gj_rdout` pass. `sq_hbuf_bank`, `sq_hbuf_land`, `sq_post_record`, `sq_gj_slot` and `sq_dma_wr_port` fail hold in clock-tree synthesis after one attempt each: 529 to 1,916 endpoints miss hold before repair, against the clock latency of the run's tree and the 40 ps minimum input delay of the SDC (in `sq_hbuf_bank` the write data pins of its RAM macros, which take the input ports, and in `sq_hbuf_land` the entry registers behind one multiplexer from `i_entry`), and the hold repair stops at its buffer limit of 20 % of the run's instances. Best figures before route, as the repair reports them: `sq_hbuf_bank` hold WNS -128.0 ps, TNS -53,814 ps; `sq_hbuf_land` -87.2 ps, -23,065 ps; `sq_post_record` -10.6 ps, -633 ps; `sq_gj_slot` -50.9 ps, -15,888 ps; `sq_dma_wr_port` -84.8 ps, -65,179 ps. The configuration has no setting for that limit, so a second attempt with it gives the same figures. The repair aims at the 20 ps hold margin of the configuration, without which `sq_post_record` meets hold in clock-tree synthesis (implementation chapter, Layout). Not run: `sq_jobq`, `sq_fp_recip`, `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_dma_rd`, `sq_gj_store`, `sq_gj_pivot`, `sq_gj_mag2`, `sq_fp_cmsub`, `sq_post_factor`, `sq_post_scale`, `sq_post_round` and `sq_post_pack`. The logic of a split unit outside its sub-units is not laid out, and for `sq_hbuf` that is 73,236 cells (bank arbitration and word multiplexers), over 40,000 with no sub-unit to take it (35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
-| Output writes under random backpressure | With every ready and valid line of the testbench's default bus high 70 % of the cycles, the two sample managers together take the output writes at 0.71 beats per cycle, about half of what two managers at 70 % could take, so a long downlink job, which writes one beat per array cycle, runs past SLOT_LEN on that bus (the 64 x 16 reference job at G = 4 and S = 11 takes 212,257 cycles, design review row V18). Admission charges array and inversion cycles only, and every budget figure is measured with latency alone. The cause (presumably one write-beat stream that feeds both managers, so that one stalled manager holds the other) has not been investigated. |
+| Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to the manager with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.996 to 0.998 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (165,057 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
 | Release review, points left | The release review of the binary32 operators, the Gauss-Jordan engine and `sq_post` led to the design review's rows V9 to V17. Three points were noted and left: `sq_post_scale` drops operator responses while a termination drains, which would lose the responses of a new job's requests in that window (taken to be unreachable, because the operator latency is about 35 cycles and a new job's first norm beat comes much later, but not shown by an assertion or a proof); `sq_cvt_load` still encodes a converter latency as the width of `diag_busy_r`; and a downlink inverse row with an infinite or NaN part gets a column scale clamped at `2^-98`, a factor of two away from the `2^-99` that its unclamped exponent would give (numerics chapter, Column scale). The files that the first part of the release review had left (the binary32 multiplier, complex multiply-subtract and reciprocal square root, the seed tables, the Gauss-Jordan engine and its sub-units, `sq_post` and `sq_post_scale`) were read in full. |
-| Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.53 to 1.70 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
+| Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | `make elab-faults` at D = 16 | With the present elaboration script the product fault rows E01 to E04 are caught at D = 4, and at D = 16 the latch of E01 is caught (509 s, 4.8 GB). E02 to E04 (loop, undriven, multiply driven) were caught at D = 16 only with the script's former cut, which halved wide cells level by level. Their run with the present script (`python3 scripts/elab_faults.py --sizes 16 E02 E03 E04`, about 14 minutes and 12 GB each) has not completed: E02 was stopped in its `check` pass when the memory available on the shared machine fell under 2 GB, and E03 and E04 have not been run. |
 | Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved only for its array and `sq_gj` shares; the waits for `sq_dma` (outstanding AXI bursts), `sq_cvt`, `sq_post` and the fetch register of `sq_sched` are bounded only by the testbench watchdog, and a proof of the `sq_cvt` share stayed undecided. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: a read served from a landing queue of `sq_hbuf`. The array reads a landed word at the earliest six cycles after its landing write (seven for a sample word), and a sample word waits that long in its queue only when array reads of its bank and turns of the other manager on the same bank follow one another. In the top-level lists no read was served from a queue, the longest wait was seven cycles and the youngest word read had been landed eleven cycles earlier (`make test`, suites tb and tb4, whose logs end with these figures). The wait has no bound by construction, so the queue read stays in the design. |
