@@ -561,7 +561,8 @@ column names the test or run that covers each finding.
        212,257 cycles against SLOT_LEN 184,320. The packer sends one beat stream in burst order
        and each manager had a W register of one beat, so a manager with WREADY low held the beats
        of the other.
-     - Each sample manager queues 16 W beats, and each sample burst goes to the manager with
+     - Each sample manager queues 16 W beats (a RAM of 16 words of 577 bits, ten 64 x 64
+       register-file macros in the layout build), and each sample burst goes to the manager with
        fewer beats owed (beats of its taken bursts not yet sent on W), compared from registers of
        the two ports. Records stay on m1 behind the acknowledgement of their group, and the
        outstanding limits, burst split and acknowledgement order are unchanged. The path takes

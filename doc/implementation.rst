@@ -184,7 +184,8 @@ Every run of the split and the whole design meet setup at WC and BC. The only ne
 are hold before clock-tree synthesis in two runs (below). The figures are those of the RTL before the design
 review's rows V8 to V17 and V19 and before the operand staging and coefficient store were split into
 sub-units, which is proved equivalent with the former modules (array chapter). Row V19 adds a RAM
-of 16 words of 577 bits to each ``sq_dma_wr_port`` (sample DMA chapter, Writes).
+of 16 words of 577 bits to each ``sq_dma_wr_port`` (sample DMA chapter, Writes), which the RAM
+wrapper maps to ten 64 x 64 register-file macros in the layout build.
 
 .. table:: Worst slack per run in ps (``make synth``)
 

@@ -1505,7 +1505,7 @@ module sq_dma_tb;
     u_axi_m0.min_lat = 1;
     u_axi_m1.min_lat = 1;
 
-    // Output writes at one beat per cycle against 70 % on every ready and valid line of both
+    // output writes at one beat per cycle against 70 % on every ready and valid line of both
     // managers. The packer delivers at most one beat per cycle, so the floor is set below that
     // rather than at the 1.4 beats per cycle of the two buses.
     random_dl_cfg(64, 16, MODE_NORMAL);

@@ -217,4 +217,4 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | Release review, points left | The release review of the binary32 operators, the Gauss-Jordan engine and `sq_post` led to the design review's rows V9 to V17. Three points were noted and left: `sq_post_scale` drops operator responses while a termination drains, which would lose the responses of a new job's requests in that window (taken to be unreachable, because the operator latency is about 35 cycles and a new job's first norm beat comes much later, but not shown by an assertion or a proof); `sq_cvt_load` still encodes a converter latency as the width of `diag_busy_r`; and a downlink inverse row with an infinite or NaN part gets a column scale clamped at `2^-98`, a factor of two away from the `2^-99` that its unclamped exponent would give (numerics chapter, Column scale). The files that the first part of the release review had left (the binary32 multiplier, complex multiply-subtract and reciprocal square root, the seed tables, the Gauss-Jordan engine and its sub-units, `sq_post` and `sq_post_scale`) were read in full. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | `make elab-faults` at D = 16 | With the present elaboration script the product fault rows E01 to E04 are caught at D = 4, and at D = 16 the latch of E01 is caught (509 s, 4.8 GB). E02 to E04 (loop, undriven, multiply driven) were caught at D = 16 only with the script's former cut, which halved wide cells level by level. Their run with the present script (`python3 scripts/elab_faults.py --sizes 16 E02 E03 E04`, about 14 minutes and 12 GB each) has not completed: E02 was stopped in its `check` pass when the memory available on the shared machine fell under 2 GB, and E03 and E04 have not been run. |
-| Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved only for its array and `sq_gj` shares; the waits for `sq_dma` (outstanding AXI bursts), `sq_cvt`, `sq_post` and the fetch register of `sq_sched` are bounded only by the testbench watchdog, and a proof of the `sq_cvt` share stayed undecided. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: a read served from a landing queue of `sq_hbuf`. The array reads a landed word at the earliest six cycles after its landing write (seven for a sample word), and a sample word waits that long in its queue only when array reads of its bank and turns of the other manager on the same bank follow one another. In the top-level lists no read was served from a queue, the longest wait was seven cycles and the youngest word read had been landed eleven cycles earlier (`make test`, suites tb and tb4, whose logs end with these figures). The wait has no bound by construction, so the queue read stays in the design. |
+| Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved only for its array and `sq_gj` shares; the waits for `sq_dma` (outstanding AXI bursts), `sq_cvt`, `sq_post` and the fetch register of `sq_sched` are bounded only by the testbench watchdog, and a proof of the `sq_cvt` share stayed undecided. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: a read served from a landing queue of `sq_hbuf`. The array reads a landed word at the earliest six cycles after its landing write (seven for a sample word), and a sample word waits that long in its queue only when array reads of its bank and turns of the other manager on the same bank follow one another. In the top-level lists no read was served from a queue, the longest wait was seven cycles and the youngest word read had been landed ten cycles earlier (`make test`, suites tb and tb4, whose logs end with these figures). The wait has no bound by construction, so the queue read stays in the design. |
