@@ -542,9 +542,9 @@ column names the test or run that covers each finding.
        check of the job total.
      - No change to the charge. The array had no command for 174,029 of those cycles, 164,979 of
        them without an output credit, because the sample managers took the output writes (one beat
-       per array cycle) at 0.71 beats per cycle. The reference 64 x 16 job at G = 4 and S = 11 takes
-       212,257 cycles under the same backpressure, and the 64 x 1 job 140,051 cycles with latency
-       alone. Admission charges array and inversion cycles only, and waits for memory are not
+       per array cycle) at 0.71 beats per cycle, before the W queues of row V19. The reference
+       64 x 16 job at G = 4 and S = 11 then took 212,257 cycles under the same backpressure, and the
+       64 x 1 job 140,051 cycles with latency alone. Admission charges array and inversion cycles only, and waits for memory are not
        charged (interface chapter, Admission). The monitor charges the hand-off cycle between two
        commands to the offered command, checks the job's owned cycles against the job queue's cost
        and counts the cycles without a command apart. The ``job`` test with ``+latency_only``, run
@@ -568,6 +568,8 @@ column names the test or run that covers each finding.
        outstanding limits, burst split and acknowledgement order are unchanged. The path takes
        at most the packer's one beat per cycle, against the 1.4 of the two buses. With the same
        bus it takes 0.996 to 0.998 beats per cycle, against 0.92 with queues of 8 beats (seed 1),
-       and the 64 x 16 job ends in 165,057 cycles (JOB_CYCLES, seed 1).
+       and the 64 x 16 job ends in 165,057 cycles (JOB_CYCLES, seed 1). The 64 x 1 job of row V18
+       ends in 139,796 cycles under the same bus (the ``job`` test with ``+dl``, seed 1, run
+       outside CI).
      - Unit suite ``dma``, case write bandwidth (fails below 0.9 beats per cycle), top-level
        test ``dl_budget_backpressure``.
