@@ -28,7 +28,7 @@ Structure
    * - ``sq_dma_wr``
      - Write request splitter, beat routing and the acknowledgement ring.
    * - ``sq_dma_wr_port``
-     - One per manager: AW and W registers, 16-entry write tag table, B handling.
+     - One per manager: AW register, 16-beat W queue, 16-entry write tag table, B handling.
 
 Ports other than the two managers:
 
@@ -159,13 +159,24 @@ kind is full.
 Writes
 ------
 
-A write request is split like a read run, into bursts of at most 16 beats that never cross 4 KB,
-and all its bursts go to one manager. Records (``WR_RECORD``) always use m1. Sample writes use the
-manager with fewer write bursts outstanding when the request is accepted, m0 on a tie. The AWID
-is the write tag, 0 to 15 on each manager. The AW of a burst is valid at least one cycle before its
-first W beat. Beats from the packer are routed in burst order through a four-entry queue, and
-WLAST is generated at every burst end. The packer's ``last`` flag must mark the last beat of the
-request, which an assertion checks.
+A write request is split like a read run, into bursts of at most 16 beats that never cross 4 KB.
+Records (``WR_RECORD``) always use m1. Each sample burst goes to the manager with fewer beats
+owed, m0 on a tie, where a manager owes the beats of the bursts it has taken that have not yet
+been sent on W. The owed counts are registers of the two ports, so the choice adds one compare
+to the burst's valid and nothing that depends on the other manager's ready. The AWID is the
+write tag, 0 to 15 on each manager. Beats from the packer are routed in burst order through a
+four-entry queue into the W queue of the burst's manager, and WLAST is generated at every burst
+end. The packer's ``last`` flag must mark the last beat of the request, which an assertion
+checks.
+
+The W queue holds 16 beats on each manager, and its head register drives W. The queues let one
+manager take beats while the other has WREADY low. The packer delivers one beat per cycle in burst
+order, so with a single W register per manager a stalled manager would hold the beats of the
+other, and the pair would take no more than one manager alone. A beat enters a queue while fewer
+than 16 beats are queued there. The first W beat of a burst is valid at the earliest three cycles
+after its AW register is loaded, so the AW of a burst is valid before its first W beat. The queue
+of each manager is a one-read one-write RAM of 16 words of 577 bits (data, strobes and last)
+behind the RAM wrapper.
 
 Acknowledgements come from a 16-entry ring in request order. A sample group opens an entry with its
 first request, and the entry is closed once the last burst of the request marked ``group_last`` is
@@ -242,7 +253,8 @@ Counters and idle
 neither manager had a free read tag, so it counts cycles lost to the 32-tag limit.
 
 ``o_idle`` is high, one cycle late, when no fetch request is in the pipeline or the fetch table,
-no read or write tag is in use on either manager, no AR, AW, W or landing register is full, no
+no read or write tag is in use on either manager, no AR, AW or landing register is full, no W
+queue holds a beat, no
 write request or beat route is pending, no acknowledgement or error report is pending and neither
 ``i_fetch_valid`` nor ``i_wr_req_valid`` is high.
 
@@ -270,6 +282,9 @@ Assertions
      - No burst crosses 4 KB, is longer than 16 beats or is misaligned.
    * - ``w_after_aw``
      - No W beat before the AW of its burst.
+   * - ``queued_beats_owed``, ``beats_owed_bounded``
+     - The W queue holds no beat of a burst not taken, and the beats owed stay within the
+       outstanding bursts.
    * - ``rlast_matches``
      - RLAST arrives exactly on the last beat of the burst.
    * - ``records_on_m1``, ``beat_last_matches``, ``group_continues``
@@ -315,6 +330,10 @@ most the AR held in each manager) and ready or valid in reset.
        read-starved cycles required.
    * - read bandwidth
      - N = 64, L = 8, G = 1, S = 12, 12 groups, read latency 100 to 200 cycles, no backpressure.
+   * - write bandwidth
+     - Downlink N = 64, L = 16, G = 4, S = 14, 12 groups, the packer model offering one beat per
+       cycle, every ready and valid line of both managers high 70 % of the cycles, latency up to
+       200 cycles. Fails below 0.9 output beats per cycle.
    * - outstanding write limit
      - Single-beat writes with responses held up to 400 cycles, 16 writes outstanding per
        manager.
@@ -351,15 +370,22 @@ most the AR held in each manager) and ready or valid in reset.
 
 ``bash dv/dma/run.sh`` builds into ``$BUILD/dma`` (``build/mem/dma`` when ``BUILD`` is not set)
 with ``JOBS`` compile jobs (all cores when not set) and runs the seeds listed in ``SEEDS``
-(default 1 to 5), printing the cases passed and failed. Each seed runs 44 cases, and a seed that
+(default 1 to 5), printing the cases passed and failed. Each seed runs 45 cases, and a seed that
 ends without its closing line counts as a failure.
 
-In the read bandwidth case the two managers together return 1.53 to 1.70 read beats per cycle over
+In the read bandwidth case the two managers together return 1.55 to 1.61 read beats per cycle over
 the whole job (seeds 1 to 5 of ``dv/dma/run.sh``, which is the suite ``dma`` of ``make test``, fill
 and tail included). The 768-word sample buffer of the testbench's scheduler is full for most of
 that job, because it holds only 16 sample fetches of 48 words while each waits up to 200 cycles for
 its slowest burst. Both managers reach 32 reads outstanding only while the buffer fills at the
 start.
+
+In the write bandwidth case the two managers together take 0.996 to 0.998 output beats per cycle
+(seeds 1 to 5 of ``dv/dma/run.sh``), which is the rate at which the packer model offers them and
+the most the write path can take. Two buses at 70 % could take 1.4 beats per cycle, but the beats
+come from the packer in one stream. With a W register of one beat per manager in place of the
+queues the same case gives 0.70 beats per cycle, with queues of 8 beats 0.92 and with 4 beats
+0.75 (seed 1, ``SMP_W_DEPTH`` of ``sq_pkg`` changed).
 
 Downlink
 --------
@@ -389,7 +415,7 @@ strobe set, split and acknowledged as in the uplink. Error channels are those of
 symbol reads report ``CH_SMP_READ`` and ``z`` writes ``CH_SMP_WRITE``.
 
 At N = 64 and L = 16 the job reads one beat per resource element and writes four, about 0.25 read
-and 1 write beat per cycle. Write bursts are as long as a symbol run of one plane allows (12 lines
+and 1 write beat per cycle, which the W queues let the two managers share (Writes). Write bursts are as long as a symbol run of one plane allows (12 lines
 at G = 1), so the 32 write bursts outstanding on both managers hold about 250 beats, which covers
 200 cycles of write-response latency.
 
@@ -422,13 +448,13 @@ figures below are from ``make test`` (suite tb) at seed 1.
      - Array waiting for symbols
      - CNT_STARVED
    * - 4
-     - 50,719
+     - 50,595
      - 53,508 and 82,992 (44,772 and 61,152)
-     - 1,872 cycles
+     - 1,777 cycles
      - 0 cycles
      - 0
    * - 8
-     - 78,930
+     - 79,144
      - 53,508 and 139,776 (44,772 and 96,096)
      - 558 cycles
      - 0 cycles
