@@ -553,3 +553,29 @@ column names the test or run that covers each finding.
        its cost.
      - Top-level test ``dl_small_l_budget``, the cost monitor in every top-level test and in
        ``tb_core``.
+   * - V19
+     - low
+     - ``sq_post_scale`` and ``sq_post_factor`` dropped operator responses after a termination
+       until every request issued before it had answered, and counted the requests issued in
+       that window as well. A request of the next job issued inside the window would have lost
+       its response. The window was taken to be unreachable, because an operator answers within
+       about 35 cycles and the next job's first read-out comes much later, but nothing showed it.
+     - The window cannot be reached by construction. ``i_term`` stays high until the job ends,
+       and a terminated job ends only after the scheduler's flush has seen ``sq_post`` idle,
+       which needs both request counts at zero. ``responses_back_before_release`` in both
+       engines checks that ``i_term`` never falls with a request outstanding. The drain register,
+       which served only that window, is removed, and the request counter of ``sq_post_scale``
+       is bounded by one request per layer (16) in place of the two of V15.
+     - Output unit suite (four uplink and two downlink terminations), top-level tests ``abort``,
+       ``abort_retry``, ``abort_last_record``, ``abort_record_read``, ``dl_abort``,
+       ``dl_err_read``, ``err_sample_read``, ``dl_reset_mid_job`` and ``ul_dl_switch`` at D = 16,
+       and ``abort``, ``dl_abort``, ``dl_err_read``, ``d4_dl_fold_abort`` and
+       ``dl_reset_mid_job`` at D = 4, with the assertion on in every test.
+   * - V20
+     - low
+     - ``sq_cvt_load`` encoded the latency of its diagonal converter as the two-bit width of its
+       idle tracker, which V15 had left.
+     - The tracker is ``CVT_FIX2F_LAT - 1`` stages long. An elaboration check requires a
+       converter of two stages or more, and ``diag_busy_in_step`` checks that the tracker runs
+       in step with the converter's output.
+     - Conversion unit suite, ``make lint`` on both builds, top-level tests.

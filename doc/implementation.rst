@@ -182,7 +182,7 @@ Results
 
 Every run of the split and the whole design meet setup at WC and BC. The only negative figures
 are hold before clock-tree synthesis in two runs (below). The figures are those of the RTL before the design
-review's rows V8 to V17 and before the operand staging and coefficient store were split into
+review's rows V8 and later and before the operand staging and coefficient store were split into
 sub-units, which is proved equivalent with the former modules (array chapter).
 
 .. table:: Worst slack per run in ps (``make synth``)

@@ -219,7 +219,10 @@ coefficients with ``d_j = 1``.
 
 The column scale receives the norm exponent as an 8-bit signed field, ``e0c_j = max(e0_j, -128)``.
 Only a row with an infinite or NaN part reaches the clamp (``emax0_j = 255`` gives ``e0_j = -129``
-and ``e0c_j = -128``), and its coefficients still take ``e0_j``.
+and ``e0c_j = -128``), and its coefficients still take ``e0_j``. The column scale of such a row is
+therefore formed with ``pow2(30 + e0c_j) = 2^-98``, twice the ``2^-99`` that ``e0_j`` would give.
+This is the specified result. The row is not finite, so neither scale is the inverse norm of its
+column.
 
 Norm pass
 ~~~~~~~~~

@@ -810,7 +810,7 @@ Make target      Run and result
 ===============  ==================================================================================
 
 Every passing run ended after 1,152 cycles with no error. The netlists are those of the RTL before
-the design review's rows V8 to V17 and the split of the operand staging and the coefficient store,
+the design review's rows V8 and later and the split of the operand staging and the coefficient store,
 which is proved equivalent (array chapter). Every unit but ``sq_array`` has passed ``gate_smoke`` as a netlist inside the RTL of the
 rest. With ``sq_dma``, ``sq_hbuf``, ``sq_jobq``, ``sq_sched``, ``sq_array``, ``sq_gj`` or
 ``sq_post`` named, the monitors and bound properties that tap them are left out, and the top's
@@ -913,7 +913,7 @@ Not checked
   1.70 read beats per cycle against the 1.73 of the budget (sample DMA chapter).
 * ``make gate`` has not been run on the whole netlist, which would take hours to build in
   Verilator, and ``sq_array`` has not been simulated as a netlist with stimulus (Gate level).
-  ``make gate-x`` passes on the whole netlist of the RTL before the rows V8 to V17 and the split.
+  ``make gate-x`` passes on the whole netlist of the RTL before the rows V8 and later and the split.
 * The product rows E02 to E04 of ``make elab-faults`` are caught at D = 4, but their run at D = 16
   with the present script (``python3 scripts/elab_faults.py --sizes 16 --parallel 1 E02 E03 E04``,
   about 14 minutes and 12 GB each) has not completed, and two rows at once at D = 16 need about

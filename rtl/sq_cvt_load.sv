@@ -40,6 +40,7 @@ module sq_cvt_load
   localparam int unsigned STORE_WORDS = MAT_SLOTS * FOLD_WORDS;
   localparam int unsigned STORE_ADDR_W = MAT_SLOT_W + FOLD_W;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 2);
+  localparam int unsigned DIAG_AHEAD = CVT_FIX2F_LAT - 1;
 
   typedef struct packed {
     logic [EPOCH_W-1:0] epoch;
@@ -125,6 +126,10 @@ module sq_cvt_load
 
   if (MAX_LAYERS % 2 != 0) begin : g_fold_check
     $error("sq_cvt_load: the folded gram store needs an even MAX_LAYERS");
+  end
+
+  if (CVT_FIX2F_LAT < 2) begin : g_diag_latency_check
+    $error("sq_cvt_load: the idle tracker needs a diagonal converter of two stages or more");
   end
 
   // gram rows of the running job
@@ -633,14 +638,14 @@ module sq_cvt_load
 
   assign out_pop = o_elem_valid && i_elem_ready;
 
-  // idle, with the two converter stages ahead of diag_valid
-  logic [1:0] diag_busy_r;
+  // idle, with the converter stages ahead of diag_valid
+  logic [DIAG_AHEAD-1:0] diag_busy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       diag_busy_r <= '0;
     end else begin
-      diag_busy_r <= {diag_busy_r[0], gram_take};
+      diag_busy_r <= (diag_busy_r << 1) | DIAG_AHEAD'(gram_take);
     end
   end
 
@@ -687,6 +692,11 @@ module sq_cvt_load
       gram_take |-> 32'(i_gram.row) < 32'(i_job.layers)
       && (i_gram.last == (32'(i_gram.row) + 1 == 32'(i_job.layers))))
   else $error("sq_cvt_load: gram row outside the matrix");
+  diag_busy_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) diag_valid == $past(
+      diag_busy_r[DIAG_AHEAD-1]
+  ))
+  else $error("sq_cvt_load: idle tracker out of step with the diagonal converter");
   no_outstanding_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r != 4'hf)
   else $error("sq_cvt_load: operator responses lost");

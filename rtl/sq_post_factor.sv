@@ -293,7 +293,6 @@ module sq_post_factor
   logic rsp_take;
   logic [CTX_W-1:0] rsp_ctx;
   logic [OP_W-1:0] rsp_op;
-  logic draining_r;
   logic [OUTSTANDING_W-1:0] outstanding_r;
 
   always_comb begin
@@ -442,9 +441,10 @@ module sq_post_factor
   assign fpu_fire = o_fpu_req_valid && i_fpu_req_ready;
   assign rsp_ctx = i_fpu_rsp.tag[OP_W+:CTX_W];
   assign rsp_op = i_fpu_rsp.tag[OP_W-1:0];
-  assign rsp_take = i_fpu_rsp.valid && !i_term && !draining_r;
+  assign rsp_take = i_fpu_rsp.valid && !i_term;
 
-  // results are dropped after a termination until every issued operation has answered
+  // Responses of a terminated group are dropped while i_term is high. i_term stays high until
+  // sq_post is idle, so none of them can reach the next job.
   logic [OUTSTANDING_W-1:0] outstanding_nxt;
 
   assign outstanding_nxt = outstanding_r + OUTSTANDING_W'(fpu_fire)
@@ -453,10 +453,8 @@ module sq_post_factor
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outstanding_r <= '0;
-      draining_r <= 1'b0;
     end else begin
       outstanding_r <= outstanding_nxt;
-      draining_r <= (draining_r || i_term) && outstanding_nxt != '0;
     end
   end
 
@@ -663,10 +661,13 @@ module sq_post_factor
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fpu_rsp.valid |-> outstanding_r != '0)
   else $error("sq_post_factor: operator response without a request");
   response_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term || draining_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       i_fpu_rsp.valid |-> ctx_issued_r[rsp_ctx][rsp_op]
       && !ctx_ready_r[rsp_ctx][REG_W'(rsp_op)+R_HALF01])
   else $error("sq_post_factor: operator answered twice or unasked");
+  responses_back_before_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_term |=> i_term || outstanding_r == '0)
+  else $error("sq_post_factor: termination released with operator responses outstanding");
   rows_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       rd_fire && !row_start |-> i_rd.row == ctx_row_r[row_ctx])

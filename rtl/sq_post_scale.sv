@@ -36,9 +36,8 @@ module sq_post_scale
   localparam int unsigned LAYERS = MAX_DL_LAYERS;
   localparam int unsigned TERM_DEPTH = MAX_PLANES * LAYERS;
   localparam int unsigned TERM_COUNT_W = $clog2(TERM_DEPTH + 2);
-  // one operation per layer in flight, and as many again from a terminated group while they
-  // are counted out
-  localparam int unsigned OUTSTANDING_MAX = 2 * LAYERS;
+  // one operation per layer in flight, none issued while a termination is high
+  localparam int unsigned OUTSTANDING_MAX = LAYERS;
   localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING_MAX + 1);
   localparam int unsigned EXP_ARITH_W = 10;
   localparam int signed SCALE_EXP_BASE = 30;
@@ -182,7 +181,6 @@ module sq_post_scale
   logic mul_issue;
   logic [MAT_IDX_W-1:0] mul_layer;
   logic mul_found;
-  logic draining_r;
   logic [OUTSTANDING_W-1:0] outstanding_r;
   logic [OUTSTANDING_W-1:0] outstanding_nxt;
   logic rsp_take;
@@ -248,21 +246,20 @@ module sq_post_scale
 
   assign o_fpu_req_valid = req_valid_r;
   assign o_fpu_req = req_r;
-  assign rsp_take = i_fpu_rsp.valid && !i_term && !draining_r;
+  assign rsp_take = i_fpu_rsp.valid && !i_term;
   assign rsp_op = scale_op_e'(i_fpu_rsp.tag[FPU_TAG_W-1-:2]);
   assign rsp_layer = i_fpu_rsp.tag[MAT_IDX_W-1:0];
 
-  // late responses after a termination are counted out before the engine takes any again
+  // Responses of a terminated group are dropped while i_term is high. i_term stays high until
+  // sq_post is idle, so none of them can reach the next job.
   assign outstanding_nxt = outstanding_r + OUTSTANDING_W'(fpu_fire)
       - OUTSTANDING_W'(i_fpu_rsp.valid);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outstanding_r <= '0;
-      draining_r <= 1'b0;
     end else begin
       outstanding_r <= outstanding_nxt;
-      draining_r <= (draining_r || i_term) && outstanding_nxt != '0;
     end
   end
 
@@ -415,7 +412,10 @@ module sq_post_scale
   outstanding_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       outstanding_r <= OUTSTANDING_W'(OUTSTANDING_MAX))
-  else $error("sq_post_scale: more operator requests in flight than two per layer");
+  else $error("sq_post_scale: more operator requests in flight than one per layer");
+  responses_back_before_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_term |=> i_term || outstanding_r == '0)
+  else $error("sq_post_scale: termination released with operator responses outstanding");
   beats_one_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       beat_take |-> state_r == SC_ACCUM && !last_seen_r

@@ -247,6 +247,9 @@ Assertions
      - A Gram row lies inside the job's matrix and ``last`` marks row ``L - 1``.
    * - ``mat_queue_space``
      - No more matrices wait than there are slots.
+   * - ``diag_busy_in_step``
+     - The idle tracker of the diagonal converter (``CVT_FIX2F_LAT - 1`` stages) runs in step with
+       the converter's output.
    * - ``factor_matches_row``
      - A read-out beat is taken only with the factor of its own group and row.
    * - ``coef_done_after_last``

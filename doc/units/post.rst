@@ -156,6 +156,13 @@ rules exclude. The output shift is ``r_k = 18 + g_k``.
 ``sigma2`` is the flushed noise of the job for MMSE and ZF alike, and ``lambda`` is taken from the
 read-out, so a retried group uses the loading that was really applied.
 
+The engine counts its operator requests in flight and drops every response that returns while
+``i_term`` is high. ``i_term`` falls when the job ends. Either the job still owes termination
+records, which are written only after the scheduler's flush has seen ``o_idle`` (which needs the
+count at zero), or every record was issued before the termination and the engine is already empty.
+No response of a terminated group can therefore reach a later job, which
+``responses_back_before_release`` checks in every test.
+
 Group table
 -----------
 
@@ -317,6 +324,8 @@ Assertions
        refer to groups present in the table.
    * - ``response_once``, ``response_expected``
      - Every operator response answers one outstanding request.
+   * - ``responses_back_before_release``
+     - ``i_term`` never falls while an operator request is outstanding.
    * - ``stale_credit_kept``
      - No credit of a dropped pass end is lost while an earlier one waits.
 
@@ -468,8 +477,9 @@ the table:
      - the product
      - None
 
-The beats carry ``e0c_j`` in ``coef_exp`` (equal for every plane of a layer). The engine counts
-operator requests in flight and drops their responses after a termination.
+The beats carry ``e0c_j`` in ``coef_exp`` (equal for every plane of a layer). At most one
+operator request per layer is in flight, and responses are dropped during a termination as in
+the factor engine.
 
 Output path
 ~~~~~~~~~~~
@@ -540,8 +550,11 @@ Assertions
      - Norm beats of one group only, inside the job's planes and layers, ``last`` on the last one.
    * - ``dmax_slot_steady``
      - ``dmax`` of the slot being scaled is not replaced.
-   * - ``fac_stable``, ``fpu_stable``, ``response_expected`` (``sq_post_scale``)
+   * - ``fac_stable``, ``fpu_stable``, ``response_expected``, ``responses_back_before_release``
+       (``sq_post_scale``)
      - As in the factor engine.
+   * - ``outstanding_bounded``
+     - No more than one operator request per layer is in flight.
 
 Verification
 ~~~~~~~~~~~~

@@ -19,11 +19,11 @@ coverage_off -file "rtl/sq_jobq_cost.sv" -lines 49-230
 // so these points would read 0 whatever the tests do.
 coverage_off -file "rtl/sq_fpu.sv" -lines 38-56
 coverage_off -file "rtl/sq_post_factor.sv" -lines 282-288
-coverage_off -file "rtl/sq_post_scale.sv" -lines 71-96
+coverage_off -file "rtl/sq_post_scale.sv" -lines 70-95
 coverage_off -file "rtl/sq_array_drain.sv" -lines 191-225
 
 // defaults of state machines whose case lists every state; a reset state never reaches them
 coverage_off -file "rtl/sq_jobq.sv" -lines 264
 coverage_off -file "rtl/sq_jobq.sv" -lines 438
-coverage_off -file "rtl/sq_cvt_load.sv" -lines 469
+coverage_off -file "rtl/sq_cvt_load.sv" -lines 474
 coverage_off -file "rtl/sq_post_record.sv" -lines 148
