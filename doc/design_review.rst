@@ -560,12 +560,13 @@ column names the test or run that covers each finding.
        that window as well. A request of the next job issued inside the window would have lost
        its response. The window was taken to be unreachable, because an operator answers within
        about 35 cycles and the next job's first read-out comes much later, but nothing showed it.
-     - The window cannot be reached by construction. ``i_term`` stays high until the job ends,
-       and a terminated job ends only after the scheduler's flush has seen ``sq_post`` idle,
-       which needs both request counts at zero. ``responses_back_before_release`` in both
-       engines checks that ``i_term`` never falls with a request outstanding. The drain register,
-       which served only that window, is removed, and the request counter of ``sq_post_scale``
-       is bounded by one request per layer (16) in place of the two of V15.
+     - The window cannot be reached by construction. ``i_term`` stays high until the job ends.
+       A terminated job ends with termination records written after the scheduler's flush has
+       seen ``sq_post`` idle, which needs both request counts at zero, or with every record
+       issued before the termination and both engines empty. ``responses_back_before_release``
+       in both engines checks that ``i_term`` never falls with a request outstanding. The drain
+       register, which served only that window, is removed, and the request counter of
+       ``sq_post_scale`` is bounded by one request per layer (16) in place of the two of V15.
      - Output unit suite (four uplink and two downlink terminations), top-level tests ``abort``,
        ``abort_retry``, ``abort_last_record``, ``abort_record_read``, ``dl_abort``,
        ``dl_err_read``, ``err_sample_read``, ``dl_reset_mid_job`` and ``ul_dl_switch`` at D = 16,
