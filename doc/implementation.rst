@@ -155,7 +155,7 @@ its design area, macros included.
 Results
 ~~~~~~~
 
-The figures are of the RTL before the design review's rows V8 to V17 and V19 and before the operand
+The figures are of the RTL before the design review's rows V8 and later and before the operand
 staging and coefficient store were split into sub-units (proved equivalent, array chapter), with the
 platform's default list of cells out of use. Row V19 adds a RAM of 16 words of 577 bits to each
 ``sq_dma_wr_port`` (sample DMA chapter, Writes), which the RAM wrapper maps to ten 64 x 64
