@@ -362,9 +362,9 @@ is about 790,000 generic gates and the array alone at D = 4 about 343,000 cells,
 
 No copy of the RTL is made for layout, and a reduced size is only a parameter of the shipped RTL.
 The logic of a split unit outside its sub-units is not laid out: 1,050 cells for
-``sq_array_stage`` and 1,207 for ``sq_array_coef`` at D = 4, 73,236 for ``sq_hbuf`` (bank
-arbitration and word multiplexers), 35,909 for ``sq_gj`` and 20,445 for ``sq_post``, besides the
-glue of ``sq_array`` and ``sq_fpu``.
+``sq_array_stage`` and 1,207 for ``sq_array_coef`` at D = 4, 1,339 for ``sq_hbuf`` (the landing
+arbitration and the output register of the filter store), 35,909 for ``sq_gj`` and 20,445 for
+``sq_post``, besides the glue of ``sq_array`` and ``sq_fpu``.
 
 The cell counts below are from a quick Yosys synthesis mapped to the slow-corner ASAP7 cells,
 flattened for a run without sub-units and hierarchical for a split unit, and run 21 to 30 % below
@@ -400,6 +400,12 @@ Run                           Parameters                                Cells   
 ``sq_dma_wr_port``            in ``sq_dma``, ``INFO_W = 11``            7,801                      2
 ``sq_hbuf_bank``              in ``sq_hbuf``                            2,058 and 2 macros         28 (16 channel, 12 sample)
 ``sq_hbuf_land``              in ``sq_hbuf``                            3,687                      2
+``sq_hbuf_read_channel``      in ``sq_hbuf``, channel port              15,821                     1
+``sq_hbuf_read_sample``       in ``sq_hbuf``, ``BANKS = 12``,           13,383                     2
+                              ``SEL = HBUF_SMP``
+``sq_hbuf_select_channel``    in ``sq_hbuf``, channel slots             17,222                     1
+``sq_hbuf_select_sample``     in ``sq_hbuf``, ``BANKS = 12``,           13,135                     1
+                              ``READS = 2``
 ``sq_gj_slot``                in ``sq_gj``                              6,725                      8
 ``sq_gj_store``               in ``sq_gj``                              18,916                     1
 ``sq_gj_pivot``               in ``sq_gj``                              25,262                     1

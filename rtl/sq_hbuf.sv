@@ -144,75 +144,80 @@ module sq_hbuf
   end
 
   // channel slots, one bank per slot
+  logic [CH_SLOTS-1:0] ch_en;
+  logic [CH_SLOTS-1:0] ch_we;
+  logic [CH_SLOTS-1:0][CH_WORD_W-1:0] ch_addr;
+  logic [CH_SLOTS-1:0][SMP_DATA_W-1:0] ch_wdata;
   logic [CH_SLOTS-1:0][SMP_DATA_W-1:0] ch_rdata;
 
+  sq_hbuf_select #(
+      .BANKS(CH_SLOTS),
+      .ROW_W(CH_WORD_W),
+      .READS(1)
+  ) u_ch_select (
+      .i_read(ch_use),
+      .i_read_row(i_ch_rd_word),
+      .i_write(ch_write),
+      .i_write_row({head[1].addr[CH_WORD_W-1:0], head[0].addr[CH_WORD_W-1:0]}),
+      .i_write_data({head[1].data, head[0].data}),
+      .o_en(ch_en),
+      .o_we(ch_we),
+      .o_addr(ch_addr),
+      .o_wdata(ch_wdata)
+  );
+
   for (genvar b = 0; b < CH_SLOTS; b++) begin : g_ch
-    logic en;
-    logic we;
-    logic [CH_WORD_W-1:0] addr;
-    logic [SMP_DATA_W-1:0] wdata;
-
-    assign en = ch_use[b] || ch_write[0][b] || ch_write[1][b];
-    assign we = !ch_use[b];
-    assign addr = ch_use[b] ? i_ch_rd_word
-        : (ch_write[0][b] ? head[0].addr[CH_WORD_W-1:0] : head[1].addr[CH_WORD_W-1:0]);
-    assign wdata = ch_write[0][b] ? head[0].data : head[1].data;
-
     sq_hbuf_bank #(
         .WORDS(CH_SLOT_WORDS)
     ) u_bank (
         .i_clk(i_clk),
-        .i_en(en),
-        .i_we(we),
-        .i_addr(addr),
-        .i_wdata(wdata),
+        .i_en(ch_en[b]),
+        .i_we(ch_we[b]),
+        .i_addr(ch_addr[b]),
+        .i_wdata(ch_wdata[b]),
         .o_rdata(ch_rdata[b])
     );
   end
 
   // sample buffer, banks by word modulo 4 and by 256-word third
+  logic [SMP_BANKS-1:0] smp_en;
+  logic [SMP_BANKS-1:0] smp_we;
+  logic [SMP_BANKS-1:0][SMP_ROW_W-1:0] smp_addr;
+  logic [SMP_BANKS-1:0][SMP_DATA_W-1:0] smp_wdata;
   logic [SMP_BANKS-1:0][SMP_DATA_W-1:0] smp_rdata;
 
+  sq_hbuf_select #(
+      .BANKS(SMP_BANKS),
+      .ROW_W(SMP_ROW_W),
+      .READS(2)
+  ) u_smp_select (
+      .i_read(smp_port_use),
+      .i_read_row({smp_row(i_smp_rd_addr[1]), smp_row(i_smp_rd_addr[0])}),
+      .i_write(smp_write),
+      .i_write_row({smp_row(head[1].addr), smp_row(head[0].addr)}),
+      .i_write_data({head[1].data, head[0].data}),
+      .o_en(smp_en),
+      .o_we(smp_we),
+      .o_addr(smp_addr),
+      .o_wdata(smp_wdata)
+  );
+
   for (genvar b = 0; b < SMP_BANKS; b++) begin : g_smp
-    logic en;
-    logic we;
-    logic [SMP_ROW_W-1:0] addr;
-    logic [SMP_DATA_W-1:0] wdata;
-
-    assign en = smp_use[b] || smp_write[0][b] || smp_write[1][b];
-    assign we = !smp_use[b];
-    always_comb begin
-      if (smp_port_use[0][b]) begin
-        addr = smp_row(i_smp_rd_addr[0]);
-      end else if (smp_port_use[1][b]) begin
-        addr = smp_row(i_smp_rd_addr[1]);
-      end else if (smp_write[0][b]) begin
-        addr = smp_row(head[0].addr);
-      end else begin
-        addr = smp_row(head[1].addr);
-      end
-    end
-    assign wdata = smp_write[0][b] ? head[0].data : head[1].data;
-
     sq_hbuf_bank #(
         .WORDS(1 << SMP_ROW_W)
     ) u_bank (
         .i_clk(i_clk),
-        .i_en(en),
-        .i_we(we),
-        .i_addr(addr),
-        .i_wdata(wdata),
+        .i_en(smp_en[b]),
+        .i_we(smp_we[b]),
+        .i_addr(smp_addr[b]),
+        .i_wdata(smp_wdata[b]),
         .o_rdata(smp_rdata[b])
     );
   end
 
-  // reads still in a landing queue are served from it
-  logic [2:0] byp_hit;
-  logic [2:0][SMP_DATA_W-1:0] byp_data;
+  // read ports
   hbuf_wr_t [ENTRIES-1:0] queued;
   logic [ENTRIES-1:0] queued_valid;
-  hbuf_wr_t [2:0] read_key;
-  logic [2:0] read_en;
 
   always_comb begin
     for (int q = 0; q < 2; q++) begin
@@ -221,51 +226,41 @@ module sq_hbuf
         queued_valid[q*LAND_DEPTH+e] = land_valid[q][e];
       end
     end
-    read_key = '0;
-    read_key[0].sel = HBUF_CHAN;
-    read_key[0].addr = {i_ch_rd_slot, i_ch_rd_word};
-    read_key[1].sel = HBUF_SMP;
-    read_key[1].addr = i_smp_rd_addr[0];
-    read_key[2].sel = HBUF_SMP;
-    read_key[2].addr = i_smp_rd_addr[1];
-    read_en = {i_smp_rd_en, i_ch_rd_en};
-    byp_hit = '0;
-    byp_data = '0;
-    for (int r = 0; r < 3; r++) begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        if (read_en[r] && queued_valid[e] && queued[e].sel == read_key[r].sel
-            && queued[e].addr == read_key[r].addr) begin
-          byp_hit[r]  = 1'b1;
-          byp_data[r] = queued[e].data;
-        end
-      end
-    end
   end
 
-  logic [2:0] byp_hit_r;
-  logic [2:0][SMP_DATA_W-1:0] byp_data_r;
-  logic [CH_SLOT_W-1:0] ch_slot_r;
-  logic [1:0][SMP_BANK_W-1:0] smp_bank_r;
+  sq_hbuf_read #(
+      .BANKS(CH_SLOTS),
+      .ENTRIES(ENTRIES),
+      .SEL(HBUF_CHAN)
+  ) u_ch_read (
+      .i_clk(i_clk),
+      .i_en(i_ch_rd_en),
+      .i_addr({i_ch_rd_slot, i_ch_rd_word}),
+      .i_bank(i_ch_rd_slot),
+      .i_queued_valid(queued_valid),
+      .i_queued(queued),
+      .i_bank_data(ch_rdata),
+      .o_data(o_ch_rd_data)
+  );
 
-  always_ff @(posedge i_clk) begin
-    byp_hit_r <= byp_hit;
-    for (int r = 0; r < 3; r++) begin
-      if (byp_hit[r]) begin
-        byp_data_r[r] <= byp_data[r];
-      end
-    end
-    if (i_ch_rd_en) begin
-      ch_slot_r <= i_ch_rd_slot;
-    end
-    for (int p = 0; p < 2; p++) begin
-      if (i_smp_rd_en[p]) begin
-        smp_bank_r[p] <= smp_bank(i_smp_rd_addr[p]);
-      end
-    end
+  for (genvar p = 0; p < 2; p++) begin : g_smp_read
+    sq_hbuf_read #(
+        .BANKS(SMP_BANKS),
+        .ENTRIES(ENTRIES),
+        .SEL(HBUF_SMP)
+    ) u_read (
+        .i_clk(i_clk),
+        .i_en(i_smp_rd_en[p]),
+        .i_addr(i_smp_rd_addr[p]),
+        .i_bank(smp_bank(i_smp_rd_addr[p])),
+        .i_queued_valid(queued_valid),
+        .i_queued(queued),
+        .i_bank_data(smp_rdata),
+        .o_data(o_smp_rd_data[p])
+    );
   end
 
   // filter ping-pong, one register-file copy of both slots per read port
-
   logic [1:0][SMP_DATA_W-1:0] flt_rdata;
 
   for (genvar c = 0; c < 2; c++) begin : g_flt
@@ -283,13 +278,9 @@ module sq_hbuf
     );
   end
 
-  // output registers, two cycles after the request
+  // output register, two cycles after the request
   always_ff @(posedge i_clk) begin
-    o_ch_rd_data <= byp_hit_r[0] ? byp_data_r[0] : ch_rdata[ch_slot_r];
-    for (int p = 0; p < 2; p++) begin
-      o_smp_rd_data[p] <= byp_hit_r[p+1] ? byp_data_r[p+1] : smp_rdata[smp_bank_r[p]];
-      o_flt_rd_data[p] <= flt_rdata[p];
-    end
+    o_flt_rd_data <= flt_rdata;
   end
 
   // assertions

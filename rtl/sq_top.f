@@ -47,6 +47,8 @@ rtl/sq_gj_store.sv
 rtl/sq_hbuf.sv
 rtl/sq_hbuf_bank.sv
 rtl/sq_hbuf_land.sv
+rtl/sq_hbuf_read.sv
+rtl/sq_hbuf_select.sv
 rtl/sq_jobq.sv
 rtl/sq_jobq_axi.sv
 rtl/sq_jobq_check.sv

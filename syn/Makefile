@@ -152,8 +152,10 @@ PNR_ARRAY_RUNS = sq_array_cell sq_array_quad_d4 sq_array_seq_d4 sq_array_coef_ba
                  sq_array_delay_flt
 PNR_UNIT_RUNS = sq_csr sq_sched sq_jobq sq_fp_add sq_fp_mul sq_fp_recip sq_fp_rsqrt sq_cvt_load \
                 sq_cvt_coef sq_dma_fetch_tab sq_dma_gather sq_dma_rd sq_dma_wr sq_dma_wr_port \
-                sq_hbuf_bank sq_hbuf_land sq_gj_slot sq_gj_store sq_gj_pivot sq_gj_rdout sq_gj_mag2 \
-                sq_fp_cmsub sq_post_factor sq_post_scale sq_post_round sq_post_pack sq_post_record
+                sq_hbuf_bank sq_hbuf_land sq_hbuf_read_channel sq_hbuf_read_sample \
+                sq_hbuf_select_channel sq_hbuf_select_sample sq_gj_slot sq_gj_store sq_gj_pivot \
+                sq_gj_rdout sq_gj_mag2 sq_fp_cmsub sq_post_factor sq_post_scale sq_post_round \
+                sq_post_pack sq_post_record
 PNR_UNIT_sq_array_quad_d4 = sq_array_quad
 PNR_PARAMS_sq_array_quad_d4 = Q 2
 $(foreach unit,seq coef_bank drain stage_sample stage_build,$(eval PNR_UNIT_sq_array_$(unit)_d4 = sq_array_$(unit)))
@@ -169,6 +171,11 @@ PNR_PARAMS_sq_array_stage_gram = FIRST_ROW 4
 PNR_UNIT_sq_array_delay_flt = sq_array_delay
 PNR_PARAMS_sq_array_delay_flt = WIDTH 512 DEPTH 4 RESET 0
 PNR_PARAMS_sq_post_record = LAYERS 16
+# the buffer's read ports and bank selects, the channel runs at the modules' defaults
+$(foreach buffer,channel sample,$(eval PNR_UNIT_sq_hbuf_read_$(buffer) = sq_hbuf_read))
+$(foreach buffer,channel sample,$(eval PNR_UNIT_sq_hbuf_select_$(buffer) = sq_hbuf_select))
+PNR_PARAMS_sq_hbuf_read_sample = BANKS 12 SEL HBUF_SMP
+PNR_PARAMS_sq_hbuf_select_sample = BANKS 12 READS 2
 PNR_PARAMS_sq_dma_wr_port = INFO_W 11
 PNR_PARAMS_sq_gj_mag2 = SIDE_W 7
 # reduced size, half the layers of the instance in sq_post

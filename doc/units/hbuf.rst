@@ -9,6 +9,33 @@ them free. The channel slots and the sample buffer are banks of 64 words, each b
 array read can share a cycle only when they use different banks. The filter store has its own
 write port.
 
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Content
+   * - ``sq_hbuf``
+     - Landing queues, bank use of the array reads, the turns of the queue heads, the banks and
+       the filter store with its output register.
+   * - ``sq_hbuf_land``
+     - Landing queue of one manager.
+   * - ``sq_hbuf_select``
+     - Enable, write enable, row and write data of every bank of one buffer, from the array
+       reads and the two queue heads. One instance for the channel slots and one for the sample
+       buffer.
+   * - ``sq_hbuf_bank``
+     - One bank of 64 words.
+   * - ``sq_hbuf_read``
+     - One read port: the search of the landing queues, the bank selection of the read data and
+       the output register. One instance for the channel port and one for each sample port.
+
+The read ports and bank selects are separate modules so that every part of the unit can be laid
+out on its own (implementation chapter, Layout).
+
 Organization
 ------------
 
@@ -171,6 +198,11 @@ read back through the array ports after its fetch completes, newest words first 
 reads find their word still in a landing queue, while other reads aimed at the bank being landed
 hold the queues back for a few hundred cycles at a time. The filter store is written at random
 while both read ports read either slot, a read of the word being written included.
+
+The unit with its read ports and bank selects as sub-units is proved equivalent with its former
+form as one module by eqy (SMT k-induction with Yices at depth 5, the banks, landing queues and
+filter copies as black boxes on both sides). ``sq_hbuf`` takes no parameter from the top, so the
+proof holds for the D = 16 and D = 4 builds.
 
 Downlink
 --------

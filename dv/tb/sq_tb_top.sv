@@ -242,7 +242,11 @@ module sq_tb_top #(
       .i_ch_rd_word(u_dut.u_hbuf.i_ch_rd_word),
       .i_smp_rd_en(u_dut.u_hbuf.i_smp_rd_en),
       .i_smp_rd_addr(u_dut.u_hbuf.i_smp_rd_addr),
-      .i_landing_hit(u_dut.u_hbuf.byp_hit),
+      .i_landing_hit({
+        u_dut.u_hbuf.g_smp_read[1].u_read.hit,
+        u_dut.u_hbuf.g_smp_read[0].u_read.hit,
+        u_dut.u_hbuf.u_ch_read.hit
+      }),
       .i_record_reading(u_dut.u_post.u_record.o_sinr_re),
       .i_record_group(u_dut.u_post.u_record.next_group_r),
       .i_term(u_dut.u_post.u_record.i_term)

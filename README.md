@@ -135,7 +135,9 @@ helpers left out of synthesis) and before the split
 of the operand staging and the coefficient store into sub-units, which is proved equivalent with
 the former modules at D = 4 and D = 16 (array chapter). The figures of `make test` (the inversion
 batch figures included, which its `gj` suite reproduced), `make coverage`, `make formal`,
-`make sinr-rtl` and `make fpu-sweep` are from this tree.
+`make sinr-rtl` and `make fpu-sweep` are from this tree before the read ports and bank selects of
+`sq_hbuf` became sub-units, which is proved equivalent with the former module (buffers chapter,
+Verification). After that split the reference uplink job gives the same figures.
 
 ## Layout
 
@@ -177,6 +179,10 @@ not made (Known issues).
 | `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma`, `INFO_W = 11` | 7,801 | 2 | fails hold in clock-tree synthesis (`make pnr-units`, -84.8 ps), not routed (known issues) |
 | `sq_hbuf_bank` | `sq_hbuf_bank` of `sq_hbuf` | 2,058 and 2 macros | 28 (16 channel, 12 sample) | fails hold in clock-tree synthesis (`make pnr-units`, -128.0 ps), not routed (known issues) |
 | `sq_hbuf_land` | `sq_hbuf_land` of `sq_hbuf` | 3,687 | 2 | fails hold in clock-tree synthesis (`make pnr-units`, -87.2 ps), not routed (known issues) |
+| `sq_hbuf_read_channel` | `sq_hbuf_read` of `sq_hbuf`, channel port | 15,821 | 1 | not run |
+| `sq_hbuf_read_sample` | `sq_hbuf_read` of `sq_hbuf`, `BANKS = 12`, `SEL = HBUF_SMP` | 13,383 | 2 | not run |
+| `sq_hbuf_select_channel` | `sq_hbuf_select` of `sq_hbuf`, channel slots | 17,222 | 1 | not run |
+| `sq_hbuf_select_sample` | `sq_hbuf_select` of `sq_hbuf`, `BANKS = 12`, `READS = 2` | 13,135 | 1 | not run |
 | `sq_gj_slot` | `sq_gj_slot` of `sq_gj` | 6,725 | 8 | fails hold in clock-tree synthesis (`make pnr-units`, -50.9 ps), not routed (known issues) |
 | `sq_gj_store` | `sq_gj_store` of `sq_gj` | 18,916 | 1 | not run |
 | `sq_gj_pivot` | `sq_gj_pivot` of `sq_gj` | 25,262 | 1 | not run |
@@ -205,7 +211,7 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
 | Gate-level test of the whole netlist not run | The whole D = 4 netlist (about 1.42 million cells) passes the check from X in Icarus (`make gate-x`: every control output known from reset, the ID read in the first cycle after reset, compile 3:04 at 14.9 GB), but `gate_smoke` has not been run on it whole in Verilator, whose build would take hours, and `sq_array` (624,254 cells at D = 4) has not been simulated as a netlist with stimulus. Every other unit's netlist passes `gate_smoke` in mixed runs. The netlists are those of `make synth` and of the same RTL, before the design review's rows V8 to V17 and the split of the operand staging and coefficient store (verification chapter, Gate level). |
 | `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is. Of its runs, the cell macro and the sequencer pass, and the quad fails hold in clock-tree synthesis after two attempts (best: hold WNS -309.0 ps, TNS -28,618 ps before route, `make pnr`, from the input ports into the operand registers). On its 171 um die the clock tree reaches the registers 180 to 540 ps after the clock port, against the 40 ps minimum input delay of the SDC, and the hold repair stops at its buffer limit after 800 buffers. Balancing the cells' clock pins instead of their inner flops, or smaller sink clusters, changes the misses by less than 35 ps (implementation chapter, Layout). The coefficient unit and the operand staging are laid out as their sub-units (2,048 to 22,796 cells at D = 4), which have not been run. The drain at D = 4 is not measured and not run, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. The hold misses at input ports are common to every run whose inputs feed registers or RAM pins directly (`make pnr-units` below): the SDC gives each port its delays against the clock edge at the port, while the run's own clock tree delays its registers by a few hundred picoseconds, and the flow's hold repair may add buffers for at most 20 % of a run's instances. Referencing the minimum input delay to the clock of the register that a port feeds lets the quad pass (201 hold buffers), but it would take the run's own clock tree out of the check and assume that the driving logic in the array is clocked within 40 ps of the quad, which no run checks, so the SDC is unchanged. |
-| `make pnr-units` incomplete | Of the runs of `make pnr-units`, `sq_csr`, `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_fp_add`, `sq_fp_mul` and `sq_gj_rdout` pass. `sq_hbuf_bank`, `sq_hbuf_land`, `sq_post_record`, `sq_gj_slot` and `sq_dma_wr_port` fail hold in clock-tree synthesis after one attempt each: 529 to 1,916 endpoints miss hold before repair, against the clock latency of the run's tree and the 40 ps minimum input delay of the SDC (in `sq_hbuf_bank` the write data pins of its RAM macros, which take the input ports, and in `sq_hbuf_land` the entry registers behind one multiplexer from `i_entry`), and the hold repair stops at its buffer limit of 20 % of the run's instances. Best figures before route, as the repair reports them: `sq_hbuf_bank` hold WNS -128.0 ps, TNS -53,814 ps; `sq_hbuf_land` -87.2 ps, -23,065 ps; `sq_post_record` -10.6 ps, -633 ps; `sq_gj_slot` -50.9 ps, -15,888 ps; `sq_dma_wr_port` -84.8 ps, -65,179 ps. The configuration has no setting for that limit, so a second attempt with it gives the same figures. The repair aims at the 20 ps hold margin of the configuration, without which `sq_post_record` meets hold in clock-tree synthesis (implementation chapter, Layout). Not run: `sq_jobq`, `sq_fp_recip`, `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_dma_rd`, `sq_gj_store`, `sq_gj_pivot`, `sq_gj_mag2`, `sq_fp_cmsub`, `sq_post_factor`, `sq_post_scale`, `sq_post_round` and `sq_post_pack`. The logic of a split unit outside its sub-units is not laid out, and for `sq_hbuf` that is 73,236 cells (bank arbitration and word multiplexers), over 40,000 with no sub-unit to take it (35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
+| `make pnr-units` incomplete | Of the runs of `make pnr-units`, `sq_csr`, `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_fp_add`, `sq_fp_mul` and `sq_gj_rdout` pass. `sq_hbuf_bank`, `sq_hbuf_land`, `sq_post_record`, `sq_gj_slot` and `sq_dma_wr_port` fail hold in clock-tree synthesis after one attempt each: 529 to 1,916 endpoints miss hold before repair, against the clock latency of the run's tree and the 40 ps minimum input delay of the SDC (in `sq_hbuf_bank` the write data pins of its RAM macros, which take the input ports, and in `sq_hbuf_land` the entry registers behind one multiplexer from `i_entry`), and the hold repair stops at its buffer limit of 20 % of the run's instances. Best figures before route, as the repair reports them: `sq_hbuf_bank` hold WNS -128.0 ps, TNS -53,814 ps; `sq_hbuf_land` -87.2 ps, -23,065 ps; `sq_post_record` -10.6 ps, -633 ps; `sq_gj_slot` -50.9 ps, -15,888 ps; `sq_dma_wr_port` -84.8 ps, -65,179 ps. The configuration has no setting for that limit, so a second attempt with it gives the same figures. The repair aims at the 20 ps hold margin of the configuration, without which `sq_post_record` meets hold in clock-tree synthesis (implementation chapter, Layout). Not run: `sq_jobq`, `sq_fp_recip`, `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_dma_rd`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_gj_mag2`, `sq_fp_cmsub`, `sq_post_factor`, `sq_post_scale`, `sq_post_round` and `sq_post_pack`. The read ports and bank selects of `sq_hbuf` have 7,336 to 10,816 ports each (a 512-bit word per bank), and whether a die sized by the configured utilization has room for them at its edges has not been checked. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Output writes under random backpressure | With every ready and valid line of the testbench's default bus high 70 % of the cycles, the two sample managers together take the output writes at 0.71 beats per cycle, about half of what two managers at 70 % could take, so a long downlink job, which writes one beat per array cycle, runs past SLOT_LEN on that bus (the 64 x 16 reference job at G = 4 and S = 11 takes 212,257 cycles, design review row V18). Admission charges array and inversion cycles only, and every budget figure is measured with latency alone. The cause (presumably one write-beat stream that feeds both managers, so that one stalled manager holds the other) has not been investigated. |
 | Release review, points left | The release review of the binary32 operators, the Gauss-Jordan engine and `sq_post` led to the design review's rows V9 to V17. Three points were noted and left: `sq_post_scale` drops operator responses while a termination drains, which would lose the responses of a new job's requests in that window (taken to be unreachable, because the operator latency is about 35 cycles and a new job's first norm beat comes much later, but not shown by an assertion or a proof); `sq_cvt_load` still encodes a converter latency as the width of `diag_busy_r`; and a downlink inverse row with an infinite or NaN part gets a column scale clamped at `2^-98`, a factor of two away from the `2^-99` that its unclamped exponent would give (numerics chapter, Column scale). The files that the first part of the release review had left (the binary32 multiplier, complex multiply-subtract and reciprocal square root, the seed tables, the Gauss-Jordan engine and its sub-units, `sq_post` and `sq_post_scale`) were read in full. |
