@@ -268,8 +268,8 @@ sample transpose (port 0 with one more landing path) stands for both ports, and 
 of the filter transpose, which land different words, are a run each. ``make pnr-units`` lays out
 ``sq_csr``, ``sq_sched`` and ``sq_jobq`` whole and every other unit as its sub-units at the
 parameters that the unit passes to them. Not laid out is the logic of a split unit outside its
-sub-units: 1,050 cells for ``sq_array_stage`` and 1,207 for ``sq_array_coef`` at D = 4, 73,236 for
-``sq_hbuf`` (bank arbitration and word multiplexers), 35,909 for ``sq_gj``, 20,445 for ``sq_post``,
+sub-units: 1,050 cells for ``sq_array_stage`` and 1,207 for ``sq_array_coef`` at D = 4, 1,339 for
+``sq_hbuf`` (the landing arbitration and the output register of the filter store), 35,909 for ``sq_gj``, 20,445 for ``sq_post``,
 and the glue of ``sq_array`` and ``sq_fpu``.
 
 The cell counts below are from a quick Yosys synthesis mapped to the slow-corner ASAP7 cells,
@@ -305,7 +305,10 @@ stands for several instances is made once.
    ``sq_cvt``     ``sq_cvt_load`` 22,392, ``sq_cvt_coef`` 33,902
    ``sq_dma``     ``sq_dma_fetch_tab`` 2,631, ``sq_dma_gather`` 3,600, ``sq_dma_rd`` 14,515 (2), ``sq_dma_wr``
                   2,738, ``sq_dma_wr_port`` 7,801 (2) at ``INFO_W = 11``
-   ``sq_hbuf``    ``sq_hbuf_bank`` 2,058 and 2 macros (28, 16 channel and 12 sample), ``sq_hbuf_land`` 3,687 (2)
+   ``sq_hbuf``    ``sq_hbuf_bank`` 2,058 and 2 macros (28, 16 channel and 12 sample), ``sq_hbuf_land`` 3,687 (2),
+                  ``sq_hbuf_read_channel`` 15,821, ``sq_hbuf_read_sample`` 13,383 (2) at ``BANKS = 12``,
+                  ``SEL = HBUF_SMP``, ``sq_hbuf_select_channel`` 17,222, ``sq_hbuf_select_sample``
+                  13,135 at ``BANKS = 12``, ``READS = 2``
    ``sq_gj``      ``sq_gj_slot`` 6,725 (8), ``sq_gj_store`` 18,916, ``sq_gj_pivot`` 25,262, ``sq_gj_rdout`` 1,827,
                   ``sq_gj_mag2`` 8,342 (2) at ``SIDE_W = 7``, ``sq_fp_cmsub`` 18,624 (4)
    ``sq_post``    ``sq_post_factor`` 39,578, ``sq_post_scale`` 17,158, ``sq_post_round`` 23,175 at
