@@ -559,6 +559,10 @@ scheduler's command rate into a ready array) and the downlink bench of section D
 and D = 4. ``make test`` runs the same benches as the suites ``array`` (D = 16) and ``array4``
 (D = 4).
 
+The operand staging and the coefficient store, each with its sub-units, are proved equivalent by
+eqy with their former form as one module at D = 16 and at D = 4. The proof is not part of any make
+target.
+
 The benches of both directions share their setup and drivers through include files in
 ``dv/array``, so that each piece is written once.
 
