@@ -184,6 +184,11 @@ PNR_PARAMS_sq_post_round = LAYERS 4
 # A run with more port bits than the die's edge takes at 40 % utilization gets a larger die.
 PNR_UTIL_sq_array_delay_flt = 20
 PNR_UTIL_sq_array_stage_build_d4 = 4
+PNR_UTIL_sq_array_drain_d4 = 5
+PNR_UTIL_sq_hbuf_read_channel = 3
+PNR_UTIL_sq_hbuf_read_sample = 3
+PNR_UTIL_sq_hbuf_select_channel = 3
+PNR_UTIL_sq_hbuf_select_sample = 4
 
 # the cell's run ends with its abstract, the LEF and a Liberty model per corner
 PNR_GOAL_sq_array_cell = generate_abstract
