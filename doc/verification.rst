@@ -903,19 +903,26 @@ Not checked
 * The termination and status bounds are proved only under the write channel bounds of their proofs.
   Simulation checks the forms that add the channel waits.
 * M09 survives and is waived (Mutants).
-* No test reaches a read served from a landing queue of ``sq_hbuf``. A sample word waits in its
-  queue past the array's read (six cycles after its landing write at the earliest) only when array
-  reads of its bank and turns of the other manager on that bank follow one another. In both
-  top-level lists the longest wait was seven cycles (``sq_tb_reach_mon``), and the wait has no bound
-  by construction, so the queue read stays in the design. An error response
-  after a job has ended cannot occur, because a job ends only after the write responses of its
+* No top-level test reaches a read served from a landing queue of ``sq_hbuf``, and none can with
+  the present sequencer and scheduler. A queue holds two words and the queues take turns, so a
+  queued word is written into its bank after at most three lost or used write slots, while the
+  array first reads a newly landed sample word eight cycles after the landing write that completes
+  its fetch (channel words later still). The array's sample reads leave a bank free in at least
+  four of every eight cycles at D = 16 and more at D = 4. This was shown by a written argument and
+  by enumerating the read streams of models of the sequencer's address generation and the
+  scheduler's ring bases, and compared with about 230,000 read cycles of top-level traces. It is
+  not a proof. The queue read stays in ``sq_hbuf``, because it makes a landed word visible from the
+  next cycle whatever the read pattern (buffers chapter, Landing queues), which the DMA unit testbench
+  checks with reads that do find their word in a queue. Without it that rule would become a timing
+  contract between the scheduler, the sequencer and the buffer.
+* An error response after a job has ended cannot occur, because a job ends only after the write responses of its
   records, and the assertion that a bus error arrives only during a running job holds in every test.
 * Downlink ZF and RZF with layers of unequal channel energy (design review row R2) have no top-level
   test. The planned check is bit-exact agreement with the model and agreement within tolerance with
   double precision, with one output scale. Only the model self-check covers it.
 * The SINR target is missed below a channel rms of about 2^-6.5 (Accuracy).
-* ``ul_full_backpressure`` is not held to the uplink target, and the DMA testbench reaches 1.53 to
-  1.70 read beats per cycle against the 1.73 of the budget (sample DMA chapter).
+* ``ul_full_backpressure`` is not held to the uplink target, and the DMA testbench reaches 1.55 to
+  1.61 read beats per cycle against the 1.73 of the budget (sample DMA chapter).
 * ``make gate`` has not been run on the whole netlist, which would take hours to build in
   Verilator, and ``sq_array`` has not been simulated as a netlist with stimulus (Gate level).
   ``make gate-x`` passes on the whole netlist of the RTL before the rows V8 and later and the split.

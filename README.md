@@ -221,4 +221,4 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to the manager with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.996 to 0.998 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (165,057 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
 | `make elab-faults` at D = 16 | With the present elaboration script the product fault rows E01 to E04 are caught at D = 4, and at D = 16 the latch of E01 is caught (509 s, 4.8 GB). E02 to E04 (loop, undriven, multiply driven) were caught at D = 16 only with the script's former cut, which halved wide cells level by level. Their run with the present script (`python3 scripts/elab_faults.py --sizes 16 E02 E03 E04`, about 14 minutes and 12 GB each) has not completed: E02 was stopped in its `check` pass when the memory available on the shared machine fell under 2 GB, and E03 and E04 have not been run. |
-| Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved only for its array and `sq_gj` shares; the waits for `sq_dma` (outstanding AXI bursts), `sq_cvt`, `sq_post` and the fetch register of `sq_sched` are bounded only by the testbench watchdog, and a proof of the `sq_cvt` share stayed undecided. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached by any test: a read served from a landing queue of `sq_hbuf`. The array reads a landed word at the earliest six cycles after its landing write (seven for a sample word), and a sample word waits that long in its queue only when array reads of its bank and turns of the other manager on the same bank follow one another. In the top-level lists no read was served from a queue, the longest wait was seven cycles and the youngest word read had been landed ten cycles earlier (`make test`, suites tb and tb4, whose logs end with these figures). The wait has no bound by construction, so the queue read stays in the design. |
+| Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved only for its array and `sq_gj` shares; the waits for `sq_dma` (outstanding AXI bursts), `sq_cvt`, `sq_post` and the fetch register of `sq_sched` are bounded only by the testbench watchdog, and a proof of the `sq_cvt` share stayed undecided. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached at the top level: a read served from a landing queue of `sq_hbuf`. A queued word reaches its bank after at most three write slots, and the array first reads a newly landed sample word eight cycles after the write that completes its fetch, in a read pattern that leaves the bank free in at least four of eight cycles (a written argument and an enumeration of models of the sequencer's read streams, checked against top-level traces, not a proof). The queue read stays, because it keeps a landed word visible from the next cycle whatever the read pattern, which the DMA testbench checks with reads that find their word in a queue. It is kept although no top-level test can reach it, rather than shown unreachable by an assertion and removed. |
