@@ -189,6 +189,7 @@ PNR_UTIL_sq_hbuf_read_channel = 3
 PNR_UTIL_sq_hbuf_read_sample = 3
 PNR_UTIL_sq_hbuf_select_channel = 3
 PNR_UTIL_sq_hbuf_select_sample = 4
+PNR_UTIL_sq_post_record = 30
 
 # the cell's run ends with its abstract, the LEF and a Liberty model per corner
 PNR_GOAL_sq_array_cell = generate_abstract
