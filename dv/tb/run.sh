@@ -23,7 +23,7 @@ ci_tests="ul_full ul_full_backpressure sinr_rtl smoke regs ul_antennas ul_layers
   dl_retry_allowance retry_max_zero ul_mmse_retry dl_rzf_retry retry_singular ul_dl_shapes dl_desc_invalid
   abort_last_record err_chan_read_late err_desc_prefetch err_status_write_invalid err_record_last
   err_desc_discarded dl_coef_single_slot dl_record_wait dl_odd_first dl_single_symbol
-  dl_identical_power dl_phase_counters reset_first_cycle dl_fetch_n8_l4 dl_fetch_n8_l8 abort_record_read ul_heavy_rready ul_retry_negative_load
+  dl_identical_power dl_unequal_layers dl_phase_counters reset_first_cycle dl_fetch_n8_l4 dl_fetch_n8_l8 abort_record_read ul_heavy_rready ul_retry_negative_load
   dl_n8_slot_shared dl_small_l_budget dl_budget_backpressure"
 long_tests="ul_full ul_full_backpressure"
 
@@ -39,7 +39,7 @@ d4_tests="smoke regs ul_symbols desc_invalid admission admission_slot reset_mid_
   ul_dl_switch dl_abort dl_err_read dl_reset_mid_job ul_retry_allowance retry_max_zero dl_coef_single_slot
   dl_record_wait dl_odd_first dl_single_symbol dl_identical_power dl_phase_counters reset_first_cycle
   gate_smoke d4_dl_fold_abort d4_dl_fold_reset d4_dl_fold_retry abort_record_read ul_heavy_rready d4_switch_fold_tail
-  d4_fold_credit d4_fold_invalid d4_fold_shrink ul_retry_negative_load"
+  d4_fold_credit d4_fold_invalid d4_fold_shrink ul_retry_negative_load dl_unequal_layers"
 
 case_dir=$root/dv/tests/cases/top
 for file in "$case_dir"/*.txt; do

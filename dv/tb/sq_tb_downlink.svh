@@ -513,10 +513,212 @@
       print_bus_stats();
     endtask
 
+    localparam real UNEQUAL_RMS = 0.125;
+    localparam real PRECODE_ERROR_MAX_DB = -40.0;
+
+    // Rayleigh columns, layer k of each group at level_db[k] below UNEQUAL_RMS
+    function automatic void unequal_channel(sq_tb_job job, int g, real level_db[16]);
+      longint unsigned block = job.h + job.h_block() * g;
+      for (int a = 0; a < job.antennas; a++)
+      for (int k = 0; k < job.layers; k++) begin
+        real rms = UNEQUAL_RMS * $pow(10.0, -level_db[k] / 20.0) / $sqrt(2.0);
+        memory.write32(block + 4 * longint'(job.per_plane * (job.layers * (a / job.per_plane) + k) + a % job.per_plane),
+                       {q15(gaussian() * rms), q15(gaussian() * rms)});
+      end
+    endfunction
+
+    // levels evenly spaced over the spread, in a random layer order per group
+    function automatic void spread_levels(sq_tb_job job, int g, real spread_db, output real level_db[16]);
+      int order[16];
+      for (int k = 0; k < 16; k++) order[k] = k;
+      for (int k = job.layers - 1; k > 0; k--) begin
+        int other = int'($urandom % (k + 1));
+        int swap = order[k];
+        order[k] = order[other];
+        order[other] = swap;
+      end
+      level_db = '{default: 0.0};
+      for (int k = 0; k < job.layers; k++)
+      level_db[k] = job.layers > 1 ? spread_db * real'(order[k]) / real'(job.layers - 1) : 0.0;
+      $display("group %0d levels (dB below the strongest): %s", g, levels_text(level_db, job.layers));
+    endfunction
+
+    function automatic string levels_text(real level_db[16], int layers);
+      string text = "";
+      for (int k = 0; k < layers; k++) text = {text, $sformatf(" %.1f", level_db[k])};
+      return text;
+    endfunction
+
+    function automatic longint unsigned symbol_addr(sq_tb_job job, int g, int e, int l);
+      int width = 12 * job.group_size(g);
+      int subcarrier = 12 * job.group_first(g) + e % width;
+      return job.in_base + longint'(e / width) * job.lay_sym_stride + 4 * longint'(job.layers_pad * subcarrier + l);
+    endfunction
+
+    function automatic longint unsigned sample_addr(sq_tb_job job, int g, int e, int a);
+      int width = 12 * job.group_size(g);
+      int subcarrier = 12 * job.group_first(g) + e % width;
+      return job.out_base + longint'(e / width) * job.ant_sym_stride +
+          longint'(a / job.per_plane) * job.ant_plane_stride + 4 * longint'(job.per_plane * subcarrier + a % job.per_plane);
+    endfunction
+
+    // layer j alone at -1.0 in resource element j of group g, so z there is minus column j of W
+    function automatic void layer_probes(sq_tb_job job, int g);
+      if (job.layers > 12 * job.group_size(g) * job.symbols)
+        fail($sformatf("group %0d has fewer resource elements than layers", g));
+      for (int j = 0; j < job.layers; j++)
+      for (int l = 0; l < job.layers_pad; l++)
+      memory.write32(symbol_addr(job, g, j, l), l == j ? 32'h0000_8000 : 32'h0);
+    endfunction
+
+    function automatic real error_db(real error, real signal);
+      if (error <= 0.0) return -300.0;
+      return 10.0 * $log10(error / signal);
+    endfunction
+
+    // Written column and every output of group g against P s in double precision, P = H B with
+    // each column scaled to unit norm and B the inverse of the Gram with the job's own loading.
+    function automatic void check_precoder_double(sq_tb_job job, int g, ref real worst_db);
+      real hr[64][16], hi[64][16], gr[16][16], gi[16][16], pr[64][16], pi[64][16];
+      real lambda = job.mode == MODE_RZF ? binary32(job.noise) : 0.0;
+      real signal = 0.0, error = 0.0, group_db;
+      int n = job.antennas, l = job.layers;
+      int elements = 12 * job.group_size(g) * job.symbols;
+      bit [31:0] shifts[4];
+      int shift_low = 127, shift_high = -128;
+      longint unsigned block = job.h + job.h_block() * g;
+
+      // channel and loaded Gram
+      for (int a = 0; a < n; a++)
+      for (int k = 0; k < l; k++) begin
+        bit [31:0] word = memory.read32(
+            block + 4 * longint'(job.per_plane * (l * (a / job.per_plane) + k) + a % job.per_plane)
+        );
+        hr[a][k] = h_part(word[15:0]);
+        hi[a][k] = h_part(word[31:16]);
+      end
+      for (int i = 0; i < l; i++)
+      for (int j = 0; j < l; j++) begin
+        gr[i][j] = i == j ? lambda : 0.0;
+        gi[i][j] = 0.0;
+        for (int a = 0; a < n; a++) begin
+          gr[i][j] += hr[a][i] * hr[a][j] + hi[a][i] * hi[a][j];
+          gi[i][j] += hr[a][i] * hi[a][j] - hi[a][i] * hr[a][j];
+        end
+      end
+      double_inverse(l, gr, gi);
+
+      // unit-norm columns of H B
+      for (int j = 0; j < l; j++) begin
+        real norm = 0.0;
+        for (int a = 0; a < n; a++) begin
+          pr[a][j] = 0.0;
+          pi[a][j] = 0.0;
+          for (int k = 0; k < l; k++) begin
+            pr[a][j] += hr[a][k] * gr[k][j] - hi[a][k] * gi[k][j];
+            pi[a][j] += hr[a][k] * gi[k][j] + hi[a][k] * gr[k][j];
+          end
+          norm += pr[a][j] * pr[a][j] + pi[a][j] * pi[a][j];
+        end
+        norm = $sqrt(norm);
+        for (int a = 0; a < n; a++) begin
+          pr[a][j] /= norm;
+          pi[a][j] /= norm;
+        end
+      end
+
+      // each layer alone
+      for (int k = 0; k < 4; k++) shifts[k] = record_word(job, g, 'h10 + 4 * k);
+      for (int j = 0; j < l; j++) begin
+        real power = 0.0, column_error = 0.0, column_db;
+        int shift = int'($signed(shifts[j/4][8*(j%4)+:8]));
+        for (int a = 0; a < n; a++) begin
+          bit [31:0] z = memory.read32(sample_addr(job, g, j, a));
+          real zr = h_part(z[15:0]), zi = h_part(z[31:16]);
+          power += zr * zr + zi * zi;
+          column_error += (zr + pr[a][j]) * (zr + pr[a][j]) + (zi + pi[a][j]) * (zi + pi[a][j]);
+        end
+        column_db = error_db(column_error, 1.0);
+        if (column_db > worst_db) worst_db = column_db;
+        if (shift < shift_low) shift_low = shift;
+        if (shift > shift_high) shift_high = shift;
+        $display("group %0d layer %2d: filter shift %0d, column power %.4f dB, error %.1f dB against double precision",
+                 g, j, shift, 10.0 * $log10(power), column_db);
+        if (column_db > PRECODE_ERROR_MAX_DB)
+          fail($sformatf("group %0d layer %0d: written column error %.1f dB against double precision", g, j,
+                         column_db));
+      end
+      if (l > 1 && shift_high - shift_low < 2)
+        fail($sformatf("group %0d: filter shifts %0d to %0d, fewer than 2 apart", g, shift_low, shift_high));
+
+      // every resource element with one output scale
+      for (int e = 0; e < elements; e++) begin
+        real sr[16], si[16];
+        for (int j = 0; j < l; j++) begin
+          bit [31:0] s = memory.read32(symbol_addr(job, g, e, j));
+          sr[j] = h_part(s[15:0]);
+          si[j] = h_part(s[31:16]);
+        end
+        for (int a = 0; a < n; a++) begin
+          bit [31:0] z = memory.read32(sample_addr(job, g, e, a));
+          real rr = 0.0, ri = 0.0;
+          for (int j = 0; j < l; j++) begin
+            rr += pr[a][j] * sr[j] - pi[a][j] * si[j];
+            ri += pr[a][j] * si[j] + pi[a][j] * sr[j];
+          end
+          signal += rr * rr + ri * ri;
+          error += (h_part(z[15:0]) - rr) * (h_part(z[15:0]) - rr) + (h_part(z[31:16]) - ri) * (h_part(z[31:16]) - ri);
+        end
+      end
+      group_db = error_db(error, signal);
+      if (group_db > worst_db) worst_db = group_db;
+      $display("group %0d: z over %0d resource elements, error %.1f dB against double precision", g, elements,
+               group_db);
+      if (group_db > PRECODE_ERROR_MAX_DB)
+        fail($sformatf("group %0d: z error %.1f dB against double precision", g, group_db));
+    endfunction
+
+    // layers 24 and 30 dB apart under ZF and RZF, bit-exact and against double precision
+    task automatic test_dl_unequal_layers();
+      sq_tb_job jobs[$];
+      real spread_db[6] = '{30.0, 24.0, 30.0, 30.0, 24.0, 30.0};
+      set_watchdog(6000000);
+      bring_up(RING_LOG2);
+      jobs.push_back(dl_job(MODE_ZF, 16, 4, 0, 2, 1, 2));
+      jobs.push_back(dl_job(MODE_ZF, 32, 8, 10, 13, 2, 1));
+      jobs.push_back(dl_job(MODE_ZF, 64, 16, 20, 23, 2, 1));
+      jobs.push_back(dl_job(MODE_RZF, 16, 4, 30, 33, 2, 1));
+      jobs.push_back(dl_job(MODE_RZF, 32, 8, 40, 41, 1, 2));
+      jobs.push_back(dl_job(MODE_RZF, 64, 16, 50, 51, 2, 2));
+      // regularization near the weakest layer's Gram diagonal, then near ZF
+      jobs[3].noise = 32'h3980_0000;
+      jobs[4].noise = 32'h3a80_0000;
+      jobs[5].noise = 32'h3580_0000;
+      foreach (jobs[i]) jobs[i].slot = i;
+      dl_layout(jobs);
+      foreach (jobs[i])
+        for (int g = 0; g < jobs[i].groups; g++) begin
+          real level_db[16];
+          spread_levels(jobs[i], g, spread_db[i], level_db);
+          unequal_channel(jobs[i], g, level_db);
+          layer_probes(jobs[i], g);
+        end
+      run_batch(jobs, "downlink layers of unequal channel energy");
+      expect_done(jobs, "unequal layers");
+      foreach (jobs[i]) begin
+        string label = $sformatf("unequal layers, job %0d", i);
+        real   worst_db = -300.0;
+        expect_flags(jobs[i], -1, 8'h00, label);
+        $display("%s: DL %s rho 0x%08h, spread %.0f dB", label, jobs[i].shape(), jobs[i].noise, spread_db[i]);
+        for (int g = 0; g < jobs[i].groups; g++) check_precoder_double(jobs[i], g, worst_db);
+        $display("%s: largest error against double precision %.1f dB", label, worst_db);
+      end
+    endtask
+
     function automatic void list_downlink_tests();
       $display("gate_smoke dl_smoke dl_zf dl_rzf dl_random dl_layers_one dl_square_8x8_zf dl_zero_group dl_identical_zf");
       $display("ul_dl_switch dl_abort dl_err_read dl_budget dl_budget_backpressure dl_reset_mid_job d4_dl_64x16");
-      $display("d4_dl_shapes");
+      $display("d4_dl_shapes dl_unequal_layers");
     endfunction
 
     task automatic run_downlink_test(input string name, output bit found);
@@ -539,6 +741,7 @@
         "dl_reset_mid_job": test_dl_reset_mid_job();
         "d4_dl_64x16": test_d4_dl_64x16();
         "d4_dl_shapes": test_d4_dl_shapes();
+        "dl_unequal_layers": test_dl_unequal_layers();
         default: found = 1'b0;
       endcase
     endtask
