@@ -37,7 +37,9 @@ column names the test or run that covers each finding.
        the precoder leaves the drain in one common scale.
      - Model self-check ``test_dl`` (bit-exact downlink rendering, layers of unequal channel
        energy), top-level tests ``dl_zf``, ``dl_rzf`` and ``dl_random``, bit-exact against the
-       model.
+       model, top-level test ``dl_unequal_layers`` at D = 16 and D = 4 (ZF and RZF, layers 24 and
+       30 dB apart, bit-exact against the model, and every column and output within -40 dB of
+       double precision with one output scale).
    * - R3
      - high
      - A filter pass after an APPLY pass overwrote the shadow accumulators before the APPLY

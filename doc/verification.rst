@@ -241,6 +241,11 @@ Test                          What it checks                                    
 ``dl_identical_power``        Identical columns in three ZF jobs. ``c_j`` within      D1, D9
                               0.1 dB of double precision, column power within 0.2 dB
                               of 1.
+``dl_unequal_layers``         ZF and RZF at 16 x 4, 32 x 8 and 64 x 16, G = 1 and     R2
+                              2, S = 1 and 2, layer levels spread over 24 or 30 dB.
+                              Every written column and every output within -40 dB
+                              of double precision (Accuracy), filter shifts of each
+                              group at least 2 apart, no flag.
 ``ul_dl_switch``              UL 64 x 8, DL RZF 64 x 16, UL ZF 16 x 4 in one batch,   ``cg_job``
                               AWREADY and WREADY 15 %, BVALID 20 %.
 ``dl_coef_single_slot``       L = 9 to 16, single-symbol groups, then backpressure.   D4
@@ -548,6 +553,29 @@ RZF column error  1, 10, 100         -80.7, -79.6, -77.1         -76.5, -74.5, -
 For two identical user columns under ZF every group is retried and none is floored, the column power
 of ``Wq`` stays within 0.072 dB of 1 (limit 0.1 dB), and ``c_j`` within 0.043 dB of the
 double-precision inverse column norm with the loading of the record.
+
+The top-level test ``dl_unequal_layers`` checks the written precoder against double precision with
+layer levels spread evenly over 24 or 30 dB in a random order per group. The reference is the
+unit-norm column ``j`` of ``H (H^H H + lambda I)^-1``, with ``lambda`` 0 for ZF and rho for RZF,
+computed in the testbench from the same Q1.15 channel. Layer ``j`` alone carries -1.0 in resource
+element ``j`` of each group, so the samples there are column ``j`` of ``Wq`` with the sign inverted.
+Every element of the group, the probes included, is compared with ``P s`` of its own symbols under
+the single output shift of 15. The error energy of each column, and of all outputs of a group
+relative to the reference output energy, must stay below -40 dB.
+
+The limit is derived from the 16-bit quantization. Rounding ``W`` to Q1.15 alone leaves an error
+energy of ``N * 2^-30 / 6`` against a unit column (-80 dB at N = 64). The coefficients of a row of
+``B'`` share the exponent of its largest part, so the column of a layer ``x`` dB below the strongest
+layer of its group loses about ``x / 2`` dB of that margin, which puts a 30 dB spread near -60 dB.
+A gain error of 0.09 dB in one column reaches -40 dB, and a weak layer sent out a factor of 2 too
+hot gives 0 dB.
+
+================================  =================  ================  =============  ============================
+Run, seed 1                       Worst column (dB)  Worst group (dB)  Filter shifts  Make target
+================================  =================  ================  =============  ============================
+``dl_unequal_layers``, D = 16     -57.0              -63.3             8 to 14        ``make test`` (suite ``tb``)
+``dl_unequal_layers``, D = 4      -57.0              -63.3             8 to 14        ``make test`` (suite ``tb4``)
+================================  =================  ================  =============  ============================
 
 Formal proofs
 -------------
@@ -917,9 +945,8 @@ Not checked
   contract between the scheduler, the sequencer and the buffer.
 * An error response after a job has ended cannot occur, because a job ends only after the write responses of its
   records, and the assertion that a bus error arrives only during a running job holds in every test.
-* Downlink ZF and RZF with layers of unequal channel energy (design review row R2) have no top-level
-  test. The planned check is bit-exact agreement with the model and agreement within tolerance with
-  double precision, with one output scale. Only the model self-check covers it.
+* Downlink layers more than 30 dB apart, and retried or floored groups with layers of unequal
+  energy, are not compared with double precision at the top level.
 * The SINR target is missed below a channel rms of about 2^-6.5 (Accuracy).
 * ``ul_full_backpressure`` is not held to the uplink target, and the DMA testbench reaches 1.55 to
   1.61 read beats per cycle against the 1.73 of the budget (sample DMA chapter).
