@@ -516,7 +516,7 @@
     localparam real UNEQUAL_RMS = 0.125;
     localparam real PRECODE_ERROR_MAX_DB = -40.0;
 
-    // Rayleigh columns, layer k of each group at level_db[k] below UNEQUAL_RMS
+    // Rayleigh columns of group g, layer k at level_db[k] below UNEQUAL_RMS
     function automatic void unequal_channel(sq_tb_job job, int g, real level_db[16]);
       longint unsigned block = job.h + job.h_block() * g;
       for (int a = 0; a < job.antennas; a++)
@@ -678,7 +678,7 @@
         fail($sformatf("group %0d: z error %.1f dB against double precision", g, group_db));
     endfunction
 
-    // layers 24 and 30 dB apart under ZF and RZF, bit-exact and against double precision
+    // layer levels spread over 24 or 30 dB under ZF and RZF, bit-exact and against double precision
     task automatic test_dl_unequal_layers();
       sq_tb_job jobs[$];
       real spread_db[6] = '{30.0, 24.0, 30.0, 30.0, 24.0, 30.0};
