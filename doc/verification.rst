@@ -552,7 +552,32 @@ Formal proofs
 is read with ``read_slang``, ``SYNTHESIS`` and ``FORMAL``, which compiles the ``FORMAL`` blocks at
 the end of the modules. Every property is a one-expression assertion over helper registers, and
 every proof starts in reset. A missing tool, a failed, undecided or unrun proof and a time-out after
-900 seconds fail the target. All 13 are proved (``make formal``).
+900 seconds fail the target. The 17 proofs of ``make formal`` are proved (``make formal``). The
+proof of the write path share of a flush in ``sq_dma`` stays undecided and is not part of
+``make formal`` (Not checked).
+
+Each proof's depth, its time in one run of ``make formal`` on 8 cores shared with other jobs, and
+its result:
+
+==================  =====  ==========  ==============================================
+Proof               Depth  Time (s)    Result
+==================  =====  ==========  ==============================================
+ownership           4      4           proved
+admission           3      6           proved
+tag order           4      34          proved
+records             4      1           proved
+termination         3      13          proved
+status              4      2           proved
+array bound         2      15 and 18   proved at D = 4 and D = 16
+retry               2      2 and 1     proved at D = 4 and D = 16
+flush, array        2      2 and 2     proved at D = 4 and D = 16
+flush, ``sq_gj``    2      5           proved
+flush, fetch        2      4           proved
+flush, read         2      53          proved at 4 tags
+flush, ``sq_cvt``   2      4           proved
+flush, ``sq_post``  2      9           proved, packer and record writer left out
+flush, write path   2      over 1,500  undecided, not in ``make formal``
+==================  =====  ==========  ==============================================
 
 .. list-table:: Order and ownership
    :header-rows: 1
@@ -619,6 +644,37 @@ every proof starts in reset. A missing tool, a failed, undecided or unrun proof 
      - ``sq_gj`` with storage, lanes and pivot unit as stubs (``dv/formal/sq_gj_flush.sby``),
        8 slots, 2 lanes, depth 2
      - Every input free.
+   * - flush, fetch register
+     - ``sq_sched`` (``dv/formal/sq_sched_fetch_flush.sby``), D = 4, depth 2
+     - The termination holds until the flush ends. Every other input is free.
+   * - flush, ``sq_dma`` read manager
+     - ``sq_dma_rd`` (``dv/formal/sq_dma_rd_flush.sby``), 4 tags, depth 2
+     - The termination drives the discard input and holds, and no burst is offered during it
+       (``sq_dma`` gates the splitter with the same signal). A burst has 1 to 16 beats. The
+       slave raises ARREADY within 2 cycles of ARVALID, leaves at most 4 cycles without RVALID
+       between two beats while a read is outstanding, answers only issued reads with the right
+       RLAST, and holds R while RREADY is low. During the termination ``sq_hbuf`` takes a landing
+       write within 8 cycles.
+   * - flush, ``sq_cvt`` share
+     - ``sq_cvt`` with the converters reduced to their valid pipelines and the multipliers and
+       RAM wrappers as stubs with free outputs (``dv/formal/sq_cvt_flush.sby``), depth 2
+     - The termination holds. ``sq_fpu`` answers every request it takes within 33 cycles
+       (FPU_MAX_LAT) and sends no response without a request, and at most 14 requests are open.
+       Every other input is free.
+   * - flush, ``sq_post`` share
+     - ``sq_post`` with the binary32 units and RAM wrappers as stubs with free outputs and the
+       converter reduced to its valid pipeline (``dv/formal/sq_post_flush.sby``), depth 2
+     - The termination holds, and the job register changes only at a job start, which comes
+       only while the factor and scale engines are idle. ``sq_fpu`` answers as in the ``sq_cvt``
+       proof. Every other input is free.
+   * - flush, ``sq_dma`` write path (undecided)
+     - ``sq_dma_wr`` with two ``sq_dma_wr_port`` wired as in ``sq_dma``
+       (``dv/formal/sq_dma_wr_flush.sby``), 2 tags per port, 4 group entries, depth 2
+     - The termination holds. ``sq_post`` holds a request until it is taken, sends bursts of at
+       most 16 beats, raises a request during the termination only in its second cycle and only
+       if none was valid in its first, and leaves a routed piece without a beat for at most 8
+       cycles. AWREADY and WREADY come within 2 cycles, and a write whose last beat was sent is
+       answered with at most 4 cycles without BVALID, only for a sent write.
 
 The depth is the induction window, and an inductive proof covers every reachable state, so no bound
 on job length or group count applies. D changes only the folds and slots of a command and the lane
@@ -634,6 +690,29 @@ proofs (``retry_only_in_job``, ``cmd_handshake_stable``, ``det_pass_fits``, ``de
 ``precode_fits``, ``plane_in_range``). The array bound, retry and flush proofs are joined through
 counters defined the same way in each wrapper, which no tool compares. ``sq_array_seq`` gives packed
 copies of its gate counters inside ``FORMAL`` for the array bound proof.
+
+The read manager proof runs at 4 tags, where its bound is 397 cycles. The tag count enters the
+bound only as the number of beats that can be outstanding, 16 per tag, so the product's 32 tags
+give 3,085 cycles by the same count, which no proof has checked at that size. The proof at 8 tags
+did not finish within 10 minutes. The bound holds only under the slave bounds, which the
+testbench's memory exceeds (latency up to 200 cycles), so the concurrent assertion
+``rd_flush_in_bound`` applies only while a flush stays within them. The steps form of the same
+proof holds for any slave: the manager is idle once the cycles of the flush exceed 32 T + 3 (T
+tags, 1,027 at 32 tags) plus the cycles that waited for ARREADY, RVALID or the landing write,
+and it is the form that every top-level test checks. In the ``sq_cvt`` proof the converters keep
+the latency of their valid pipelines, which the idle output reads, while their values are free.
+The earlier attempt on ``sq_cvt``, a 200-cycle bound on the whole unit by PDR, stayed undecided.
+This one proves by induction that the termination resets the header engine, so no request
+follows its first cycle, and that the unit's count of open operator requests equals the
+wrapper's, which the response bound then empties. Its assumption is checked in every test
+(``cvt_fpu_answers_in_bound``), and so are those of the ``sq_post`` proof
+(``post_fpu_answers_in_bound``, ``post_start_on_idle``). The fetch register proof needs no
+assumption on ``sq_dma``: it
+shows that the register is never loaded during a termination and waits only while
+``o_fetch_ready`` is low, so its bound is the time ``sq_dma`` takes to accept the held fetch,
+which no proof bounds yet. Its concurrent assertion holds in the termination tests at D = 4, but
+a copy with the comparison made strict passed them too, so those tests do not show that the check
+can fail.
 
 .. list-table::
    :header-rows: 1
@@ -716,6 +795,42 @@ copies of its gate counters inside ``FORMAL`` for the array bound proof.
      - ``formal_flush_gj_idle``
      - ``sq_gj`` is idle from the second cycle of a termination on.
      - ``flush_gj_idle``
+   * - flush, fetch register
+     - ``formal_flush_fetch_steps``
+     - From the cycle after the termination, the fetch register of ``sq_sched`` is loaded no
+       more and holds a fetch only for as many cycles as ``sq_dma`` has kept ``o_fetch_ready``
+       low.
+     - ``flush_fetch_steps``
+   * - flush, ``sq_dma`` read manager
+     - ``formal_rd_rank``, ``formal_rd_idle``, ``formal_rd_tags``
+     - From the cycle after the termination, every outstanding read burst has returned all its
+       beats and the manager is idle within 6 x 16 T + 13 cycles (397 at 4 tags), each beat
+       costing at most the 4-cycle gap and one cycle in the landing register.
+     - ``rd_flush_in_bound`` (within the slave bounds)
+   * - flush, ``sq_dma`` read manager
+     - ``formal_rd_steps_or_waits``, ``formal_rd_steps_idle``
+     - Without the slave bounds, idle once the flush has lasted 32 T + 3 cycles more than it
+       waited for ARREADY, RVALID or the landing write.
+     - ``rd_flush_steps_or_waits``, ``rd_flush_steps_idle``
+   * - flush, ``sq_cvt`` share
+     - ``formal_flush_cvt_idle``, ``formal_cvt_state``
+     - From the cycle after the termination, ``sq_cvt`` is idle within 33 cycles: its last
+       operator request is taken in the first cycle of the termination at the latest, and the
+       diagonal converter drains in 3.
+     - ``flush_cvt_idle``
+   * - flush, ``sq_post`` share
+     - ``formal_flush_post_compute``, ``formal_post_state`` and six drain helpers
+     - From the cycle after the termination, the factor and scale engines, the detection intake
+       and the rounding of ``sq_post`` are idle within 33 cycles. The packer and the record
+       writer are left out, because they wait for ``sq_dma`` to take their writes.
+     - ``flush_post_compute``
+   * - flush, ``sq_dma`` write path (undecided)
+     - ``formal_wr_rank``, ``formal_wr_idle`` (undecided), ``formal_wr_route``,
+       ``formal_wr_current``, ``formal_wr_ports``, ``formal_wr_groups`` (inductive)
+     - Every issued write burst sends its beats and is answered, and the write path is idle,
+       within 1,246 cycles at this size. The helpers are proved inductive on their own, the
+       induction step of the rank did not finish.
+     - none
 
 The record properties hold for any sequence of ``i_term`` and ``i_flush_done``, so they cover the
 records after an abort. ``formal_owner_in_direction`` holds because the job queue takes the next
@@ -728,12 +843,17 @@ so the forms with the channel waits are the ones checked in every test.
 Each proof fails on a copy of the tree with a planted fault per property (for example the refusal
 comparing ``9 * sum``, the retirement pointer stepping by two, ``o_idle`` of ``sq_sched`` without
 the array idle, a termination record that waits for its table entry), and each such fault also fails
-a top-level test on its assertion. The status proof fails with its bound lowered by one cycle. No
-fault of the status path itself was planted. The array bound, retry and flush proofs each fail on
-copies with a downlink filter one fold longer, a drain one beat longer, an operand line count one
-short, symbol staging one pair longer, a retry that yields to Gram requests, a command loaded during
-a termination, or slots not cleared by a termination, and ``d4_dl_fold_retry``, ``abort`` and
-``dl_abort`` fail on the new assertions with their bounds lowered.
+a top-level test on its assertion. The fetch register, read manager and ``sq_cvt`` proofs fail on
+copies in which the scheduler keeps issuing fetches during a termination, a read beat taken during a
+termination is landed instead of dropped, the termination does not reset the header engine of
+``sq_cvt``, or it does not clear the operator request of the factor engine of ``sq_post``. With ``rd_flush_steps_or_waits`` allowing 16 steps instead of 1,027, ``abort``,
+``dl_abort``, ``err_sample_read`` and ``dl_err_read`` fail at D = 4, and with ``flush_cvt_idle``
+checked from 2 cycles ``abort_prefetch`` fails. The status proof fails with its bound lowered by one
+cycle. No fault of the status path itself was planted. The array bound, retry and flush proofs each
+fail on copies with a downlink filter one fold longer, a drain one beat longer, an operand line
+count one short, symbol staging one pair longer, a retry that yields to Gram requests, a command
+loaded during a termination, or slots not cleared by a termination, and ``d4_dl_fold_retry``,
+``abort`` and ``dl_abort`` fail on the new assertions with their bounds lowered.
 
 Mutants
 -------
@@ -856,7 +976,8 @@ for ``test`` because they read its files and compiler cache. ``TEST_PARALLEL`` (
 ``MUTANT_PARALLEL`` (4) set the suites and rows run at once, and ``JOBS`` (3) the compile jobs per
 build and simulations per top-level run. On a clean clone of this tree, with an empty HOME and no
 standard input, ``.ci/run`` passed on 8 cores in 1,445 seconds, within the half-hour aim, with 154
-test verdicts, 13 proofs and 31 mutant rows.
+test verdicts, 13 proofs and 31 mutant rows. The four flush proofs added since (about 70
+seconds together) were not part of that run.
 
 Elaboration check
 ~~~~~~~~~~~~~~~~~
@@ -889,12 +1010,16 @@ E09         None (wide arrays at fixed and registered indices, wide multiplexers
 Not checked
 -----------
 
-* The flush is proved only in part. Its array share (no command left in ``sq_sched``, the array
-  idle) ends within 3,169 cycles of the termination at D = 4 and 289 at D = 16, and ``sq_gj`` is
-  idle from its second cycle. The shares of ``sq_dma`` (outstanding AXI bursts), ``sq_cvt``,
-  ``sq_post`` and the fetch register of ``sq_sched`` are not proved, so the whole flush is bounded
-  only by the testbench watchdog. A proof of the ``sq_cvt`` share stayed undecided (a 200-cycle bound
-  after 25 minutes of PDR) and is not in ``make formal``.
+* The flush is proved only in part. Its array share ends within 3,169 cycles of the termination at
+  D = 4 and 289 at D = 16, ``sq_gj`` is idle from its second cycle and ``sq_cvt`` within 33
+  cycles, the fetch register of ``sq_sched`` waits only for ``sq_dma`` to take its fetch, and a
+  read manager of ``sq_dma`` is idle within 397 cycles at 4 tags under the slave bounds of its
+  proof (3,085 at 32 tags by the same count, not proved at that size). Not proved: the write path
+  of ``sq_dma`` (its proof stays undecided, Formal proofs), the fetch table and splitter of
+  ``sq_dma`` and with them the time to accept the held fetch, the combination of these parts into
+  the idle output of ``sq_dma``, and the packer and record writer of ``sq_post``, whose writes wait
+  for ``sq_dma`` (the rest of ``sq_post`` is idle within 33 cycles). The whole flush is therefore
+  still bounded only by the testbench watchdog.
 * The termination and status bounds are proved only under the write channel bounds of their proofs.
   Simulation checks the forms that add the channel waits.
 * M09 survives and is waived (Mutants).

@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# usage: dv/formal/run.sh [build folder]
+# usage: dv/formal/run.sh [build folder] [proof names]
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${1:-$root/build/formal}
+shift || true
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 export TMPDIR=/tmp
@@ -30,12 +31,19 @@ proofs=(
   "flush_array_d4 dv/formal sq_sched_flush.sby d4"
   "flush_array_d16 dv/formal sq_sched_flush.sby d16"
   "flush_gj dv/formal sq_gj_flush.sby"
+  "flush_fetch dv/formal sq_sched_fetch_flush.sby"
+  "flush_dma_rd dv/formal sq_dma_rd_flush.sby"
+  "flush_cvt dv/formal sq_cvt_flush.sby"
+  "flush_post dv/formal sq_post_flush.sby"
 )
 
 passed=0
 failed=0
 for entry in "${proofs[@]}"; do
   read -r name dir file task <<< "$entry"
+  if [ $# -gt 0 ] && [[ " $* " != *" $name "* ]]; then
+    continue
+  fi
   work=$build/$name
   log=$build/$name.log
   depth=$(sed -n 's/^depth *//p' "$root/$dir/$file")
@@ -55,6 +63,12 @@ for entry in "${proofs[@]}"; do
     failed=$((failed + 1))
   fi
 done
+
+# a requested name that matches no proof is a failure
+if [ $# -gt 0 ] && [ $((passed + failed)) -ne $# ]; then
+  echo "formal: $(($# - passed - failed)) requested proof names not found"
+  failed=$((failed + $# - passed - failed))
+fi
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -557,6 +557,231 @@ module sq_tb_flush_props
 
 endmodule
 
+module sq_tb_fetch_flush_props (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_term,
+    input logic i_flush_done,
+    input logic i_fetch_valid,
+    input logic i_fetch_ready
+);
+
+  // the fetch register share of a flush, with the counters of its proof
+  logic term_r;
+  logic [31:0] term_clock_r;
+  logic [31:0] fetch_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      term_r <= 1'b0;
+    end else begin
+      term_r <= i_term && !i_flush_done;
+    end
+    if (!(i_term && term_r)) begin
+      term_clock_r <= '0;
+    end else begin
+      term_clock_r <= term_clock_r + 1;
+    end
+    if (!i_rst_n || !i_fetch_valid || i_fetch_ready) begin
+      fetch_wait_r <= '0;
+    end else begin
+      fetch_wait_r <= fetch_wait_r + 1;
+    end
+  end
+
+  flush_fetch_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      term_r && i_term && i_fetch_valid |-> term_clock_r <= fetch_wait_r)
+  else $error("fetch register loaded during a flush or held while sq_dma was ready");
+
+endmodule
+
+module sq_tb_dma_rd_flush_props
+  import sq_pkg::*;
+#(
+    parameter int unsigned TAGS = SMP_RD_TAGS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_discard,
+    input logic i_arvalid,
+    input logic i_arready,
+    input logic i_rvalid,
+    input logic i_rready,
+    input logic [31:0] i_beats_out,
+    input logic [31:0] i_bus_beats,
+    input logic i_ar_pending,
+    input logic i_land_reg,
+    input logic i_land_valid,
+    input logic i_land_ready,
+    input logic i_idle
+);
+
+  // the read manager share of a flush, counted from the second cycle of the discard, as in the
+  // proof, which reads the termination as the discard input
+  localparam int unsigned RD_STEPS = 2 * TAGS * MAX_BURST_BEATS + 3;
+  localparam int unsigned RD_MAX = 6 * TAGS * MAX_BURST_BEATS + 2 + 8 + 3;
+
+  logic discard_r;
+  logic waiting;
+  logic [31:0] steps;
+  logic [31:0] clock_r;
+  logic [31:0] waited_r;
+  logic [31:0] ar_wait_r;
+  logic [31:0] r_gap_r;
+  logic [31:0] land_wait_r;
+  logic in_bounds_r;
+
+  assign waiting = (i_arvalid && !i_arready) || (i_bus_beats != 0 && !i_rvalid) ||
+      (i_land_valid && !i_land_ready);
+  assign steps = 2 * i_beats_out + 32'(i_land_reg) + 32'(i_ar_pending) + 32'(i_land_valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_r <= 1'b0;
+    end else begin
+      discard_r <= i_discard;
+    end
+    if (!(i_discard && discard_r)) begin
+      clock_r  <= '0;
+      waited_r <= '0;
+    end else begin
+      clock_r  <= clock_r + 1;
+      waited_r <= waited_r + 32'(waiting);
+    end
+    if (!i_rst_n) begin
+      ar_wait_r   <= '0;
+      land_wait_r <= '0;
+      r_gap_r     <= '0;
+    end else begin
+      ar_wait_r   <= (i_arvalid && !i_arready) ? ar_wait_r + 1 : 0;
+      land_wait_r <= (i_land_valid && !i_land_ready) ? land_wait_r + 1 : 0;
+      r_gap_r     <= (i_rvalid && i_rready) || i_bus_beats == 0 ? 0 : r_gap_r + 32'(!i_rvalid);
+    end
+    if (!discard_r) begin
+      in_bounds_r <= 1'b1;
+    end else if (ar_wait_r > 2 || r_gap_r > 4 || land_wait_r > 8) begin
+      in_bounds_r <= 1'b0;
+    end
+  end
+
+  rd_flush_steps_or_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      discard_r && i_discard && steps != 0 |-> clock_r + steps <= RD_STEPS + waited_r)
+  else $error("read manager flush took more steps than its outstanding beats");
+
+  rd_flush_steps_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      discard_r && i_discard && steps == 0 |-> i_idle)
+  else $error("read manager busy with nothing outstanding during a flush");
+
+  // the bound of the proof, while the slave stays within the proof's waits and gaps
+  rd_flush_in_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      discard_r && i_discard && in_bounds_r && ar_wait_r <= 2 && r_gap_r <= 4 &&
+      land_wait_r <= 8 && clock_r >= RD_MAX |-> i_idle)
+  else $error("read manager not idle within the proved flush bound");
+
+endmodule
+
+module sq_tb_cvt_flush_props
+  import sq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_term,
+    input logic i_fpu_fire,
+    input logic i_fpu_rsp,
+    input logic i_idle
+);
+
+  // the sq_cvt share of a flush, and the response bound of sq_fpu that its proof assumes
+  logic term_r;
+  logic [31:0] term_clock_r;
+  logic [31:0] since_fire_r;
+  logic [31:0] open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      term_r <= 1'b0;
+      since_fire_r <= 32'(FPU_MAX_LAT);
+      open_r <= '0;
+    end else begin
+      term_r <= i_term;
+      since_fire_r <= i_fpu_fire ? 0 : since_fire_r + 1;
+      open_r <= open_r + 32'(i_fpu_fire) - 32'(i_fpu_rsp);
+    end
+    if (!(i_term && term_r)) begin
+      term_clock_r <= '0;
+    end else begin
+      term_clock_r <= term_clock_r + 1;
+    end
+  end
+
+  flush_cvt_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      term_r && i_term && term_clock_r >= FPU_MAX_LAT |-> i_idle)
+  else $error("sq_cvt busy past its share of the flush");
+
+  cvt_fpu_answers_in_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (since_fire_r < FPU_MAX_LAT || open_r == 0) && !(i_fpu_rsp && open_r == 0))
+  else $error("operator response late or without a request");
+
+endmodule
+
+module sq_tb_post_flush_props
+  import sq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_term,
+    input logic i_fpu_fire,
+    input logic i_fpu_rsp,
+    input logic i_job_start,
+    input logic i_engines_idle,
+    input logic i_idle
+);
+
+  // the share of a flush of sq_post but its writes, and the assumptions of its proof
+  logic term_r;
+  logic [31:0] term_clock_r;
+  logic [31:0] since_fire_r;
+  logic [31:0] open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      term_r <= 1'b0;
+      since_fire_r <= 32'(FPU_MAX_LAT);
+      open_r <= '0;
+    end else begin
+      term_r <= i_term;
+      since_fire_r <= i_fpu_fire ? 0 : since_fire_r + 1;
+      open_r <= open_r + 32'(i_fpu_fire) - 32'(i_fpu_rsp);
+    end
+    if (!(i_term && term_r)) begin
+      term_clock_r <= '0;
+    end else begin
+      term_clock_r <= term_clock_r + 1;
+    end
+  end
+
+  flush_post_compute :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      term_r && i_term && term_clock_r >= FPU_MAX_LAT |-> i_idle)
+  else $error("sq_post busy past its share of the flush");
+
+  post_fpu_answers_in_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (since_fire_r < FPU_MAX_LAT || open_r == 0) && !(i_fpu_rsp && open_r == 0))
+  else $error("operator response late or without a request");
+
+  post_start_on_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_start |-> i_engines_idle)
+  else $error("job started while the factor or scale engine of sq_post was busy");
+
+endmodule
+
 bind sq_sched sq_tb_owner_props u_owner_props (
     .i_clk,
     .i_rst_n,
@@ -687,4 +912,52 @@ bind sq_sched sq_tb_flush_props #(
     .i_cmd_valid(cmd_v_r),
     .i_array_idle,
     .i_gj_idle
+);
+
+bind sq_sched sq_tb_fetch_flush_props u_fetch_flush_props (
+    .i_clk,
+    .i_rst_n,
+    .i_term,
+    .i_flush_done (flush_done_r),
+    .i_fetch_valid(fetch_v_r),
+    .i_fetch_ready
+);
+
+bind sq_dma_rd sq_tb_dma_rd_flush_props #(
+    .TAGS(TAGS)
+) u_rd_flush_props (
+    .i_clk,
+    .i_rst_n,
+    .i_discard,
+    .i_arvalid(o_arvalid),
+    .i_arready,
+    .i_rvalid,
+    .i_rready(o_rready),
+    .i_beats_out(32'(beats_out_r)),
+    .i_bus_beats(32'(beats_out_r) - (ar_valid_r ? 32'(ar_len_r) + 1 : 0)),
+    .i_ar_pending(ar_valid_r),
+    .i_land_reg(land_valid_r),
+    .i_land_valid(o_land_valid),
+    .i_land_ready,
+    .i_idle(o_idle)
+);
+
+bind sq_cvt sq_tb_cvt_flush_props u_cvt_flush_props (
+    .i_clk,
+    .i_rst_n,
+    .i_term,
+    .i_fpu_fire(o_fpu_req_valid && i_fpu_req_ready),
+    .i_fpu_rsp(i_fpu_rsp.valid),
+    .i_idle(o_idle)
+);
+
+bind sq_post sq_tb_post_flush_props u_post_flush_props (
+    .i_clk,
+    .i_rst_n,
+    .i_term,
+    .i_fpu_fire(o_fpu_req_valid && i_fpu_req_ready),
+    .i_fpu_rsp(i_fpu_rsp.valid),
+    .i_job_start,
+    .i_engines_idle(factor_idle && scale_idle),
+    .i_idle(factor_idle && scale_idle && !det_valid_r && !round_valid)
 );

@@ -1,0 +1,171 @@
+module sq_cvt_flush_prove
+  import sq_pkg::*;
+#(
+    // cycles from an operator request to its response, the longest latency of sq_fpu
+    parameter int unsigned RSP_MAX = FPU_MAX_LAT
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input job_t i_job,
+    input logic i_job_start,
+    input cfg_t i_cfg,
+    input logic i_term,
+    input logic i_gram_valid,
+    input gram_row_t i_gram,
+    input logic i_mat_ready,
+    input logic i_elem_ready,
+    input logic i_rd_valid,
+    input gj_rd_t i_rd,
+    input logic i_fac_valid,
+    input factor_t i_fac,
+    input logic i_coef_ready,
+    input logic i_fpu_req_ready,
+    input fpu_rsp_t i_fpu_rsp
+);
+
+  localparam int unsigned W = 16;
+
+  logic mat_valid;
+  gj_mat_t mat;
+  logic elem_valid;
+  gj_elem_t elem;
+  logic rd_ready;
+  logic fac_ready;
+  logic coef_valid;
+  coef_t coef;
+  logic coef_done_valid;
+  logic [GROUP_W-1:0] coef_done_group;
+  logic fpu_req_valid;
+  fpu_req_t fpu_req;
+  logic dmax_valid;
+  dl_dmax_t dmax;
+  logic shift_valid;
+  dl_shift_t shift;
+  logic idle;
+
+  sq_cvt u_cvt (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_job(i_job),
+      .i_job_start(i_job_start),
+      .i_cfg(i_cfg),
+      .i_term(i_term),
+      .i_gram_valid(i_gram_valid),
+      .i_gram(i_gram),
+      .o_mat_valid(mat_valid),
+      .o_mat(mat),
+      .i_mat_ready(i_mat_ready),
+      .o_elem_valid(elem_valid),
+      .o_elem(elem),
+      .i_elem_ready(i_elem_ready),
+      .i_rd_valid(i_rd_valid),
+      .i_rd(i_rd),
+      .o_rd_ready(rd_ready),
+      .i_fac_valid(i_fac_valid),
+      .i_fac(i_fac),
+      .o_fac_ready(fac_ready),
+      .o_coef_valid(coef_valid),
+      .o_coef(coef),
+      .i_coef_ready(i_coef_ready),
+      .o_coef_done_valid(coef_done_valid),
+      .o_coef_done_group(coef_done_group),
+      .o_fpu_req_valid(fpu_req_valid),
+      .o_fpu_req(fpu_req),
+      .i_fpu_req_ready(i_fpu_req_ready),
+      .i_fpu_rsp(i_fpu_rsp),
+      .o_dmax_valid(dmax_valid),
+      .o_dmax(dmax),
+      .o_shift_valid(shift_valid),
+      .o_shift(shift),
+      .o_idle(idle)
+  );
+
+  // the proof's own start marker, so its initial value is intended
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  start_in_reset :
+  assume property (@(posedge i_clk) started_r || !i_rst_n);
+
+  // termination clock, from the cycle after the termination is raised
+  logic term_r;
+  logic [W-1:0] term_clock_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      term_r <= 1'b0;
+    end else begin
+      term_r <= i_term;
+    end
+    if (!(i_term && term_r)) begin
+      term_clock_r <= '0;
+    end else if (term_clock_r != '1) begin
+      term_clock_r <= term_clock_r + 1'b1;
+    end
+  end
+
+  term_held :
+  assume property (@(posedge i_clk) !(i_rst_n && term_r) || i_term);
+
+  // sq_fpu answers every request it takes within RSP_MAX cycles and sends no other response, so
+  // none is open RSP_MAX cycles after the last request
+  logic fpu_fire;
+  logic [4:0] open_r;
+  logic [W-1:0] since_fire_r;
+
+  assign fpu_fire = fpu_req_valid && i_fpu_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+      since_fire_r <= '1;
+    end else begin
+      open_r <= open_r + 5'(fpu_fire) - 5'(i_fpu_rsp.valid);
+      if (fpu_fire) begin
+        since_fire_r <= '0;
+      end else if (since_fire_r != '1) begin
+        since_fire_r <= since_fire_r + 1'b1;
+      end
+    end
+  end
+
+  fpu_answers_taken :
+  assume property (@(posedge i_clk) !(i_rst_n && i_fpu_rsp.valid) || open_r != '0);
+
+  fpu_answers_in_bound :
+  assume property (@(posedge i_clk) !i_rst_n || 32'(since_fire_r) < RSP_MAX || open_r == '0);
+
+  // fewer than 15 requests open (no_outstanding_overflow in sq_cvt_load)
+  fpu_open_room :
+  assume property (@(posedge i_clk) !i_rst_n || open_r < 5'd15);
+
+  // The termination resets the header engine, so the last request is taken in its first cycle at
+  // the latest, and only the diagonal converter drains after it.
+  logic [CVT_FIX2F_LAT-1:0] diag_left;
+
+  always_comb begin
+    diag_left = '0;
+    for (int stage = 0; stage < CVT_FIX2F_LAT; stage++) begin
+      diag_left[stage] = 32'(term_clock_r) < stage;
+    end
+  end
+
+  formal_cvt_state :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (5'(u_cvt.u_load.outstanding_r) == open_r &&
+                    (!term_r || (u_cvt.u_load.hdr_state_r == '0 &&
+                                 since_fire_r >= term_clock_r && !u_cvt.u_load.read_valid_r &&
+                                 (u_cvt.u_load.u_diag_fix2f.valid_r & ~diag_left) == '0 &&
+                                 !u_cvt.u_load.diag_busy_r[0] &&
+                                 (term_clock_r == '0 || u_cvt.u_load.diag_busy_r == '0)))));
+
+  localparam int unsigned FLUSH_CVT_MAX = (RSP_MAX > CVT_FIX2F_LAT) ? RSP_MAX : CVT_FIX2F_LAT;
+
+  formal_flush_cvt_idle :
+  assert property (@(posedge i_clk) !(i_rst_n && term_r) ||
+                   32'(term_clock_r) < FLUSH_CVT_MAX || idle);
+
+endmodule
