@@ -553,11 +553,12 @@ is read with ``read_slang``, ``SYNTHESIS`` and ``FORMAL``, which compiles the ``
 the end of the modules. Every property is a one-expression assertion over helper registers, and
 every proof starts in reset. A missing tool, a failed, undecided or unrun proof and a time-out after
 900 seconds fail the target. The 17 proofs of ``make formal`` are proved (``make formal``). The
-proof of the write path share of a flush in ``sq_dma`` stays undecided and is not part of
-``make formal`` (Not checked).
+write path share of a flush in ``sq_dma`` is proved only at a reduced size and takes too long for
+every run, so ``make formal`` leaves it out. ``dv/formal/run.sh`` runs it when it is named
+(``bash dv/formal/run.sh build/formal flush_dma_wr``), with a limit of 2,400 seconds.
 
-Each proof's depth, its time in one run of ``make formal`` on 8 cores shared with other jobs, and
-its result:
+Each proof's depth, its time on 8 cores shared with other jobs (one run of ``make formal``, the
+last two rows in runs of their own), and its result:
 
 ==================  =====  ==========  ==============================================
 Proof               Depth  Time (s)    Result
@@ -576,7 +577,8 @@ flush, fetch        2      4           proved
 flush, read         2      53          proved at 4 tags
 flush, ``sq_cvt``   2      4           proved
 flush, ``sq_post``  2      9           proved, packer and record writer left out
-flush, write path   2      over 1,500  undecided, not in ``make formal``
+flush, write path   2      592         proved at 2 tags per port, 2 group entries and
+                                       route depth 2, not in ``make formal``
 ==================  =====  ==========  ==============================================
 
 .. list-table:: Order and ownership
@@ -667,9 +669,10 @@ flush, write path   2      over 1,500  undecided, not in ``make formal``
      - The termination holds, and the job register changes only at a job start, which comes
        only while the factor and scale engines are idle. ``sq_fpu`` answers as in the ``sq_cvt``
        proof. Every other input is free.
-   * - flush, ``sq_dma`` write path (undecided)
+   * - flush, ``sq_dma`` write path
      - ``sq_dma_wr`` with two ``sq_dma_wr_port`` wired as in ``sq_dma``
-       (``dv/formal/sq_dma_wr_flush.sby``), 2 tags per port, 4 group entries, depth 2
+       (``dv/formal/sq_dma_wr_flush.sby``), 2 tags per port, 2 group entries, route depth 2,
+       depth 2, not in ``make formal``
      - The termination holds. ``sq_post`` holds a request until it is taken, sends bursts of at
        most 16 beats, raises a request during the termination only in its second cycle and only
        if none was valid in its first, and leaves a routed piece without a beat for at most 8
@@ -691,28 +694,41 @@ proofs (``retry_only_in_job``, ``cmd_handshake_stable``, ``det_pass_fits``, ``de
 counters defined the same way in each wrapper, which no tool compares. ``sq_array_seq`` gives packed
 copies of its gate counters inside ``FORMAL`` for the array bound proof.
 
-The read manager proof runs at 4 tags, where its bound is 397 cycles. The tag count enters the
-bound only as the number of beats that can be outstanding, 16 per tag, so the product's 32 tags
-give 3,085 cycles by the same count, which no proof has checked at that size. The proof at 8 tags
-did not finish within 10 minutes. The bound holds only under the slave bounds, which the
-testbench's memory exceeds (latency up to 200 cycles), so the concurrent assertion
-``rd_flush_in_bound`` applies only while a flush stays within them. The steps form of the same
-proof holds for any slave: the manager is idle once the cycles of the flush exceed 32 T + 3 (T
-tags, 1,027 at 32 tags) plus the cycles that waited for ARREADY, RVALID or the landing write,
-and it is the form that every top-level test checks. In the ``sq_cvt`` proof the converters keep
-the latency of their valid pipelines, which the idle output reads, while their values are free.
-The earlier attempt on ``sq_cvt``, a 200-cycle bound on the whole unit by PDR, stayed undecided.
-This one proves by induction that the termination resets the header engine, so no request
-follows its first cycle, and that the unit's count of open operator requests equals the
-wrapper's, which the response bound then empties. Its assumption is checked in every test
-(``cvt_fpu_answers_in_bound``), and so are those of the ``sq_post`` proof
-(``post_fpu_answers_in_bound``, ``post_start_on_idle``). The fetch register proof needs no
-assumption on ``sq_dma``: it
-shows that the register is never loaded during a termination and waits only while
-``o_fetch_ready`` is low, so its bound is the time ``sq_dma`` takes to accept the held fetch,
-which no proof bounds yet. Its concurrent assertion holds in the termination tests at D = 4, but
-a copy with the comparison made strict passed them too, so those tests do not show that the check
-can fail.
+The read manager proof runs at 4 tags, where its bound is 397 cycles. The tag count enters the bound
+only as the number of beats that can be outstanding, 16 per tag, so the product's 32 tags give 3,085
+cycles by the same count, which no proof has checked at that size. The proof at 8 tags did not
+finish within 10 minutes. The bound holds only under the slave bounds, which the testbench's memory
+exceeds (latency up to 200 cycles), so the concurrent assertion ``rd_flush_in_bound`` applies only
+while a flush stays within them. The steps form of the same proof holds for any slave: the manager
+is idle once the cycles of the flush exceed 32 T + 3 (T tags, 1,027 at 32 tags) plus the cycles that
+waited for ARREADY, RVALID or the landing write, and it is the form that every top-level test
+checks.
+
+The write path proof leans on helpers that count the busy tags of a port as its sent writes, routed
+pieces and held last beat, and each group entry as its unanswered pieces. Its rank did not decide at
+4 group entries and route depth 4 within 21 minutes with Bitwuzla, Yices or Z3, and at 2 and 2 it
+takes 592 seconds (1,098 on a more loaded machine), hence its place outside ``make formal``. Its
+bound, like that of the read manager, applies in simulation only while the slave stays within the
+proof's bounds, and its assumptions on ``sq_post`` are checked in every test. In the termination
+tests at D = 4 no routed piece waited for a beat during a flush (``wr_beat_gap`` held with its limit
+set to 0), so those tests do not reach the 8-cycle limit. A termination that catches a request of
+the open group as it is taken closes that group's entry before the request is split, so the entry
+can retire and be acknowledged before the request's writes are answered. No request follows during
+the flush, so nothing reuses the entry, and the helpers allow exactly this case.
+
+In the ``sq_cvt`` proof the converters keep the latency of their valid pipelines, which the idle
+output reads, while their values are free. The earlier attempt on ``sq_cvt``, a 200-cycle bound on
+the whole unit by PDR, stayed undecided. This one proves by induction that the termination resets
+the header engine, so no request follows its first cycle, and that the unit's count of open operator
+requests equals the wrapper's, which the response bound then empties. Its assumption is checked in
+every test (``cvt_fpu_answers_in_bound``), and so are those of the ``sq_post`` proof
+(``post_fpu_answers_in_bound``, ``post_start_on_idle``).
+
+The fetch register proof needs no assumption on ``sq_dma``: it shows that the register is never
+loaded during a termination and waits only while ``o_fetch_ready`` is low, so its bound is the time
+``sq_dma`` takes to accept the held fetch, which no proof bounds yet. Its concurrent assertion holds
+in the termination tests at D = 4, but a copy with the comparison made strict passed them too, so
+those tests do not show that the check can fail.
 
 .. list-table::
    :header-rows: 1
@@ -824,13 +840,14 @@ can fail.
        and the rounding of ``sq_post`` are idle within 33 cycles. The packer and the record
        writer are left out, because they wait for ``sq_dma`` to take their writes.
      - ``flush_post_compute``
-   * - flush, ``sq_dma`` write path (undecided)
-     - ``formal_wr_rank``, ``formal_wr_idle`` (undecided), ``formal_wr_route``,
-       ``formal_wr_current``, ``formal_wr_ports``, ``formal_wr_groups`` (inductive)
-     - Every issued write burst sends its beats and is answered, and the write path is idle,
-       within 1,246 cycles at this size. The helpers are proved inductive on their own, the
-       induction step of the rank did not finish.
-     - none
+   * - flush, ``sq_dma`` write path
+     - ``formal_wr_rank``, ``formal_wr_idle``, ``formal_wr_route``, ``formal_wr_current``,
+       ``formal_wr_ports``, ``formal_wr_groups``
+     - From the cycle after the termination, every issued write burst has sent its beats and been
+       answered, and the write path is idle, within 858 cycles at this size (1,438 at the
+       product's 16 tags, 16 group entries and route depth 4 by the same count).
+     - ``wr_flush_in_bound`` (within the slave bounds), and the assumptions on ``sq_post``
+       as ``wr_req_quiet`` and ``wr_beat_gap``
 
 The record properties hold for any sequence of ``i_term`` and ``i_flush_done``, so they cover the
 records after an abort. ``formal_owner_in_direction`` holds because the job queue takes the next
@@ -843,17 +860,19 @@ so the forms with the channel waits are the ones checked in every test.
 Each proof fails on a copy of the tree with a planted fault per property (for example the refusal
 comparing ``9 * sum``, the retirement pointer stepping by two, ``o_idle`` of ``sq_sched`` without
 the array idle, a termination record that waits for its table entry), and each such fault also fails
-a top-level test on its assertion. The fetch register, read manager and ``sq_cvt`` proofs fail on
-copies in which the scheduler keeps issuing fetches during a termination, a read beat taken during a
-termination is landed instead of dropped, the termination does not reset the header engine of
-``sq_cvt``, or it does not clear the operator request of the factor engine of ``sq_post``. With ``rd_flush_steps_or_waits`` allowing 16 steps instead of 1,027, ``abort``,
-``dl_abort``, ``err_sample_read`` and ``dl_err_read`` fail at D = 4, and with ``flush_cvt_idle``
-checked from 2 cycles ``abort_prefetch`` fails. The status proof fails with its bound lowered by one
-cycle. No fault of the status path itself was planted. The array bound, retry and flush proofs each
-fail on copies with a downlink filter one fold longer, a drain one beat longer, an operand line
-count one short, symbol staging one pair longer, a retry that yields to Gram requests, a command
-loaded during a termination, or slots not cleared by a termination, and ``d4_dl_fold_retry``,
-``abort`` and ``dl_abort`` fail on the new assertions with their bounds lowered.
+a top-level test on its assertion. The fetch register, read manager, ``sq_cvt`` and ``sq_post``
+proofs fail on copies in which the scheduler keeps issuing fetches during a termination, a read beat
+taken during a termination is landed instead of dropped, the termination does not reset the header
+engine of ``sq_cvt``, or it does not clear the operator request of the factor engine of ``sq_post``.
+With ``rd_flush_steps_or_waits`` allowing 16 steps instead of 1,027, ``abort``, ``dl_abort``,
+``err_sample_read`` and ``dl_err_read`` fail at D = 4, and with ``flush_cvt_idle`` checked from 2
+cycles ``abort_prefetch`` fails. No fault was planted for the write path proof. The status proof
+fails with its bound lowered by one cycle. No fault of the status path itself was planted. The array
+bound, retry and flush proofs each fail on copies with a downlink filter one fold longer, a drain
+one beat longer, an operand line count one short, symbol staging one pair longer, a retry that
+yields to Gram requests, a command loaded during a termination, or slots not cleared by a
+termination, and ``d4_dl_fold_retry``, ``abort`` and ``dl_abort`` fail on the new assertions with
+their bounds lowered.
 
 Mutants
 -------
@@ -1014,12 +1033,13 @@ Not checked
   D = 4 and 289 at D = 16, ``sq_gj`` is idle from its second cycle and ``sq_cvt`` within 33
   cycles, the fetch register of ``sq_sched`` waits only for ``sq_dma`` to take its fetch, and a
   read manager of ``sq_dma`` is idle within 397 cycles at 4 tags under the slave bounds of its
-  proof (3,085 at 32 tags by the same count, not proved at that size). Not proved: the write path
-  of ``sq_dma`` (its proof stays undecided, Formal proofs), the fetch table and splitter of
-  ``sq_dma`` and with them the time to accept the held fetch, the combination of these parts into
-  the idle output of ``sq_dma``, and the packer and record writer of ``sq_post``, whose writes wait
-  for ``sq_dma`` (the rest of ``sq_post`` is idle within 33 cycles). The whole flush is therefore
-  still bounded only by the testbench watchdog.
+  proof (3,085 at 32 tags by the same count, not proved at that size). The write path of
+  ``sq_dma`` is proved only at 2 tags per port, 2 group entries and route depth 2, under its slave
+  bounds and its assumptions on ``sq_post``, and only when named, not in ``make formal`` or CI.
+  Not proved: the fetch table and splitter of ``sq_dma`` and with them the time to accept the held
+  fetch, the combination of these parts into the idle output of ``sq_dma``, and the packer and
+  record writer of ``sq_post``, whose writes wait for ``sq_dma`` (the rest of ``sq_post`` is idle
+  within 33 cycles). The whole flush is therefore still bounded only by the testbench watchdog.
 * The termination and status bounds are proved only under the write channel bounds of their proofs.
   Simulation checks the forms that add the channel waits.
 * M09 survives and is waived (Mutants).

@@ -2,7 +2,8 @@ module sq_dma_wr_flush_prove
   import sq_pkg::*;
 #(
     parameter int unsigned TAGS = 2,
-    parameter int unsigned GROUP_ENTRIES = 4,
+    parameter int unsigned GROUP_ENTRIES = 2,
+    parameter int unsigned ROUTE_DEPTH = 2,
     // cycles a valid write address or beat may wait for its ready
     parameter int unsigned READY_MAX = 2,
     // cycles without BVALID while a write has sent its last beat and has no response
@@ -27,11 +28,10 @@ module sq_dma_wr_flush_prove
   localparam int unsigned INFO_W = GROUP_W + 2;
   localparam int unsigned TAG_W = $clog2(TAGS);
   localparam int unsigned ENTRY_W = $clog2(GROUP_ENTRIES);
-  localparam int unsigned ROUTE_DEPTH = 4;
   localparam int unsigned BUSY_W = $clog2(SMP_WR_TAGS + 1);
   localparam int unsigned W = 16;
 
-  // the write path of sq_dma at a reduced tag and group count
+  // the write path of sq_dma at a reduced tag, group and route count
   logic run_r;
 
   always_ff @(posedge i_clk) begin
@@ -69,7 +69,8 @@ module sq_dma_wr_flush_prove
   logic [1:0] port_idle;
 
   sq_dma_wr #(
-      .GROUP_ENTRIES(GROUP_ENTRIES)
+      .GROUP_ENTRIES(GROUP_ENTRIES),
+      .ROUTE_DEPTH  (ROUTE_DEPTH)
   ) u_wr (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

@@ -684,6 +684,107 @@ module sq_tb_dma_rd_flush_props
 
 endmodule
 
+module sq_tb_dma_wr_flush_props
+  import sq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_term,
+    input logic i_flush_done,
+    input logic i_req_valid,
+    input logic i_req_ready,
+    input logic i_beat_valid,
+    input logic i_beat_take,
+    input logic i_route_any,
+    input logic [1:0] i_aw_wait,
+    input logic [1:0] i_w_wait,
+    input logic [1:0] i_w_last,
+    input logic [1:0] i_b_take,
+    input logic i_idle
+);
+
+  // the write path share of a flush at the product's sizes, by the count of its proof
+  localparam int unsigned BEAT_COST = 3 + 8 + 1;
+  localparam int unsigned REQ_COST = MAX_BURST_BEATS * BEAT_COST + 2 * 10 + 2 + 1;
+  localparam int unsigned WR_MAX = 2 * 3 + 2 * 3 + 2 * SMP_WR_TAGS * 6 + 2 +
+      4 * MAX_BURST_BEATS * BEAT_COST + 2 * REQ_COST + 16 * 2 + 2;
+
+  logic flush_r;
+  logic flush_2_r;
+  logic req_held_r;
+  logic req_valid_r;
+  logic [31:0] clock_r;
+  logic [31:0] beat_gap_r;
+  logic [1:0][31:0] aw_wait_r;
+  logic [1:0][31:0] w_wait_r;
+  logic [1:0][31:0] sent_r;
+  logic [1:0][31:0] b_gap_r;
+  logic in_bounds_r;
+
+  // from the cycle after the termination to the end of the flush
+  logic done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_term) begin
+      done_r    <= 1'b0;
+      flush_r   <= 1'b0;
+      flush_2_r <= 1'b0;
+    end else begin
+      done_r    <= done_r || i_flush_done;
+      flush_r   <= !done_r && !i_flush_done;
+      flush_2_r <= flush_r && !i_flush_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_held_r  <= 1'b0;
+      req_valid_r <= 1'b0;
+      sent_r      <= '0;
+    end else begin
+      req_held_r  <= i_req_valid && !i_req_ready;
+      req_valid_r <= i_req_valid;
+      for (int m = 0; m < 2; m++) begin
+        sent_r[m] <= sent_r[m] + 32'(i_w_last[m]) - 32'(i_b_take[m]);
+      end
+    end
+    if (!flush_r) begin
+      clock_r <= '0;
+      beat_gap_r <= '0;
+      in_bounds_r <= 1'b1;
+    end else begin
+      clock_r <= clock_r + 1;
+      beat_gap_r <= (i_beat_take || !i_route_any) ? 0 : beat_gap_r + 32'(!i_beat_valid);
+      if (aw_wait_r[0] > 2 || aw_wait_r[1] > 2 || w_wait_r[0] > 2 || w_wait_r[1] > 2 ||
+          b_gap_r[0] > 4 || b_gap_r[1] > 4 || beat_gap_r > 8) begin
+        in_bounds_r <= 1'b0;
+      end
+    end
+    for (int m = 0; m < 2; m++) begin
+      aw_wait_r[m] <= i_aw_wait[m] ? aw_wait_r[m] + 1 : 0;
+      w_wait_r[m]  <= i_w_wait[m] ? w_wait_r[m] + 1 : 0;
+      b_gap_r[m]   <= (i_b_take[m] || sent_r[m] == 0) ? 0 : b_gap_r[m] + 1;
+    end
+  end
+
+  // the assumptions of the write path proof on sq_post
+  wr_req_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_r && i_req_valid && !req_held_r |-> !flush_2_r && !req_valid_r)
+  else $error("write request raised during a flush");
+
+  wr_beat_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> beat_gap_r <= 8)
+  else $error("routed write piece left without a beat for more than 8 cycles in a flush");
+
+  // the bound of the proof, while the slave stays within the proof's waits and gaps
+  wr_flush_in_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_r && in_bounds_r && clock_r >= WR_MAX |-> i_idle)
+  else $error("write path not idle within the flush bound");
+
+endmodule
+
 module sq_tb_cvt_flush_props
   import sq_pkg::*;
 (
@@ -960,4 +1061,21 @@ bind sq_post sq_tb_post_flush_props u_post_flush_props (
     .i_job_start,
     .i_engines_idle(factor_idle && scale_idle),
     .i_idle(factor_idle && scale_idle && !det_valid_r && !round_valid)
+);
+
+bind sq_top sq_tb_dma_wr_flush_props u_wr_flush_props (
+    .i_clk,
+    .i_rst_n,
+    .i_term(term),
+    .i_flush_done(flush_done),
+    .i_req_valid(wr_req_valid),
+    .i_req_ready(wr_req_ready),
+    .i_beat_valid(wr_beat_valid),
+    .i_beat_take(wr_beat_valid && wr_beat_ready),
+    .i_route_any(u_dma.u_wr.route_any),
+    .i_aw_wait({o_m1_awvalid && !i_m1_awready, o_m0_awvalid && !i_m0_awready}),
+    .i_w_wait({o_m1_wvalid && !i_m1_wready, o_m0_wvalid && !i_m0_wready}),
+    .i_w_last({o_m1_wvalid && i_m1_wready && o_m1_wlast, o_m0_wvalid && i_m0_wready && o_m0_wlast}),
+    .i_b_take({i_m1_bvalid && o_m1_bready, i_m0_bvalid && o_m0_bready}),
+    .i_idle(u_dma.wr_idle && &u_dma.port_idle && !wr_req_valid)
 );
