@@ -11,52 +11,46 @@ Reference model
 The model is C99 in ``dv/model``, linked into the top-level testbench over DPI-C and built as a
 shared library for the Python scripts. It runs one descriptor at a time, reads its inputs through a
 byte-read callback and passes every byte that the block writes for the job (outputs with their
-padding layers, records, status word) to a byte-write callback. A byte that the block must not write
-is never passed, so a testbench can compare the whole write footprint.
-
-The model implements the field checks, admission with the slot sums and the retry charge, the group
-loop and both signal chains of the numerics chapter bit for bit. The admission sums and RETRY_MAX
-(reset value 511) are its only state between calls, and the group functions always grant the retry,
-which the group loop of a job decides. It leaves to the testbench the bus transactions and their
-order, bus errors with their BUS_ERROR and ABORTED records, abort, the register file, the ring
-pointers and interrupts.
+padding layers, records, status word), and no other byte, to a byte-write callback, so a testbench
+can compare the whole write footprint. It implements the field checks, admission with the slot sums
+and the retry charge, the group loop and both signal chains of the numerics chapter bit for bit. The
+admission sums and RETRY_MAX (reset value 511) are its only state between calls, and the group
+functions always grant the retry, which the group loop of a job decides. The bus transactions and
+their order, bus errors with their BUS_ERROR and ABORTED records, abort, the register file, the ring
+pointers and interrupts are left to the testbench.
 
 ``sq_model_run_job`` runs one descriptor against a memory image and returns the status word, the
 group count, the OR of the record flags and the admission cost. ``sq_model_cost`` returns the array
 and inversion cycles of a job with the retries that RETRY_MAX allows (``sq_model_set_retry_max``),
 for the array size of ``sq_model_set_array_dim`` (16 unless set), without touching the sums. The
 unit benches and scripts also call the group functions, the inversion ``sq_model_gj`` and the
-binary32 operators (``sq_fadd``, ``sq_fmul`` and others).
+binary32 operators (``sq_fadd``, ``sq_fmul`` and others). Each operator flushes subnormal inputs,
+computes in double precision, in which products and sums below 2^-126 are exact and a larger sum
+cannot round differently twice (53 >= 2 * 24 + 2), and applies the numerics rules to the double
+result. The model refuses to compile where ``FLT_EVAL_METHOD`` is not 0. ``make -C dv/model test``
+runs the self-checks below. Each suite and the whole run end with ``N passed, N failed``, and the
+command fails on a failure, a crash or a suite without that line.
 
-Each binary32 operator flushes subnormal inputs, computes in double precision and applies the
-numerics rules to the double result. Products, and sums below 2^-126, are exact in double precision,
-and a larger sum cannot round differently twice, because 53 >= 2 * 24 + 2. The model refuses to
-compile where ``FLT_EVAL_METHOD`` is not 0.
-
-``make -C dv/model test`` runs the self-checks below. Each suite and the whole run end with
-``N passed, N failed``, and the command fails on a failure, a crash or a suite without that line.
-
-========================  ================================================================  ========
-Suite                     Content                                                           Checks
-========================  ================================================================  ========
-jobs (C)                  Field checks, cost at budget boundaries, admission at 90 % and    97
-                          one cycle over, slot sums, footprint, a full slot, RETRY_MAX
-                          0 to 6.
-downlink jobs (C)         Downlink footprint, values, record, group cost (L = 1 to 16,      44
-                          N = 8, D = 4), admission boundaries with and without retries.
-binary32 (Python)         Operators against softfloatpy (40,000 random pairs, all pairs of  203,984
-                          28 special values), seed tables, conversions.
-Gauss-Jordan (Python)     Residual for n = 1 to 16 (Accuracy), agreement with a second      65
-                          rendering on softfloatpy, failed pivots.
-numerics (Python)         Zero channel, identical columns 30 dB apart with and without      15
-                          retry loading, sigma^2 = 0, one layer, 8 x 8 ZF, weak channels.
-group rendering (Python)  Uplink groups bit for bit against a second rendering on           47
-                          softfloatpy, 40 random groups and every flag path.
-downlink (Python)         The same for downlink groups (1 to 16 layers, levels up to 12 dB  304
-                          apart), and the precoder against double precision (Accuracy).
-SINR accuracy (Python)    ``sinr_accuracy.py`` defaults, one check per layer and draw.      16,000
-committed cases (Python)  Every case file through the model against its status words.       8
-========================  ================================================================  ========
+========================  ====================================================================================  ========
+Suite                     Content                                                                               Checks
+========================  ====================================================================================  ========
+jobs (C)                  Field checks, cost at budget boundaries, admission at 90 % and one cycle over, slot   97
+                          sums, footprint, a full slot, RETRY_MAX 0 to 6.
+downlink jobs (C)         Downlink footprint, values, record, group cost (L = 1 to 16, N = 8, D = 4),           44
+                          admission boundaries with and without retries.
+binary32 (Python)         Operators against softfloatpy (40,000 random pairs, all pairs of 28 special values),  203,984
+                          seed tables, conversions.
+Gauss-Jordan (Python)     Residual for n = 1 to 16 (Accuracy), agreement with a second rendering on             65
+                          softfloatpy, failed pivots.
+numerics (Python)         Zero channel, identical columns 30 dB apart with and without retry loading,           15
+                          sigma^2 = 0, one layer, 8 x 8 ZF, weak channels.
+group rendering (Python)  Uplink groups bit for bit against a second rendering on softfloatpy, 40 random        47
+                          groups and every flag path.
+downlink (Python)         The same for downlink groups (1 to 16 layers, levels up to 12 dB apart), and the      304
+                          precoder against double precision (Accuracy).
+SINR accuracy (Python)    ``sinr_accuracy.py`` defaults, one check per layer and draw.                          16,000
+committed cases (Python)  Every case file through the model against its status words.                           8
+========================  ====================================================================================  ========
 
 ``dv/scripts/gen_cases.py`` writes the committed top-level cases into ``dv/tests/cases/top`` from a
 fixed seed, and ``--check`` reruns them through the model. The jobs of one file run in order from a
@@ -65,39 +59,39 @@ must lie outside it. A case file has one record per line: ``sq-case 1 <name>``,
 ``regs <slot_len> <pivot_thresh> <retry_load> <mmse_floor> <ref_floor>`` (hexadecimal, programmed
 before the first job), ``mem <address> <bytes>`` (16 hexadecimal digits and up to 64 bytes, lowest
 address first, bytes not listed being 0), ``desc <bytes>`` (64 bytes, posted in file order) and
-``status <word>`` (the status word that the model writes for the descriptor above).
+``status <word>`` (the status word that the model writes for the descriptor above). The case files
+are ``ul_condition`` (MMSE 16 x 4 and ZF 32 x 8 at Gram condition numbers 1 to 100),
+``ul_identical_columns`` (ZF 32 x 4, identical user columns 30 dB apart in two groups),
+``ul_all_zero`` (the same with the middle channel all zero, ZF and MMSE), ``ul_square_8x8_zf``
+(condition numbers 10 and 100), ``ul_layers_1`` (64 x 1, G = 2, partial last group),
+``ul_mmse_sigma2_zero`` (64 x 8), ``ul_planes_partial_group`` (64 x 6, G = 4, blocks 268 to 272) and
+``descriptors`` (each field check, a misaligned output, 100 equal jobs in one slot at SLOT_LEN 2,000
+of which 13 are accepted, and one job in the next slot).
 
 Testbench
 ---------
 
-The top-level testbench in ``dv/tb`` runs ``sq_top`` in Verilator. It is SystemVerilog with plain
-classes, queues and tasks, and only the reference model and a thin DPI layer are C. ``sq_tb_top.sv``
-holds the clock, reset, the block, the memory models and the monitors, and ``sq_tb_pkg.sv`` the
-register package, the sparse memory, the job class (descriptor, layout, admission cost), error
-injection, the write log, the scoreboard, the APB driver, the cover groups and the AXI memory model.
-The tests are class methods of ``sq_tb_env.sv`` (``sq_tb_tests.svh`` and the files it includes),
-because Verilator copies a module task into every caller. The simulator is built with
+The top-level testbench in ``dv/tb`` runs ``sq_top`` in Verilator. ``sq_tb_top.sv`` holds the clock,
+reset, the block, the memory models and the monitors, and ``sq_tb_pkg.sv`` the register package
+(written from the interface chapter, not from the RTL packages or ``sw/sq_regs.h``), the sparse
+memory, the job class, error injection, the write log, the scoreboard, the APB driver, the cover
+groups and the AXI memory model. The tests are class methods of ``sq_tb_env.sv``
+(``sq_tb_tests.svh`` and the files it includes). The simulator is built with
 ``--x-assign unique --x-initial unique`` and run with ``+verilator+rand+reset+2``, so every register
-starts random. Each test sets a cycle limit, and the watchdog reports its expiry as a failure. An
-assertion stops the simulation and fails it.
-
-The register package at the head of ``sq_tb_pkg.sv`` holds the register map, reset values, field
-masks, descriptor and record layouts, status codes, cause bits, record flags and error channels,
-written from the interface chapter and taken neither from the RTL packages nor from
-``sw/sq_regs.h``. The APB driver changes its outputs on the falling edge, starts every access with a
-setup phase, randomizes PPROT and the unused PWDATA, and requires ``o_pready`` in the second access
-cycle and ``o_pslverr`` low unless an error is expected. A reset followed by an access in the first
-cycle after ``i_rst_n`` rises is one task.
+starts random. A watchdog expiry (each test sets its cycle limit) and an assertion fail the test.
+The APB driver changes its outputs on the falling edge, starts every access with a setup phase,
+randomizes PPROT and the unused PWDATA, and requires ``o_pready`` in the second access cycle and
+``o_pslverr`` low unless an error is expected.
 
 Memory and bus models
 ~~~~~~~~~~~~~~~~~~~~~
 
 System memory is one sparse memory of 64-byte lines with a write count per byte, shared by the three
 AXI memory models (``sq_tb_axi_mem.sv``), the tests and the scoreboard. Each AXI model drives
-registered ready, valid and payload and gives every transaction its own latency. Read beats are
-returned one at a time from a random burst whose latency has expired, so IDs interleave while bursts
-of one ID keep their order. Write data may come before its address. The models reset with the block
-and drop everything outstanding. Tests also draw settings from the seed or set their own.
+registered ready, valid and payload and gives every transaction its own latency. Read beats come one
+at a time from a random burst whose latency has expired, so IDs interleave while bursts of one ID
+keep their order. Write data may come before its address. The models reset with the block and drop
+everything outstanding. Tests draw a setting from the seed or set their own.
 
 =============================  ===============  ===============  ===============  ==========
 Setting                        Default          Heavy            Latency only     Stall-free
@@ -108,59 +102,53 @@ RVALID, BVALID offered         70 % of cycles   20 % of cycles   when due       
 =============================  ===============  ===============  ===============  ==========
 
 An error range makes a read burst that overlaps it return SLVERR or DECERR on every beat with no
-data, and a write burst write nothing and get the error. The strobed bytes of a failed write still
-count as written, so a failed record write is seen as issued. A model fails the test on:
-
-* a burst longer than 16 beats or across 4 KB, an unaligned address, a size other than the bus
-  width, a burst type other than INCR, AxCACHE other than 4'b0011 or AxPROT other than 3'b000,
-* a request or write beat that changes or is withdrawn before it is accepted,
-* WLAST on the wrong beat, or ``wvalid`` of a burst before its ``awvalid``,
-* a reused outstanding ID or more than 32 reads or 16 writes outstanding on a sample manager, a
-  descriptor ID other than 0, a descriptor read that is not one 2-beat burst at a 64-byte boundary,
-  or a status write that is not one beat with one aligned 4-byte strobe,
-* a valid or ready from the block while ``i_rst_n`` is low, after the first reset edge.
+data, and a write burst write nothing and get the error, its strobed bytes counted as written. A
+model fails the test on a burst longer than 16 beats or across 4 KB, an unaligned address, a size
+other than the bus width, a burst type other than INCR, AxCACHE other than 4'b0011 or AxPROT other
+than 3'b000, a request or write beat that changes or is withdrawn before it is accepted, WLAST on
+the wrong beat, ``wvalid`` of a burst before its ``awvalid``, a reused outstanding ID, more than 32
+reads or 16 writes outstanding on a sample manager, a descriptor ID other than 0, a descriptor read
+that is not one 2-beat burst at a 64-byte boundary, a status write that is not one beat with one
+aligned 4-byte strobe, and a valid or ready from the block in reset after the first reset edge.
 
 Scoreboard
 ~~~~~~~~~~
 
 Before the ring head is written, the model runs every posted descriptor against an overlay of
 memory. After the ring has drained the scoreboard checks that every byte the model wrote has the
-model's final value, that every record and status byte was written exactly as often as the model
-wrote it, that no other byte was written, and that LAST_STATUS, LAST_TAG and the interrupt status
-agree. A mismatch is reported with its address, both values and the job, group, layer, element,
-symbol and subcarrier it belongs to. After an abort or a bus error the scoreboard checks the
-termination invariants instead: the expected status code and group count, exactly one record write
-per group, records in group order on manager 1, no DONE record after a BUS_ERROR or ABORTED one, a
-record only after the write responses of its group's outputs, DONE records and their outputs equal
-to the model, a stub record holding only index, status and tag, and no byte outside the model's
-footprint.
+model's final value, every record and status byte was written exactly as often as the model wrote
+it, no other byte was written, and LAST_STATUS, LAST_TAG and the interrupt status agree. After an
+abort or a bus error it checks the termination invariants instead: the expected status code and
+group count, exactly one record write per group, records in group order on manager 1, no DONE record
+after a BUS_ERROR or ABORTED one, a record only after the write responses of its group's outputs,
+DONE records and their outputs equal to the model, a stub record holding only index, status and tag,
+and no byte outside the model's footprint.
 
 Monitors
 ~~~~~~~~
 
 ``sq_tb_cost_mon.sv`` charges every cycle in which the array issue slot is owned by a command to the
-command's group. A cycle in which the sequencer holds no command while the scheduler still offers
-one that the sequencer refused the cycle before is the hand-off between two commands, and it is
-charged to the offered command. An uplink group may own at most its admitted cycles (interface
-chapter, Admission) and a downlink group ``sq_model_dl_group_cost``, and the job's owned cycles,
-retries included, at most the job queue's array cycles. A precoding window that straddles two groups
-counts for the first. Retry Gram passes, and the overrun of the pass after a retry up to 16 cycles,
-are charged to the job's allowance of ``min(RETRY_MAX, n)`` times the Gram term plus 16. It fails
-when a group, the job or the allowance is exceeded, when a job takes more retries than RETRY_MAX
-allows, and when the bounds and the allowance do not add up to the job queue's cost, or when the job
-queue's inversion cycles differ from the model's (``sq_model_group_inversion_cycles`` per group and
-a batch interval per allowed retry). It prints the longest read-out of a group of each job and its
-cycles without a command, which admission does not charge (waits for data, for the inversion and for
-an output credit), with those spent without an output credit apart.
+command's group, and a hand-off cycle (the sequencer holds no command while the scheduler still
+offers one that the sequencer refused the cycle before) to the offered command. An uplink group may
+own at most its admitted cycles (interface chapter, Admission) and a downlink group
+``sq_model_dl_group_cost``, and the job's owned cycles, retries included, at most the job queue's
+array cycles. A precoding window straddling two groups counts for the first. Retry Gram passes, and
+the overrun of the pass after a retry up to 16 cycles, are charged to the job's allowance of
+``min(RETRY_MAX, n)`` times the Gram term plus 16. It fails when a group, the job or the allowance
+is exceeded, when a job takes more retries than RETRY_MAX allows, when the bounds and allowance do
+not add up to the job queue's cost, and when the job queue's inversion cycles differ from the
+model's (``sq_model_group_inversion_cycles`` per group and a batch interval per allowed retry). It
+prints each job's longest group read-out and its cycles without a command, which admission does not
+charge (waits for data, for the inversion and, counted apart, for an output credit).
 
-``sq_tb_array_mon.sv`` counts the array's commands by kind and its norm beats by group for the fold
-tests at D = 4. ``sq_tb_fetch_mon.sv`` counts the cycles in which the array has no command while the
-next detection or precoding pass waits for its samples (or a Gram pass for its channel block), the
-cycles with every matrix slot taken and the fetches held by a full fetch table.
-``sq_tb_reach_mon.sv`` counts reads served from a landing queue of ``sq_hbuf``, the longest queue
-wait, and terminations that arrive during a record's SINR read. ``sq_tb_reset_check.sv`` holds
-``o_pready``, ``o_pslverr``, ``o_irq``, every address and write ``valid``, and ``bready`` and
-``rready`` of all managers low in every cycle of a reset, its first cycle included.
+``sq_tb_array_mon.sv`` counts the array's commands by kind and its norm beats by group (fold tests
+at D = 4), ``sq_tb_fetch_mon.sv`` the cycles in which the array has no command while the next
+detection or precoding pass waits for its samples (or a Gram pass for its channel block), the cycles
+with every matrix slot taken and the fetches held by a full fetch table, and ``sq_tb_reach_mon.sv``
+the reads served from a landing queue of ``sq_hbuf``, the longest queue wait and terminations during
+a record's SINR read. ``sq_tb_reset_check.sv`` holds ``o_pready``, ``o_pslverr``, ``o_irq``, every
+address and write ``valid``, and ``bready`` and ``rready`` of all managers low in every cycle of a
+reset, its first cycle included.
 
 Test plan
 ---------
@@ -168,220 +156,183 @@ Test plan
 All tests use fixed seeds, draw their inputs from the seed at run time, and place buffers above 4 GB
 at random 64-byte offsets within a page, so that bursts cross pages. Uplink jobs are MMSE unless
 stated otherwise, and every test runs with the scoreboard, the monitors and all assertions. The last
-column names the design-review row (design review chapter) or the cover group that the test serves.
-Suite ``tb`` runs the ``all`` list at D = 16 and suite ``tb4`` the ``d4`` list at D = 4 (Running).
-Tests named ``d4_*`` need D = 4, and ``dl_budget``, ``dl_budget_backpressure``,
-``dl_fetch_n8_l4``, ``dl_fetch_n8_l8``, ``dl_n8_slot_shared`` and ``dl_small_l_budget`` need
-D = 16.
+column names the design-review row (design review chapter) or the cover group served. Every
+top-level test passed at seed 1 in the CI run (Running), and the JOB_CYCLES figures at seed 1 are
+from ``make test`` (suite ``tb``), where SLOT_LEN is 184,320. Suite ``tb`` runs the ``all`` list at
+D = 16 and suite ``tb4`` the ``d4`` list at D = 4 (Running). Tests named ``d4_*`` need D = 4, and
+``dl_budget``, ``dl_budget_backpressure``, ``dl_fetch_n8_l4``, ``dl_fetch_n8_l8``,
+``dl_n8_slot_shared`` and ``dl_small_l_budget`` need D = 16.
 
 .. rubric:: Uplink
 
-============================  ======================================================  ==============
-Test                          What it checks                                          Serves
-============================  ======================================================  ==============
-``smoke``                     N = 8, L = 2, G = 1, S = 1, two groups. JOB_CYCLES.     ``cg_job``
-``ul_full``                   64 x 8, 273 blocks, G = 1, S = 12, latency only.        reference job
-                              JOB_CYCLES within 110,592 cycles.
-``ul_full_backpressure``      The same under the default backpressure, not timed.     ``cg_bus``
-``ul_antennas``               N = 8, 16, 32 and 64 at L = 4, G = 2, S = 2.            R3, ``cg_job``
-``ul_layers``                 L = 1 to 8 at N = 16, ZF and MMSE in turn.              ``cg_job``
-``ul_groups``                 G = 1, 2, 4, partial last groups, the top block.        ``cg_job``
-``ul_symbols``                S = 1 to 14 at N = 8, L = 2.                            ``cg_job``
-``ul_ring``                   Ten jobs posted into a ring of four while it runs.      ``cg_job``
-``ul_random``                 Twelve random jobs (every field, both noise zeros,      ``cg_job``,
-                              strides with gaps), random bus.                         ``cg_bus``
-``ul_zf``                     ZF at 8 x 8, 16 x 4, 64 x 8 and 32 x 1.                 ``cg_job``
-``ul_layers_one``             L = 1 at N = 64, 8, 32. SINR of layers 1 to 15 zero.    ``cg_job``
-``ul_square_8x8_zf``          Two 8 x 8 ZF jobs (Rayleigh at rms 2^-3, and G = 2).    R3
-``ul_dl_shapes``              UL MMSE 64 x 2, UL ZF 64 x 3, DL RZF and ZF 32 x 7.     ``cg_job``
-``ul_backpressure``           Three jobs under heavy backpressure.                    ``cg_bus``
-``ul_heavy_rready``           64 x 8 jobs, S = 14, heavy backpressure, until RREADY   ``cg_bus``
-                              holds a sample read beat.
-``ul_phase_counters``         64 x 8, ten groups, no bus latency. CNT_GRAM,           R3, R11
-                              CNT_FILTER and CNT_DETECT within the admitted cost.
-``case_<file>``               Each committed case file (below) in batches of          R1, R3, R5
-                              up to 15 jobs. Model status against the file.
-``sinr_rtl``                  ``sinr_rtl.py``, 20 draws per level (Accuracy).         S1
-``d4_ul_64x8``                64 x 8 over four groups, S = 2.                         ``cg_job``
-``ul_zero_channel``           One all-zero group under MMSE and ZF.                   R1, R5
-``ul_singular``               Identical user columns under ZF at two levels 30 dB     R1, S2
-                              apart. RETRIED or SINGULAR.
-``ul_identical_zf``           ZF 32 x 4, identical columns in group 2 of five.        R5
-                              CNT_RETRY up by one, RETRIED, positive loading.
-``ul_zero_group``             Group 3 all zero. REF_FLOOR and SINGULAR (ZF) or        R1
-                              LAYER_FLOOR (MMSE), zero outputs, no retry.
-``ul_weak_rayleigh``          Rayleigh groups 30 dB below nominal, MMSE and ZF. No    R1
-                              flag, no retry.
-``ul_singular_batch``         ZF 16 x 8, 24 groups, group 11 singular while later     R4
-                              groups hold every matrix slot.
-``ul_mmse_retry``             Identical columns and a zero group, MMSE, sigma^2 = 0.  ``cg_group``
-``dl_rzf_retry``              The same under RZF with regularization 0.               ``cg_group``
-``retry_singular``            RETRY_LOAD 0, identical columns in a UL and a DL ZF     ``cg_group``
-                              job. RETRIED and SINGULAR.
-``ul_retry_negative_load``    ZF 8 x 2, parallel columns, RETRY_LOAD -0.5 (a          V5
-                              negative loaded diagonal). RETRIED alone.
-============================  ======================================================  ==============
+============================  ==========================================================================  ==============
+Test                          What it checks                                                              Serves
+============================  ==========================================================================  ==============
+``smoke``                     N = 8, L = 2, G = 1, S = 1, two groups. JOB_CYCLES.                         ``cg_job``
+``ul_full``                   64 x 8, 273 blocks, G = 1, S = 12, latency only. JOB_CYCLES within 110,592  reference job
+                              (101,365 at seed 1).
+``ul_full_backpressure``      The same under the default backpressure, not timed.                         ``cg_bus``
+``ul_antennas``               N = 8, 16, 32 and 64 at L = 4, G = 2, S = 2.                                R3, ``cg_job``
+``ul_layers``                 L = 1 to 8 at N = 16, ZF and MMSE in turn.                                  ``cg_job``
+``ul_groups``                 G = 1, 2, 4, partial last groups, the top block.                            ``cg_job``
+``ul_symbols``                S = 1 to 14 at N = 8, L = 2.                                                ``cg_job``
+``ul_ring``                   Ten jobs posted into a ring of four while it runs.                          ``cg_job``
+``ul_random``                 Twelve random jobs (every field, both noise zeros, strides with gaps),      ``cg_job``, ``cg_bus``
+                              random bus.
+``ul_zf``                     ZF at 8 x 8, 16 x 4, 64 x 8 and 32 x 1.                                     ``cg_job``
+``ul_layers_one``             L = 1 at N = 64, 8, 32. SINR of layers 1 to 15 zero.                        ``cg_job``
+``ul_square_8x8_zf``          Two 8 x 8 ZF jobs (Rayleigh at rms 2^-3, and G = 2).                        R3
+``ul_dl_shapes``              UL MMSE 64 x 2, UL ZF 64 x 3, DL RZF and ZF 32 x 7.                         ``cg_job``
+``ul_backpressure``           Three jobs under heavy backpressure.                                        ``cg_bus``
+``ul_heavy_rready``           64 x 8, S = 14, heavy backpressure, until RREADY holds a sample read beat.  ``cg_bus``
+``ul_phase_counters``         64 x 8, ten groups, no bus latency. CNT_GRAM, CNT_FILTER and CNT_DETECT     R3, R11
+                              within the admitted cost.
+``case_<file>``               Each case file (Reference model) in batches of up to 15 jobs. Model status  R1, R3, R5
+                              against the file.
+``sinr_rtl``                  ``sinr_rtl.py``, 20 draws per level (Accuracy).                             S1
+``d4_ul_64x8``                64 x 8 over four groups, S = 2.                                             ``cg_job``
+``ul_zero_channel``           One all-zero group under MMSE and ZF.                                       R1, R5
+``ul_singular``               Identical columns under ZF at two levels 30 dB apart. RETRIED or SINGULAR.  R1, S2
+``ul_identical_zf``           ZF 32 x 4, identical columns in group 2 of five. CNT_RETRY up by one,       R5
+                              RETRIED, positive loading.
+``ul_zero_group``             Group 3 all zero. REF_FLOOR and SINGULAR (ZF) or LAYER_FLOOR (MMSE), zero   R1
+                              outputs, no retry.
+``ul_weak_rayleigh``          Rayleigh groups 30 dB below nominal, MMSE and ZF. No flag, no retry.        R1
+``ul_singular_batch``         ZF 16 x 8, 24 groups, group 11 singular while later groups hold every       R4
+                              matrix slot.
+``ul_mmse_retry``             Identical columns and a zero group, MMSE, sigma^2 = 0.                      ``cg_group``
+``dl_rzf_retry``              The same under RZF with regularization 0.                                   ``cg_group``
+``retry_singular``            RETRY_LOAD 0, identical columns in a UL and a DL ZF job. RETRIED and        ``cg_group``
+                              SINGULAR.
+``ul_retry_negative_load``    ZF 8 x 2, parallel columns, RETRY_LOAD -0.5 (a negative loaded diagonal).   V5
+                              RETRIED alone.
+============================  ==========================================================================  ==============
 
 .. rubric:: Downlink
 
-============================  ======================================================  ==============
-Test                          What it checks                                          Serves
-============================  ======================================================  ==============
-``dl_smoke``                  ZF 16 x 4, two groups, no bus latency. JOB_CYCLES.      ``cg_job``
-``dl_zf``                     8 x 5, 16 x 12, 32 x 16, 64 x 16, 64 x 9 and 32 x 3,    R2, D1
-                              G = 1, 2 and 4, S = 1 to 4.
-``dl_rzf``                    As ``dl_zf`` under RZF, rho 10^-3, 2^-24, 0.01 and 0.   R2, D1
-``dl_random``                 Twelve random jobs under random bus settings.           R2, ``cg_job``
-``dl_layers_one``             L = 1 at N = 64, 8 and 32. Scales and shifts of layers  ``cg_job``
-                              1 to 15 zero.
-``dl_square_8x8_zf``          Two 8 x 8 ZF jobs.                                      ``cg_job``
-``dl_zero_group``             Group 3 all zero under ZF and RZF.                      R1, R5
-``dl_identical_zf``           ZF 32 x 4, identical columns in group 2 of five.        R5, D1
-                              CNT_RETRY up by one.
-``dl_identical_power``        Identical columns in three ZF jobs. ``c_j`` within      D1, D9
-                              0.1 dB of double precision, column power within 0.2 dB
-                              of 1.
-``dl_unequal_layers``         ZF and RZF at 16 x 4, 32 x 8 and 64 x 16, G = 1 and     R2
-                              2, S = 1 and 2, layer levels spread over 24 or 30 dB.
-                              Every written column and every output within -40 dB
-                              of double precision (Accuracy), filter shifts of each
-                              group at least 2 apart, no flag.
-``ul_dl_switch``              UL 64 x 8, DL RZF 64 x 16, UL ZF 16 x 4 in one batch,   ``cg_job``
-                              AWREADY and WREADY 15 %, BVALID 20 %.
-``dl_coef_single_slot``       L = 9 to 16, single-symbol groups, then backpressure.   D4
-``dl_record_wait``            Single-symbol groups, BVALID in 1 % of cycles. Eight    D6
-                              groups wait for their record at once.
-``dl_odd_first``              L = 1, 2, odd first blocks, N = 8 to 64, S = 1 to 14.   D7
-``dl_single_symbol``          S = 1 at L = 16 and 4, each job within the watchdog.    D8
-``dl_phase_counters``         Six jobs, RETRY_MAX 0, latency only. DL phase counters  S6
-                              within their Downlink cost terms plus 20 cycles per
-                              group.
-``gate_smoke``                UL MMSE and DL ZF 8 x 2 over two blocks, stall-free     ``cg_job``
-                              bus. The test of ``make gate``.
-``d4_dl_64x16``               64 x 16, ZF and RZF, G = 1, 2 and 4 with partial last   A6
-                              groups, default backpressure.
-``d4_dl_shapes``              Twelve random short jobs, L up to min(N, 16).           ``cg_job``
-============================  ======================================================  ==============
+============================  ==========================================================================  ==============
+``dl_smoke``                  ZF 16 x 4, two groups, no bus latency. JOB_CYCLES.                          ``cg_job``
+``dl_zf``                     8 x 5, 16 x 12, 32 x 16, 64 x 16, 64 x 9 and 32 x 3, G = 1, 2 and 4, S = 1  R2, D1
+                              to 4.
+``dl_rzf``                    As ``dl_zf`` under RZF, rho 10^-3, 2^-24, 0.01 and 0.                       R2, D1
+``dl_random``                 Twelve random jobs under random bus settings.                               R2, ``cg_job``
+``dl_layers_one``             L = 1 at N = 64, 8 and 32. Scales and shifts of layers 1 to 15 zero.        ``cg_job``
+``dl_square_8x8_zf``          Two 8 x 8 ZF jobs.                                                          ``cg_job``
+``dl_zero_group``             Group 3 all zero under ZF and RZF.                                          R1, R5
+``dl_identical_zf``           ZF 32 x 4, identical columns in group 2 of five. CNT_RETRY up by one.       R5, D1
+``dl_identical_power``        Identical columns in three ZF jobs. ``c_j`` within 0.1 dB of double         D1, D9
+                              precision, column power within 0.2 dB of 1.
+``dl_unequal_layers``         ZF and RZF at 16 x 4, 32 x 8 and 64 x 16, G = 1 and 2, S = 1 and 2, layer   R2
+                              levels spread over 24 or 30 dB. Every written column and every output
+                              within -40 dB of double precision (Accuracy), filter shifts of each group
+                              at least 2 apart, no flag.
+``ul_dl_switch``              UL 64 x 8, DL RZF 64 x 16, UL ZF 16 x 4 in one batch, AWREADY and WREADY    ``cg_job``
+                              15 %, BVALID 20 %.
+``dl_coef_single_slot``       L = 9 to 16, single-symbol groups, then backpressure.                       D4
+``dl_record_wait``            Single-symbol groups, BVALID in 1 % of cycles. Eight groups wait for their  D6
+                              record at once.
+``dl_odd_first``              L = 1, 2, odd first blocks, N = 8 to 64, S = 1 to 14.                       D7
+``dl_single_symbol``          S = 1 at L = 16 and 4, each job within the watchdog.                        D8
+``dl_phase_counters``         Six jobs, RETRY_MAX 0, latency only. DL phase counters within their         S6
+                              Downlink cost terms plus 20 cycles per group.
+``gate_smoke``                UL MMSE and DL ZF 8 x 2 over two blocks, stall-free bus. The test of        ``cg_job``
+                              ``make gate``.
+``d4_dl_64x16``               64 x 16, ZF and RZF, G = 1, 2 and 4, partial last groups, default           A6
+                              backpressure.
+``d4_dl_shapes``              Twelve random short jobs, L up to min(N, 16).                               ``cg_job``
+============================  ==========================================================================  ==============
 
 .. rubric:: Admission, budget and retry allowance
 
-============================  ======================================================  ==============
-Test                          What it checks                                          Serves
-============================  ======================================================  ==============
-``admission``                 Jobs one cycle over and exactly at 90 % of the slot,    R9, S4
-                              the same slot again, a new slot, an INVALID job.
-                              Testbench cost formula against the model.
-``admission_slot``            Array-bound, then inversion-bound jobs at two thirds    S4
-                              of the limit, two per slot, and a small job. The
-                              second of each slot REFUSED, the two sums apart.
-``dl_budget``                 DL ZF 64 x 16, 273 blocks, G = 4, latency only, costed  D3, A2
-                              with a retry of 80 array and 1,200 inversion cycles
-                              per group. S = 12 REFUSED (177,396 array cycles),
-                              S = 11 DONE (164,340 and 165,600) with JOB_CYCLES
-                              within SLOT_LEN.
-``dl_budget_backpressure``    The S = 11 job of ``dl_budget`` under the default       V19
-                              backpressure. JOB_CYCLES within SLOT_LEN, each sample
-                              manager at least 40 % of the write beats.
-``ul_retry_allowance``        RETRY_MAX 2, a ZF job with five failing groups and an   A1
-                              all-zero group, then jobs with their own allowance.
-                              Denied groups with loading 0 and zero outputs.
-``dl_retry_allowance``        The same in the downlink.                               A1
-``retry_max_zero``            RETRY_MAX 0, a write while a job runs, a job REFUSED    A1, A4
-                              at RETRY_MAX 1 and accepted at 0.
-``dl_fetch_n8_l4``            RZF 8 x 4, 273 blocks, G = 1, S = 14, latency           sample DMA
-                              up to 200. Cost against the interface chapter, 8 x 16
-                              INVALID, JOB_CYCLES within SLOT_LEN, the array never
-                              waits for symbols.
-``dl_fetch_n8_l8``            The same with ZF 8 x 8.                                 sample DMA
-``dl_n8_slot_shared``         Three ZF 8 x 8 jobs of 273 blocks, S = 14, one slot,    V8
-                              RETRY_MAX 0. Each status against the slot sums and the
-                              model (the first DONE and bit-exact, the others
-                              REFUSED), the slot's busy cycles within SLOT_LEN.
-``dl_small_l_budget``         ZF 64 x 1, 204 blocks, G = 1, S = 14, latency only,     V18
-                              the largest such job admitted (205 blocks refused),
-                              array-bound. DONE, JOB_CYCLES within SLOT_LEN and
-                              within the admitted array cycles.
-============================  ======================================================  ==============
+============================  ==========================================================================  ==============
+``admission``                 Jobs one cycle over and exactly at 90 % of the slot, the same slot again,   R9, S4
+                              a new slot, an INVALID job. Testbench cost formula against the model.
+``admission_slot``            Array-bound, then inversion-bound jobs at two thirds of the limit, two per  S4
+                              slot, and a small job. The second of each slot REFUSED, sums apart.
+``dl_budget``                 DL ZF 64 x 16, 273 blocks, G = 4, latency only, costed with a retry of 80   D3, A2
+                              array and 1,200 inversion cycles per group. S = 12 REFUSED (177,396 array
+                              cycles), S = 11 DONE (164,340 and 165,600), JOB_CYCLES within SLOT_LEN
+                              (164,956 at seed 1).
+``dl_budget_backpressure``    The S = 11 job of ``dl_budget`` under the default backpressure. JOB_CYCLES  V19
+                              within SLOT_LEN (165,057 at seed 1), each sample manager at least 40 % of
+                              the write beats.
+``ul_retry_allowance``        RETRY_MAX 2, a ZF job with five failing groups and an all-zero group, then  A1
+                              jobs with their own allowance. Denied groups get loading 0, zero outputs.
+``dl_retry_allowance``        The same in the downlink.                                                   A1
+``retry_max_zero``            RETRY_MAX 0, a write while a job runs, a job REFUSED at RETRY_MAX 1 and     A1, A4
+                              accepted at 0.
+``dl_fetch_n8_l4``            RZF 8 x 4, 273 blocks, G = 1, S = 14, latency up to 200. Cost against the   sample DMA
+                              interface chapter, 8 x 16 INVALID, JOB_CYCLES within SLOT_LEN, the array
+                              never waits for symbols.
+``dl_fetch_n8_l8``            The same with ZF 8 x 8.                                                     sample DMA
+``dl_n8_slot_shared``         Three ZF 8 x 8 jobs of 273 blocks, S = 14, one slot, RETRY_MAX 0. Each      V8
+                              status against the slot sums and the model (the first DONE and bit-exact,
+                              the others REFUSED), the slot's busy cycles within SLOT_LEN.
+``dl_small_l_budget``         ZF 64 x 1, 204 blocks, G = 1, S = 14, latency only, the largest such job    V18
+                              admitted (205 blocks refused), array-bound. DONE, JOB_CYCLES within
+                              SLOT_LEN and within the admitted array cycles.
+============================  ==========================================================================  ==============
 
 .. rubric:: Registers, reset, abort and bus errors
 
-============================  ======================================================  ==============
-Test                          What it checks                                          Serves
-============================  ======================================================  ==============
-``regs``                      ID in the first cycle after reset, every register at    R6, R8, A2
-                              reset, unmapped addresses, field widths, strobes,
-                              abort while idle, CTRL written in the first cycle
-                              after a reset.
-``desc_invalid``              Each field check alone and three at once, negative      ``cg_outcome``
-                              zero noise, reserved bit 19. Cause bits, FAIL
-                              interrupt.
-``dl_desc_invalid``           L = 17, L = 9 at N = 8, MMSE, L = 0 with mode 3.        ``cg_outcome``
-``reset_mid_job``             Reset after the fifth record with CTRL written in the   R8
-                              first cycle after, then RING_BASE_LO in the first
-                              cycle after a second reset.
-``dl_reset_mid_job``          DL RZF and ZF jobs reset mid-job, a register written    R8
-                              in the first cycle after each.
-``reset_first_cycle``         A reset under traffic with a CTRL write driven into     R8, V6
-                              it, two more, a register written in the first cycle
-                              after each. Nothing valid, ready or raised in reset.
-``abort``                     Abort once busy and after records 2, 11 and 22 of 24,   R6,
-                              and while idle. Termination invariants, ABORTED,        ``cg_outcome``
-                              ENABLE clear, RING_TAIL advanced.
-``abort_prefetch``            Job B read behind job A, an abort, B's entry rewritten  S3
-                              as C. C runs, nothing of B written or summed.
-``disable_prefetch``          The same with ENABLE cleared instead of the abort.      S3
-``abort_retry``               ZF, identical columns from group 4, aborted when        R6, A2
-                              CNT_RETRY moves. RETRIED on every DONE group from 4.
-``dl_abort``                  DL RZF 16 x 8, 24 groups, aborted once busy and after   R6
-                              records 2, 11 and 22.
-``abort_last_record``         Abort in the first cycle with all records in memory.    ``cg_outcome``
-``abort_record_read``         Aborts 0 to 6 cycles into a record's SINR read, UL and  R6,
-                              DL, at least one per direction in the read. ABORTED     ``cg_outcome``
-                              record for that group.
-``err_sample_read``           SLVERR and DECERR on sample and channel reads.          R6,
-                              BUS_ERROR, ERR_CODE, ERR_ADDR of the first error.       ``cg_outcome``
-``err_sample_write``          The same on output writes of groups 5 and 0.            R6,
-                                                                                      ``cg_outcome``
-``err_record_write``          DECERR on every record from group 3, SLVERR on every    R7
-                              record. One record write per group.
-``err_record_unmapped``       8 x 2, 220 groups, DECERR on the records from group     R7
-                              200. One burst per group, ERR_ADDR at 200.
-``err_desc_read``             SLVERR on a descriptor read. HALT interrupt, HALTED,    ``cg_outcome``
-                              RING_TAIL kept, the job runs after ENABLE.
-``err_status_write``          The same for DECERR on a status write.                  ``cg_outcome``
-``dl_err_read``               ZF 64 x 16, SLVERR on group 5 symbols. Channel 2.       ``cg_outcome``
-``err_chan_read_late``        SLVERR on the channel block of the last group.          ``cg_outcome``
-``err_record_last``           DECERR on the last record.                              ``cg_outcome``
-``err_desc_prefetch``         A failing prefetch behind a running job.                ``cg_outcome``
-``err_status_write_invalid``  A failing status write of an INVALID descriptor.        ``cg_outcome``
-``err_desc_discarded``        A failing descriptor read discarded by ENABLE low.      ``cg_outcome``
-============================  ======================================================  ==============
+============================  ==========================================================================  ==============
+``regs``                      ID in the first cycle after reset, every register at reset, unmapped        R6, R8, A2
+                              addresses, field widths, strobes, abort while idle, CTRL written in the
+                              first cycle after a reset.
+``desc_invalid``              Each field check alone and three at once, negative zero noise, reserved     ``cg_outcome``
+                              bit 19. Cause bits, FAIL interrupt.
+``dl_desc_invalid``           L = 17, L = 9 at N = 8, MMSE, L = 0 with mode 3.                            ``cg_outcome``
+``reset_mid_job``             Reset after the fifth record with CTRL written in the first cycle after,    R8
+                              then RING_BASE_LO in the first cycle after a second reset.
+``dl_reset_mid_job``          DL RZF and ZF jobs reset mid-job, a register written in the first cycle     R8
+                              after each.
+``reset_first_cycle``         A reset under traffic with a CTRL write driven into it, two more, a         R8, V6
+                              register written in the first cycle after each. Nothing valid, ready or
+                              raised in reset.
+``abort``                     Abort once busy and after records 2, 11 and 22 of 24, and while idle.       R6, ``cg_outcome``
+                              Termination invariants, ABORTED, ENABLE clear, RING_TAIL advanced.
+``abort_prefetch``            Job B read behind job A, an abort, B's entry rewritten as C. C runs,        S3
+                              nothing of B written or summed.
+``disable_prefetch``          The same with ENABLE cleared instead of the abort.                          S3
+``abort_retry``               ZF, identical columns from group 4, aborted when CNT_RETRY moves. RETRIED   R6, A2
+                              on every DONE group from 4.
+``dl_abort``                  DL RZF 16 x 8, 24 groups, aborted once busy and after records 2, 11, 22.    R6
+``abort_last_record``         Abort in the first cycle with all records in memory.                        ``cg_outcome``
+``abort_record_read``         Aborts 0 to 6 cycles into a record's SINR read, UL and DL, at least one     R6, ``cg_outcome``
+                              per direction in the read. ABORTED record for that group.
+``err_sample_read``           SLVERR and DECERR on sample and channel reads. BUS_ERROR, ERR_CODE,         R6, ``cg_outcome``
+                              ERR_ADDR of the first error.
+``err_sample_write``          The same on output writes of groups 5 and 0.                                R6, ``cg_outcome``
+``err_record_write``          DECERR on every record from group 3, SLVERR on every record. One record     R7
+                              write per group.
+``err_record_unmapped``       8 x 2, 220 groups, DECERR on the records from group 200. One burst per      R7
+                              group, ERR_ADDR at 200.
+``err_desc_read``             SLVERR on a descriptor read. HALT interrupt, HALTED, RING_TAIL kept, the    ``cg_outcome``
+                              job runs after ENABLE.
+``err_status_write``          The same for DECERR on a status write.                                      ``cg_outcome``
+``dl_err_read``               ZF 64 x 16, SLVERR on group 5 symbols. Channel 2.                           ``cg_outcome``
+``err_chan_read_late``        SLVERR on the channel block of the last group.                              ``cg_outcome``
+``err_record_last``           DECERR on the last record.                                                  ``cg_outcome``
+``err_desc_prefetch``         A failing prefetch behind a running job.                                    ``cg_outcome``
+``err_status_write_invalid``  A failing status write of an INVALID descriptor.                            ``cg_outcome``
+``err_desc_discarded``        A failing descriptor read discarded by ENABLE low.                          ``cg_outcome``
+============================  ==========================================================================  ==============
 
 .. rubric:: Folded array (D = 4)
 
-============================  ======================================================  ==============
-Test                          What it checks                                          Serves
-============================  ======================================================  ==============
-``d4_dl_fold_abort``          Abort in every cycle from L + 16 cycles before the      A7
-                              first norm beat of group 1 to four after, L = 3 and 9.
-``d4_dl_fold_reset``          The same with a reset in every second cycle.            A7
-``d4_dl_fold_retry``          Retries after a norm, a write and a precoding pass.     A7
-``d4_switch_fold_tail``       64 x 8 UL jobs of one 12-element group, each followed   V3
-                              by a DL job. No job starts on a busy sequencer.
-``d4_fold_credit``            Ten 64 x 6 UL jobs of one 12-element group, then        V3
-                              alternating with 8 x 2 DL jobs. Every credit returns.
-``d4_fold_invalid``           64 x 6 jobs with INVALID descriptors between them.      V3
-``d4_fold_shrink``            64 x 2 alone and after 64 x 6. JOB_CYCLES within half   V4
-                              a detection fold (32 cycles) of each other.
-============================  ======================================================  ==============
-
-The case files are ``ul_condition`` (MMSE 16 x 4 and ZF 32 x 8 at Gram condition numbers 1 to 100),
-``ul_identical_columns`` (ZF 32 x 4, identical user columns 30 dB apart in two groups),
-``ul_all_zero`` (the same with the middle channel all zero, ZF and MMSE), ``ul_square_8x8_zf``
-(condition numbers 10 and 100), ``ul_layers_1`` (64 x 1, G = 2, partial last group),
-``ul_mmse_sigma2_zero`` (64 x 8), ``ul_planes_partial_group`` (64 x 6, G = 4, blocks 268 to 272) and
-``descriptors`` (each field check, a misaligned output, 100 equal jobs in one slot at SLOT_LEN 2,000
-of which 13 are accepted, and one job in the next slot).
+============================  ==========================================================================  ==============
+``d4_dl_fold_abort``          Abort in every cycle from L + 16 cycles before the first norm beat of       A7
+                              group 1 to four after, L = 3 and 9.
+``d4_dl_fold_reset``          The same with a reset in every second cycle.                                A7
+``d4_dl_fold_retry``          Retries after a norm, a write and a precoding pass.                         A7
+``d4_switch_fold_tail``       64 x 8 UL jobs of one 12-element group, each followed by a DL job. No job   V3
+                              starts on a busy sequencer.
+``d4_fold_credit``            Ten 64 x 6 UL jobs of one 12-element group, then alternating with 8 x 2 DL  V3
+                              jobs. Every credit returns.
+``d4_fold_invalid``           64 x 6 jobs with INVALID descriptors between them.                          V3
+``d4_fold_shrink``            64 x 2 alone and after 64 x 6. JOB_CYCLES within half a detection fold (32  V4
+                              cycles) of each other.
+============================  ==========================================================================  ==============
 
 Unit suites
 ~~~~~~~~~~~
@@ -389,91 +340,73 @@ Unit suites
 ``make test`` runs every suite of ``scripts/run_tests.py``, ``tb`` and ``tb4`` test by test and
 every other suite as one verdict. The unit chapters describe the benches.
 
-============  ==============================================================  ======================
-Suite         What it checks                                                  Serves
-============  ==============================================================  ======================
-``model``     The reference model self-checks (Reference model).              R1, R2, R9, R11, S2,
-                                                                              S4, S6 to S10, D1, A2,
-                                                                              A3
-``fpu``       Operators against softfloatpy, both clients, reset in traffic.  R5
-``gj``        Inverses bit for bit against ``sq_model_gj``, batch intervals,  R1, R4, R10, A1, V2
-              singular groups, retry allowances, stalls, flush, reset.
-``dma``       ``sq_dma`` and ``sq_hbuf`` against AXI models, every landed     R8
-              word and written byte, errors, termination, reset.
-``jobq``      ``sq_csr`` and ``sq_jobq``, registers, ring, field checks,      R6, R9, S3, S4, S7,
-              admission, retry allowance, abort, halts, reset.                D2, A1, A4, V1
-``array``     At D = 16, ``tb_array``, ``tb_array_dl`` (array against an      R11, S10, A3
-              integer reference), ``tb_core`` (with the scheduler),
-              ``tb_cost`` (cost against the model), ``tb_sched_rate``.
-``array4``    The same benches at D = 4.                                      R11, S10, A3, A6
-``sched_dl``  The scheduler in downlink jobs with behavioural neighbours.     scheduler
-``cvt``       ``sq_cvt`` and ``sq_fpu`` against the model, with resets.       conversion unit
-``post``      ``sq_post`` and ``sq_fpu``, outputs and records by the model.   D5, D6, V3
-``ram``       RAM wrappers on the macro models against flops (Gate level).    gate level
-``sinr``      ``sinr_accuracy.py``, 1,000 draws per level (Accuracy).         S1
-============  ==============================================================  ======================
-
-Every top-level test passed at seed 1 in the CI run (Running).
-``ul_full_backpressure`` is not held to the target, because the default backpressure limits each
-sample manager to 0.7 beats per cycle (scheduler chapter).
-
-==============================================  ==================  ========  ============================
-Job                                             Target              Measured  Make target
-==============================================  ==================  ========  ============================
-``ul_full``, JOB_CYCLES, seed 1                 110,592             101,365   ``make test`` (suite ``tb``)
-``dl_budget``, JOB_CYCLES, seed 1               184,320 (SLOT_LEN)  164,956   ``make test`` (suite ``tb``)
-``dl_budget_backpressure``, JOB_CYCLES, seed 1  184,320 (SLOT_LEN)  165,057   ``make test`` (suite ``tb``)
-==============================================  ==================  ========  ============================
+============  ==========================================================================  ====================================
+Suite         What it checks                                                              Serves
+============  ==========================================================================  ====================================
+``model``     The reference model self-checks (Reference model).                          R1, R2, R9, R11, S2, S4, S6 to S10,
+                                                                                          D1, A2, A3
+``fpu``       Operators against softfloatpy, both clients, reset in traffic.              R5
+``gj``        Inverses bit for bit against ``sq_model_gj``, batch intervals, singular     R1, R4, R10, A1, V2
+              groups, retry allowances, stalls, flush, reset.
+``dma``       ``sq_dma`` and ``sq_hbuf`` against AXI models, every landed word and        R8
+              written byte, errors, termination, reset.
+``jobq``      ``sq_csr`` and ``sq_jobq``, registers, ring, field checks, admission,       R6, R9, S3, S4, S7, D2, A1, A4, V1
+              retry allowance, abort, halts, reset.
+``array``     At D = 16, ``tb_array``, ``tb_array_dl`` (array against an integer          R11, S10, A3
+              reference), ``tb_core`` (with the scheduler), ``tb_cost`` (cost against
+              the model), ``tb_sched_rate``.
+``array4``    The same benches at D = 4.                                                  R11, S10, A3, A6
+``sched_dl``  The scheduler in downlink jobs with behavioural neighbours.                 scheduler
+``cvt``       ``sq_cvt`` and ``sq_fpu`` against the model, with resets.                   conversion unit
+``post``      ``sq_post`` and ``sq_fpu``, outputs and records by the model.               D5, D6, V3
+``ram``       RAM wrappers on the macro models against flops (Gate level).                gate level
+``sinr``      ``sinr_accuracy.py``, 1,000 draws per level (Accuracy).                     S1
+============  ==========================================================================  ====================================
 
 Cover points and coverage
 -------------------------
 
 The cover points of the plan are the cover groups of ``sq_tb_pkg.sv``, and the tests of
-``sq_tb_cover.svh`` reach the bins that the other tests leave. Verilator keeps every bin of a plain
-cross and ignores ``binsof``, so where a cross would hold an impossible combination, the group
-samples one coverpoint per value of the first item under ``iff``, and every bin is in the plan.
+``sq_tb_cover.svh`` reach the bins that the other tests leave. A cross that would hold an impossible
+combination is sampled as one coverpoint per value of its first item under ``iff``, because
+Verilator ignores ``binsof``. The plan leaves out combinations that cannot occur: MMSE or N = 8 with
+L above 8 (refused by the field checks), G = 1 with a partial last group, a read or output write
+error after the last record (a record waits for its group's reads and write responses), a record
+write error after the last record (the failed record is missing), a status write error between
+records, a completed job before its last record, B or R held without ready on the descriptor manager
+(the block holds these ready whenever a response can be due), and AW, W or AR held without ready
+under the latency-only and stall-free settings.
 
-==============  ==================================================  ================================
-Group           Cover points and sampling                           Crosses
-==============  ==================================================  ================================
-``cg_job``      Direction, mode, N, L (1 to 8 each, above 8), G,    mode x N, mode x L, N x L,
-                partial last group and S (1, 2 to 6, 7 to 11, 12,   G x partial last group
-                13, 14) of every valid job.
-``cg_group``    Mode and each record flag (RETRIED, SINGULAR,       mode x RETRIED,
-                REF_FLOOR, LAYER_FLOOR, SINR_SAT, RETRY_DENIED) of  RETRIED x SINGULAR,
-                every group of a DONE job.                          mode x REF_FLOOR
-``cg_outcome``  Status code of every job, termination cause         cause x phase
-                (abort, bus error channel, none) and phase
-                (before, between or after the records in memory at
-                the abort or error).
-``cg_bus``      Port, channel, handshake state (transfer, valid     port x channel x state,
-                held without ready) and bus setting in every cycle  channel x state x setting
-                in which a valid is high.
-==============  ==================================================  ================================
+==============  ======================================================================  ================================
+Group           Cover points and sampling                                               Crosses
+==============  ======================================================================  ================================
+``cg_job``      Direction, mode, N, L (1 to 8 each, above 8), G, partial last group     mode x N, mode x L, N x L,
+                and S (1, 2 to 6, 7 to 11, 12, 13, 14) of every valid job.              G x partial last group
+``cg_group``    Mode and each record flag (RETRIED, SINGULAR, REF_FLOOR, LAYER_FLOOR,   mode x RETRIED,
+                SINR_SAT, RETRY_DENIED) of every group of a DONE job.                   RETRIED x SINGULAR,
+                                                                                        mode x REF_FLOOR
+``cg_outcome``  Status code of every job, termination cause (abort, bus error channel,  cause x phase
+                none) and phase (before, between or after the records in memory at the
+                abort or error).
+``cg_bus``      Port, channel, handshake state (transfer, valid held without ready)     port x channel x state,
+                and bus setting in every cycle in which a valid is high.                channel x state x setting
+==============  ======================================================================  ================================
 
-These combinations cannot occur and are left out: MMSE or N = 8 with L above 8 (refused by the field
-checks), G = 1 with a partial last group, a read or output write error after the last record (a
-record waits for its group's reads and write responses), a record write error after the last record
-(the failed record is missing), a status write error between records, a completed job before its
-last record, B or R held without ready on the descriptor manager (the block holds these ready
-whenever a response can be due), and AW, W or AR held without ready under the latency-only and
-stall-free settings.
-
-``make coverage`` measures line and branch coverage and the cover bins over the suites ``tb``
-(D = 16, with ``sinr_rtl``) and ``tb4`` (D = 4), built with ``--coverage-line --coverage-user``.
-``scripts/coverage.sh`` merges the ``.cov`` files of both log folders (a reused folder should be
-cleaned first), counts a point as hit when either build hits it, writes
-``build/coverage/summary.txt`` and annotated sources, and fails below 90 % lines or branches, on an
-unhit bin and on a missing coverage file or figure. The unit benches are not counted, because
-Verilator keys a point by its hierarchy.
-
-``dv/coverage/exclude.vlt`` leaves out ``dv/`` and ``verilated_std.sv`` (only the RTL is measured),
-the macro selection of ``sq_ram_1r1w.sv`` and ``sq_ram_sp.sv`` (layout build only), the cost tables
-of ``sq_jobq_cost.sv`` (evaluated at elaboration), functions whose branches end in ``return`` in
-``sq_fpu.sv``, ``sq_post_factor.sv``, ``sq_post_scale.sv``, ``sq_cvt_load.sv`` and
-``sq_array_drain.sv`` (Verilator 5.052 does not count such a point), and the ``default`` of the
+``make coverage`` builds the suites ``tb`` (D = 16, with ``sinr_rtl``) and ``tb4`` (D = 4) with
+``--coverage-line --coverage-user``. ``scripts/coverage.sh`` merges the ``.cov`` files of both log
+folders, counts a point as hit when either build hits it, writes ``build/coverage/summary.txt`` and
+annotated sources, and fails below 90 % lines or branches, on an unhit bin and on a missing coverage
+file or figure. Unit benches are not counted. ``dv/coverage/exclude.vlt`` leaves out ``dv/`` and
+``verilated_std.sv``, the macro selection of ``sq_ram_1r1w.sv`` and ``sq_ram_sp.sv`` (layout build
+only), the cost tables of ``sq_jobq_cost.sv`` (evaluated at elaboration), functions whose branches
+end in ``return`` in ``sq_fpu.sv``, ``sq_post_factor.sv``, ``sq_post_scale.sv``, ``sq_cvt_load.sv``
+and ``sq_array_drain.sv`` (Verilator 5.052 does not count such a point), and the ``default`` of the
 state machines in ``sq_jobq.sv`` (two), ``sq_cvt_load.sv`` and ``sq_post_record.sv`` (every state is
-listed and the state is reset).
+listed and the state is reset). The points left unhit are infinities, NaNs and saturation in the
+conversions (Q1.15 inputs never produce them), range checks whose failing arm neither size takes,
+events inside windows of a few cycles in ``sq_post_record``, ``sq_jobq`` and ``sq_post_pack``, a
+read from a landing queue of ``sq_hbuf``, a retry header waiting for the operator in
+``sq_cvt_load``, and stall arms of the scheduler and the Gauss-Jordan engine.
 
 =============  =========  =========================================================
 Figure         Target     ``make coverage``, ``tb`` and ``tb4`` merged, seed 1
@@ -483,12 +416,6 @@ Branch points  90 %       1,745 of 1,780 (98.0 %)
 Cover bins     every bin  247 of 247
 =============  =========  =========================================================
 
-The unhit points are infinities, NaNs and saturation in the conversions (Q1.15 inputs never produce
-them), range checks whose failing arm neither size takes, events inside windows of a few cycles in
-``sq_post_record``, ``sq_jobq`` and ``sq_post_pack``, a read from a landing queue of ``sq_hbuf``, a
-retry header waiting for the operator in ``sq_cvt_load``, and stall arms of the scheduler and the
-Gauss-Jordan engine.
-
 Accuracy
 --------
 
@@ -497,7 +424,7 @@ Hermitian positive-definite matrices built through the SVD, with singular values
 log-uniformly up to a condition number drawn from 1 to 100 and a scale from 2^-12 to 2^6, rounded to
 binary32, at PIVOT_THRESH of reset. Errors are taken against the double-precision inverse of the
 rounded matrix, and the mean errors are normalized to its RMS value. No pivot failed. The target is
-2^-12 (the engine's own figures are in the Gauss-Jordan engine chapter).
+2^-12.
 
 =====  ==========================  ==========  =================
 n      Worst ||XG - I||_F/sqrt(n)  Mean error  Mean square error
@@ -517,13 +444,13 @@ unrounded channel, ``|w_k h_k|^2 / (sum over j != k of |w_k h_j|^2 + sigma^2 ||w
 the double-precision MMSE SINR ``1 / (sigma^2 [(H^H H + sigma^2 I)^-1]_kk) - 1``. Options are
 ``--draws`` (1,000), ``--seed`` (2024) and ``--levels`` (log2 of the RMS).
 ``dv/scripts/sinr_rtl.py`` runs the same draws through the RTL, one draw per group of an uplink MMSE
-job (G = 1, S = 6) with the scoreboard on, and reads the filter back from the outputs. Element ``e``
-of a group holds row ``e`` of a 64 x 64 Hadamard matrix times the largest amplitude ``A`` that keeps
-every output of the double-precision filter below 7, and ``W = X Had 2^15 / (64 A)``. A saturated
-output, a failed simulation or a missing output word fails the check. ``make sinr`` and
-``make sinr-rtl`` run 1,000 draws per level at seed 2024, and every RTL group is bit-exact against
-the model. Below about 2^-6.5 the target is missed, and a double-precision MMSE filter built from
-the same rounded channel loses as much (``sinr_accuracy.py --levels=-7,-8,-9``, last three rows).
+job (G = 1, S = 6) with the scoreboard on. Element ``e`` of a group holds row ``e`` of a 64 x 64
+Hadamard matrix times the largest amplitude ``A`` that keeps every output of the double-precision
+filter below 7, so the filter is read back as ``W = X Had 2^15 / (64 A)``. A saturated output, a
+failed simulation or a missing output word fails the check. ``make sinr`` and ``make sinr-rtl`` run
+1,000 draws per level at seed 2024, and every RTL group is bit-exact against the model. Below about
+2^-6.5 the target is missed, and a double-precision MMSE filter built from the same rounded channel
+loses as much (``sinr_accuracy.py --levels=-7,-8,-9``, last three rows).
 
 ===========  ==============  ==============  ===============  ====================
 Channel RMS  Worst, model    Worst, RTL      Rounded channel  Layers beyond 0.1 dB
@@ -540,8 +467,10 @@ channels of 16 to 64 antennas and 2 to 16 layers at a given Gram condition numbe
 from 2^-11 to 2^-1.5. ZF leakage is the power of the off-diagonal elements of a row of ``H^H W``
 relative to its diagonal element (``W = Wq / 2^15``). The RZF column error is
 ``||w_j - w_ref_j||^2`` against the unit-norm column ``j`` of ``H (H^H H + rho I)^-1``. The worst
-draw up to condition number 100 must stay below -40 dB. Condition number 1,000 is printed and not
-checked.
+draw up to condition number 100 must stay below -40 dB, and condition number 1,000 is printed only.
+For two identical user columns under ZF every group is retried and none is floored, the column power
+of ``Wq`` stays within 0.072 dB of 1 (limit 0.1 dB), and ``c_j`` within 0.043 dB of the
+double-precision inverse column norm with the loading of the record.
 
 ================  =================  ==========================  ==========================
 Measure           Condition number   Median (dB)                 Worst (dB)
@@ -550,25 +479,16 @@ ZF leakage        1, 10, 100, 1,000  -83.5, -78.5, -65.8, -50.1  -78.1, -72.8, -
 RZF column error  1, 10, 100         -80.7, -79.6, -77.1         -76.5, -74.5, -69.3
 ================  =================  ==========================  ==========================
 
-For two identical user columns under ZF every group is retried and none is floored, the column power
-of ``Wq`` stays within 0.072 dB of 1 (limit 0.1 dB), and ``c_j`` within 0.043 dB of the
-double-precision inverse column norm with the loading of the record.
-
-The top-level test ``dl_unequal_layers`` checks the written precoder against double precision with
-layer levels spread evenly over 24 or 30 dB in a random order per group. The reference is the
-unit-norm column ``j`` of ``H (H^H H + lambda I)^-1``, with ``lambda`` 0 for ZF and rho for RZF,
-computed in the testbench from the same Q1.15 channel. Layer ``j`` alone carries -1.0 in resource
-element ``j`` of each group, so the samples there are column ``j`` of ``Wq`` with the sign inverted.
-Every element of the group, the probes included, is compared with ``P s`` of its own symbols under
-the single output shift of 15. The error energy of each column, and of all outputs of a group
-relative to the reference output energy, must stay below -40 dB.
-
-The limit is derived from the 16-bit quantization. Rounding ``W`` to Q1.15 alone leaves an error
-energy of ``N * 2^-30 / 6`` against a unit column (-80 dB at N = 64). The coefficients of a row of
-``B'`` share the exponent of its largest part, so the column of a layer ``x`` dB below the strongest
-layer of its group loses about ``x / 2`` dB of that margin, which puts a 30 dB spread near -60 dB.
-A gain error of 0.09 dB in one column reaches -40 dB, and a weak layer sent out a factor of 2 too
-hot gives 0 dB.
+``dl_unequal_layers`` compares the written precoder with the unit-norm column ``j`` of
+``H (H^H H + lambda I)^-1`` (``lambda`` 0 for ZF, rho for RZF) from the same Q1.15 channel, with
+layer levels spread evenly over 24 or 30 dB in a random order per group. Layer ``j`` alone carries
+-1.0 in resource element ``j`` of each group, so the samples there are column ``j`` of ``Wq`` with
+the sign inverted, and every element is compared with ``P s`` of its own symbols under the single
+output shift of 15. The error energy of each column, and of all outputs of a group relative to the
+reference output energy, must stay below -40 dB. Rounding to Q1.15 alone leaves ``N * 2^-30 / 6``
+(-80 dB at N = 64), and a row of ``B'`` sharing the exponent of its largest part costs a layer ``x``
+dB below the strongest about ``x / 2`` dB of that margin (near -60 dB at a 30 dB spread). A gain
+error of 0.09 dB in one column reaches -40 dB, and a weak layer sent 2 times too hot gives 0 dB.
 
 ================================  =================  ================  =============  ============================
 Run, seed 1                       Worst column (dB)  Worst group (dB)  Filter shifts  Make target
@@ -583,351 +503,206 @@ Formal proofs
 ``make formal`` runs each proof with SymbiYosys (``dv/formal/run.sh``) in ``mode prove`` with the
 ``smtbmc`` engine and Bitwuzla, so the base case and the induction step must both pass. The design
 is read with ``read_slang``, ``SYNTHESIS`` and ``FORMAL``, which compiles the ``FORMAL`` blocks at
-the end of the modules. Every property is a one-expression assertion over helper registers, and
-every proof starts in reset. A missing tool, a failed, undecided or unrun proof and a time-out after
-900 seconds fail the target. The 17 proofs of ``make formal`` are proved (``make formal``). The
-write path share of a flush in ``sq_dma`` is proved only at a reduced size and takes too long for
-every run, so ``make formal`` leaves it out. ``dv/formal/run.sh`` runs it when it is named
-(``bash dv/formal/run.sh build/formal flush_dma_wr``), with a limit of 2,400 seconds.
-
-Each proof's depth, its time on 8 cores shared with other jobs (one run of ``make formal``, the
-last two rows in runs of their own), and its result:
-
-==================  =====  ==========  ==============================================
-Proof               Depth  Time (s)    Result
-==================  =====  ==========  ==============================================
-ownership           4      4           proved
-admission           3      6           proved
-tag order           4      34          proved
-records             4      1           proved
-termination         3      13          proved
-status              4      2           proved
-array bound         2      15 and 18   proved at D = 4 and D = 16
-retry               2      2 and 1     proved at D = 4 and D = 16
-flush, array        2      2 and 2     proved at D = 4 and D = 16
-flush, ``sq_gj``    2      5           proved
-flush, fetch        2      4           proved
-flush, read         2      53          proved at 4 tags
-flush, ``sq_cvt``   2      4           proved
-flush, ``sq_post``  2      9           proved, packer and record writer left out
-flush, write path   2      592         proved at 2 tags per port, 2 group entries and
-                                       route depth 2, not in ``make formal``
-==================  =====  ==========  ==============================================
-
-.. list-table:: Order and ownership
-   :header-rows: 1
-   :widths: 12 36 52
-
-   * - Proof
-     - Design, sizes, depth
-     - Assumptions
-   * - ownership
-     - ``sq_sched``, ``sq_array_seq`` and the operand line of ``sq_array``
-       (``dv/array/sq_sched.sby``), D = 4, depth 4
-     - Inputs from other units free. A job starts only while ``o_idle`` is high, and the job
-       register changes only then. The array is idle when the sequencer is not busy, the operand
-       line is empty and a free drain input is high.
-   * - admission
-     - ``sq_jobq_cost`` (``dv/jobq/sq_jobq_cost.sby``), D = 16, depth 3
-     - Every input free.
-   * - tag order
-     - ``sq_gj`` with abstract slots and datapath (``dv/formal/sq_gj.sby``), 8 slots, 2 lanes,
-       depth 4
-     - First headers in tag order from any tag on an empty engine, only to a free slot, a retry
-       header only to the slot that waits for it. Jobs start on an empty engine, and
-       ``retry_max`` holds while it is not empty.
-   * - records
-     - ``sq_post_record`` (``dv/formal/sq_post_record.sby``), 16 entries, 16 layers, depth 4
-     - Jobs start after the previous one ends, the job register holds during a job, a response
-       answers a record that was sent and not yet answered.
-
-.. list-table:: Progress bounds
-   :header-rows: 1
-   :widths: 12 36 52
-
-   * - Proof
-     - Design, sizes, depth
-     - Assumptions
-   * - termination
-     - ``sq_post_record`` with a bounded write channel (``dv/formal/sq_post_record_term.sby``),
-       16 entries, 16 layers, depth 3
-     - As for records. A request or beat waits at most 2 cycles for its ready, and a record is
-       answered within 4 cycles. ``i_term`` holds to the job end, and ``i_flush_done`` comes at
-       least one cycle after it, with the unit idle and every record answered. A job has a group.
-   * - status
-     - ``sq_jobq`` and ``sq_jobq_axi``, field check and cost as stubs with free outputs
-       (``dv/formal/sq_jobq_status.sby``), D = 4, depth 4
-     - The status write waits at most 2 cycles for AWREADY and for WREADY and at most 3 cycles in
-       a row with BREADY high and no response. A response comes only for the outstanding write.
-   * - array bound
-     - ``sq_array`` (sequencer, operand line, drain) with the operand build, cells and
-       coefficient store as stubs with free outputs (``dv/formal/sq_array_bound.sby``), D = 4 and
-       D = 16, depth 2
-     - A command is held with its job until it is taken, the job passed the field check, and the
-       command's phase belongs to the job's direction. A detection command has 1 to 2 D elements
-       in at most four quadrants, a precoding command 1 to D (2 D at 8 antennas) for a plane of
-       the job. Every other input is free.
-   * - retry
-     - ``sq_sched`` (``dv/formal/sq_sched_retry.sby``), D = 4 and D = 16, depth 2
-     - The array holds ``o_cmd_ready`` low for at most 1,050 cycles in a row (90 at D = 16), as
-       the array bound proves. A retry request comes only while the scheduler runs the job or
-       during a termination.
-   * - flush, array share
-     - ``sq_sched`` (``dv/formal/sq_sched_flush.sby``), D = 4 and D = 16, depth 2
-     - The two bounds of the array bound proof. The termination holds until the flush ends.
-   * - flush, ``sq_gj`` share
-     - ``sq_gj`` with storage, lanes and pivot unit as stubs (``dv/formal/sq_gj_flush.sby``),
-       8 slots, 2 lanes, depth 2
-     - Every input free.
-   * - flush, fetch register
-     - ``sq_sched`` (``dv/formal/sq_sched_fetch_flush.sby``), D = 4, depth 2
-     - The termination holds until the flush ends. Every other input is free.
-   * - flush, ``sq_dma`` read manager
-     - ``sq_dma_rd`` (``dv/formal/sq_dma_rd_flush.sby``), 4 tags, depth 2
-     - The termination drives the discard input and holds, and no burst is offered during it
-       (``sq_dma`` gates the splitter with the same signal). A burst has 1 to 16 beats. The
-       slave raises ARREADY within 2 cycles of ARVALID, leaves at most 4 cycles without RVALID
-       between two beats while a read is outstanding, answers only issued reads with the right
-       RLAST, and holds R while RREADY is low. During the termination ``sq_hbuf`` takes a landing
-       write within 8 cycles.
-   * - flush, ``sq_cvt`` share
-     - ``sq_cvt`` with the converters reduced to their valid pipelines and the multipliers and
-       RAM wrappers as stubs with free outputs (``dv/formal/sq_cvt_flush.sby``), depth 2
-     - The termination holds. ``sq_fpu`` answers every request it takes within 33 cycles
-       (FPU_MAX_LAT) and sends no response without a request, and at most 14 requests are open.
-       Every other input is free.
-   * - flush, ``sq_post`` share
-     - ``sq_post`` with the binary32 units and RAM wrappers as stubs with free outputs and the
-       converter reduced to its valid pipeline (``dv/formal/sq_post_flush.sby``), depth 2
-     - The termination holds, and the job register changes only at a job start, which comes
-       only while the factor and scale engines are idle. ``sq_fpu`` answers as in the ``sq_cvt``
-       proof. Every other input is free.
-   * - flush, ``sq_dma`` write path
-     - ``sq_dma_wr`` with two ``sq_dma_wr_port`` wired as in ``sq_dma``
-       (``dv/formal/sq_dma_wr_flush.sby``), 2 tags per port, 2 group entries, route depth 2,
-       depth 2, not in ``make formal``
-     - The termination holds. ``sq_post`` holds a request until it is taken, sends bursts of at
-       most 16 beats, raises a request during the termination only in its second cycle and only
-       if none was valid in its first, and leaves a routed piece without a beat for at most 8
-       cycles. AWREADY and WREADY come within 2 cycles, and a write whose last beat was sent is
-       answered with at most 4 cycles without BVALID, only for a sent write.
-
-The depth is the induction window, and an inductive proof covers every reachable state, so no bound
-on job length or group count applies. D changes only the folds and slots of a command and the lane
-count only the spread over banks, so the smallest built sizes are used, with the product's slot
-count and 8-bit tags. In the tag-order proof ``sq_gj_slot_abs.sv`` replaces the slot by a module
-with its ports and states, the arithmetic being one state that may end in any cycle, and
-``sq_gj_stubs.sv`` gives the storage, lanes and pivot unit free outputs. Every proved property is
-also a concurrent assertion with its own helper registers (``dv/tb/sq_tb_props.sv``), so every
-top-level test at both sizes checks it. The assumptions of the ownership and termination proofs are
-checked the same way (``job_start_on_idle``, ``job_held_while_busy``, ``term_job_has_groups``,
-``term_held_to_end``, ``term_flush_end_idle``), and so are those of the retry and array bound
-proofs (``retry_only_in_job``, ``cmd_handshake_stable``, ``det_pass_fits``, ``det_fold_in_range``,
-``precode_fits``, ``plane_in_range``). The array bound, retry and flush proofs are joined through
-counters defined the same way in each wrapper, which no tool compares. ``sq_array_seq`` gives packed
-copies of its gate counters inside ``FORMAL`` for the array bound proof.
-
-The read manager proof runs at 4 tags, where its bound is 397 cycles. The tag count enters the bound
-only as the number of beats that can be outstanding, 16 per tag, so the product's 32 tags give 3,085
-cycles by the same count, which no proof has checked at that size. The proof at 8 tags did not
-finish within 10 minutes. The bound holds only under the slave bounds, which the testbench's memory
-exceeds (latency up to 200 cycles), so the concurrent assertion ``rd_flush_in_bound`` applies only
-while a flush stays within them. The steps form of the same proof holds for any slave: the manager
-is idle once the cycles of the flush exceed 32 T + 3 (T tags, 1,027 at 32 tags) plus the cycles that
-waited for ARREADY, RVALID or the landing write, and it is the form that every top-level test
-checks.
-
-The write path proof leans on helpers that count the busy tags of a port as its sent writes, routed
-pieces and held last beat, and each group entry as its unanswered pieces. Its rank did not decide at
-4 group entries and route depth 4 within 21 minutes with Bitwuzla, Yices or Z3, and at 2 and 2 it
-takes 592 seconds (1,098 on a more loaded machine), hence its place outside ``make formal``. Its
-bound, like that of the read manager, applies in simulation only while the slave stays within the
-proof's bounds, and its assumptions on ``sq_post`` are checked in every test. In the termination
-tests at D = 4 no routed piece waited for a beat during a flush (``wr_beat_gap`` held with its limit
-set to 0), so those tests do not reach the 8-cycle limit. A termination that catches a request of
-the open group as it is taken closes that group's entry before the request is split, so the entry
-can retire and be acknowledged before the request's writes are answered. No request follows during
-the flush, so nothing reuses the entry, and the helpers allow exactly this case.
-
-In the ``sq_cvt`` proof the converters keep the latency of their valid pipelines, which the idle
-output reads, while their values are free. The earlier attempt on ``sq_cvt``, a 200-cycle bound on
-the whole unit by PDR, stayed undecided. This one proves by induction that the termination resets
-the header engine, so no request follows its first cycle, and that the unit's count of open operator
-requests equals the wrapper's, which the response bound then empties. Its assumption is checked in
-every test (``cvt_fpu_answers_in_bound``), and so are those of the ``sq_post`` proof
-(``post_fpu_answers_in_bound``, ``post_start_on_idle``).
-
-The fetch register proof needs no assumption on ``sq_dma``: it shows that the register is never
-loaded during a termination and waits only while ``o_fetch_ready`` is low, so its bound is the time
-``sq_dma`` takes to accept the held fetch, which no proof bounds yet. Its concurrent assertion holds
-in the termination tests at D = 4, but a copy with the comparison made strict passed them too, so
-those tests do not show that the check can fail.
+the end of the modules. Every property is a one-expression assertion over helper registers, every
+proof starts in reset, and every proved property is also a concurrent assertion with its own helper
+registers (``dv/tb/sq_tb_props.sv``) in every top-level test at both sizes. A missing tool, a
+failed, undecided or unrun proof and a time-out after 900 seconds fail the target. The write path
+proof is left out of ``make formal`` for its run time and runs when named
+(``bash dv/formal/run.sh build/formal flush_dma_wr``), with a limit of 2,400 seconds. An inductive
+proof covers every reachable state, so no bound on job length or group count applies. D changes only
+the folds and slots of a command and the lane count only the spread over banks, so the smallest
+built sizes are used, with the product's slot count and 8-bit tags. The 17 proofs of ``make formal``
+(a proof at two sizes counts twice) are proved (``make formal``), and so is the write path proof.
+Times are on 8 cores shared with other jobs, from one run of ``make formal`` and, for the
+``sq_post`` and write path proofs, runs of their own.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 30 32 26
+   :widths: 14 22 30 34
 
-   * - Proof
-     - Property
-     - Meaning
-     - Concurrent assertion
-   * - ownership
-     - ``formal_one_owner``, ``formal_owner_in_direction``
-     - One phase at most loads the command register, the held command and the owner that the
-       array reports are of the running job's direction, and an open window holds a downlink
-       precoding command.
-     - ``owner_one_command``, ``owner_command_in_direction``, ``owner_window_precode``,
-       ``owner_phase_in_direction``, ``owner_in_direction``
-   * - ownership
-     - ``owner_is_issuing_phase``, ``one_command_until_its_end``
-     - The reported owner is the phase of the operation issued, and every operation up to a
-       command's last belongs to that command.
-     - same names
-   * - admission
-     - ``formal_decision_consistent``, ``formal_sums_never_over_budget``
-     - An accepting decision, and the committed slot sums, have both ``10 * sum`` within
-       ``9 * SLOT_LEN``, retry term included.
-     - ``admission_decision_fits``, ``admission_slot_fits``
-   * - tag order
-     - ``formal_retire_in_tag_order``, ``formal_retire_none_skipped``,
-       ``formal_outcome_in_tag_order``, ``formal_outcome_none_skipped``,
-       ``formal_retire_after_outcome``
-     - Groups retire in tag order, every occupied slot lies within eight tags of the retirement
-       pointer, first outcomes are taken in tag order without passing an undecided attempt, and a
-       group retires only after its first outcome.
-     - ``gj_retire_in_tag_order`` and the like (``gj_`` for ``formal_``)
-   * - tag order
-     - ``formal_grants_within_allowance``, ``formal_grants_within_job``,
-       ``formal_retries_within_grants``
-     - Retries granted in a job never exceed its ``retry_max``, and requests never exceed
-       grants.
-     - ``gj_retries_within_allowance``
-   * - records
-     - ``formal_records_in_order``, ``formal_records_complete``
-     - Each record request is for the next group, below the group count, and a job ends with
-       exactly one record sent per group.
-     - ``record_for_next_group``, ``record_every_group``
-   * - termination
-     - ``formal_term_to_job_end``, ``formal_term_steps_or_waits``
-     - ``o_job_end`` at most 11 R - 1 cycles after ``i_flush_done`` (R records left), and at most
-       5 cycles per record issued plus the channel waits plus 2, which holds without the bounds.
-     - ``term_within_bound`` (within the channel bounds), ``term_steps_or_waits``
-   * - status
-     - ``formal_end_to_status``, ``formal_end_steps_or_waits``
-     - The report (RING_TAIL advanced, ``o_report`` valid) within 10 cycles of the job end, and
-       within 5 cycles plus the descriptor write channel waits.
-     - ``status_within_bound`` (within the channel bounds), ``status_steps_or_waits``
-   * - array bound
-     - ``formal_accept_in_bound``
-     - ``o_cmd_ready`` is low for at most 1,050 cycles in a row at D = 4 (90 at D = 16): the
-       longest command, 1,024 slots (64) for a downlink Gram or filter pass of 16 layers over four
-       planes, plus the 27-cycle filter write tail, less one.
-     - ``accept_in_bound``
-   * - array bound
-     - ``formal_idle_in_bound``
-     - ``o_idle`` is high once no command has been taken for 2,118 cycles (198): 1,049 (89) until
-       the last command starts, 1,024 (64) for it, and 45 for the operand line, the longest drain
-       and the drain stages.
-     - through ``flush_array_in_bound``
-   * - retry
-     - ``formal_retry_served_in_bound``, ``formal_retry_within_accept``,
-       ``formal_retry_waits_for_array``
-     - A retry request waits at most 1,050 cycles (90), only while the array holds the
-       scheduler's command, within RETRY_BOUND (4,096 at D = 4, 256 at D = 16).
-     - ``retry_served_in_bound``, ``retry_within_accept``
-   * - flush, array share
-     - ``formal_flush_array_in_bound``
-     - From the cycle after the termination, ``sq_sched`` holds no command and the array is idle
-       within 3,169 cycles (289 at D = 16).
-     - ``flush_array_in_bound``
-   * - flush, ``sq_gj`` share
-     - ``formal_flush_gj_idle``
-     - ``sq_gj`` is idle from the second cycle of a termination on.
-     - ``flush_gj_idle``
-   * - flush, fetch register
-     - ``formal_flush_fetch_steps``
-     - From the cycle after the termination, the fetch register of ``sq_sched`` is loaded no
-       more and holds a fetch only for as many cycles as ``sq_dma`` has kept ``o_fetch_ready``
-       low.
-     - ``flush_fetch_steps``
-   * - flush, ``sq_dma`` read manager
-     - ``formal_rd_rank``, ``formal_rd_idle``, ``formal_rd_tags``
-     - From the cycle after the termination, every outstanding read burst has returned all its
-       beats and the manager is idle within 6 x 16 T + 13 cycles (397 at 4 tags), each beat
-       costing at most the 4-cycle gap and one cycle in the landing register.
-     - ``rd_flush_in_bound`` (within the slave bounds)
-   * - flush, ``sq_dma`` read manager
-     - ``formal_rd_steps_or_waits``, ``formal_rd_steps_idle``
-     - Without the slave bounds, idle once the flush has lasted 32 T + 3 cycles more than it
-       waited for ARREADY, RVALID or the landing write.
-     - ``rd_flush_steps_or_waits``, ``rd_flush_steps_idle``
-   * - flush, ``sq_cvt`` share
-     - ``formal_flush_cvt_idle``, ``formal_cvt_state``
-     - From the cycle after the termination, ``sq_cvt`` is idle within 33 cycles: its last
-       operator request is taken in the first cycle of the termination at the latest, and the
-       diagonal converter drains in 3.
-     - ``flush_cvt_idle``
-   * - flush, ``sq_post`` share
-     - ``formal_flush_post_compute``, ``formal_post_state`` and six drain helpers
-     - From the cycle after the termination, the factor and scale engines, the detection intake
-       and the rounding of ``sq_post`` are idle within 33 cycles. The packer and the record
-       writer are left out, because they wait for ``sq_dma`` to take their writes.
-     - ``flush_post_compute``
-   * - flush, ``sq_dma`` write path
-     - ``formal_wr_rank``, ``formal_wr_idle``, ``formal_wr_route``, ``formal_wr_current``,
-       ``formal_wr_ports``, ``formal_wr_groups``
-     - From the cycle after the termination, every issued write burst has sent its beats and been
-       answered, and the write path is idle, within 858 cycles at this size (1,438 at the
-       product's 16 tags, 16 group entries and route depth 4 by the same count).
-     - ``wr_flush_in_bound`` (within the slave bounds), and the assumptions on ``sq_post``
-       as ``wr_req_quiet`` and ``wr_beat_gap``
+   * - Proof, depth, time
+     - Design and sizes
+     - Assumptions
+     - Properties
+   * - ownership, depth 4, 4 s
+     - ``sq_sched``, ``sq_array_seq`` and the operand line of ``sq_array`` (``dv/array/sq_sched.sby``), D = 4.
+     - Inputs from other units free. A job starts only while ``o_idle`` is high, and the job register changes only then.
+       The array is idle when the sequencer is not busy, the operand line is empty and a free drain input is high.
+     - One phase at most loads the command register, the held command and the owner that the array reports are of the
+       running job's direction, and an open window holds a downlink precoding command (``formal_one_owner``,
+       ``formal_owner_in_direction``). The reported owner is the phase of the operation issued, and every operation up
+       to a command's last belongs to that command (``owner_is_issuing_phase``, ``one_command_until_its_end``).
+       Simulated as ``owner_one_command``, ``owner_command_in_direction``, ``owner_window_precode``,
+       ``owner_phase_in_direction``, ``owner_in_direction``, ``owner_is_issuing_phase``, ``one_command_until_its_end``.
+   * - admission, depth 3, 6 s
+     - ``sq_jobq_cost`` (``dv/jobq/sq_jobq_cost.sby``), D = 16.
+     - Every input free.
+     - An accepting decision, and the committed slot sums, have both ``10 * sum`` within ``9 * SLOT_LEN``, retry term
+       included (``formal_decision_consistent``, ``formal_sums_never_over_budget``). Simulated as
+       ``admission_decision_fits``, ``admission_slot_fits``.
+   * - tag order, depth 4, 34 s
+     - ``sq_gj`` with abstract slots and datapath (``dv/formal/sq_gj.sby``), 8 slots, 2 lanes.
+     - First headers in tag order from any tag on an empty engine, only to a free slot, a retry header only to the slot
+       that waits for it. Jobs start on an empty engine, and ``retry_max`` holds while it is not empty.
+     - Groups retire in tag order, every occupied slot lies within eight tags of the retirement pointer, first outcomes
+       are taken in tag order without passing an undecided attempt, and a group retires only after its first outcome
+       (``formal_retire_in_tag_order``, ``formal_retire_none_skipped``, ``formal_outcome_in_tag_order``,
+       ``formal_outcome_none_skipped``, ``formal_retire_after_outcome``). Retries granted in a job never exceed its
+       ``retry_max``, and requests never exceed grants (``formal_grants_within_allowance``,
+       ``formal_grants_within_job``, ``formal_retries_within_grants``). Simulated as ``gj_retire_in_tag_order`` and the
+       like (``gj_`` for ``formal_``), ``gj_retries_within_allowance``.
+   * - records, depth 4, 1 s
+     - ``sq_post_record`` (``dv/formal/sq_post_record.sby``), 16 entries, 16 layers.
+     - Jobs start after the previous one ends, the job register holds during a job, a response answers a record sent and
+       not yet answered.
+     - Each record request is for the next group, below the group count, and a job ends with exactly one record sent per
+       group (``formal_records_in_order``, ``formal_records_complete``). Simulated as ``record_for_next_group``,
+       ``record_every_group``.
+   * - termination, depth 3, 13 s
+     - ``sq_post_record`` with a bounded write channel (``dv/formal/sq_post_record_term.sby``), 16 entries, 16 layers.
+     - As for records. A request or beat waits at most 2 cycles for its ready, and a record is answered within 4 cycles.
+       ``i_term`` holds to the job end, and ``i_flush_done`` comes at least one cycle after it, with the unit idle and
+       every record answered. A job has a group.
+     - ``o_job_end`` at most 11 R - 1 cycles after ``i_flush_done`` (R records left), and at most 5 cycles per record
+       issued plus the channel waits plus 2, holding without the bounds (``formal_term_to_job_end``,
+       ``formal_term_steps_or_waits``). Simulated as ``term_within_bound`` (within the channel bounds),
+       ``term_steps_or_waits``.
+   * - status, depth 4, 2 s
+     - ``sq_jobq`` and ``sq_jobq_axi``, field check and cost as stubs with free outputs
+       (``dv/formal/sq_jobq_status.sby``), D = 4.
+     - The status write waits at most 2 cycles for AWREADY and for WREADY and at most 3 cycles in a row with BREADY high
+       and no response. A response comes only for the outstanding write.
+     - The report (RING_TAIL advanced, ``o_report`` valid) within 10 cycles of the job end, and within 5 cycles plus the
+       descriptor write channel waits (``formal_end_to_status``, ``formal_end_steps_or_waits``). Simulated as
+       ``status_within_bound`` (within the channel bounds), ``status_steps_or_waits``.
+   * - array bound, depth 2, 15 s at D = 4 and 18 s at D = 16
+     - ``sq_array`` (sequencer, operand line, drain) with the operand build, cells and coefficient store as stubs with
+       free outputs (``dv/formal/sq_array_bound.sby``), D = 4 and D = 16.
+     - A command is held with its job until it is taken, the job passed the field check, and the command's phase belongs
+       to the job's direction. A detection command has 1 to 2 D elements in at most four quadrants, a precoding command
+       1 to D (2 D at 8 antennas) for a plane of the job. Every other input is free.
+     - ``o_cmd_ready`` is low for at most 1,050 cycles in a row at D = 4 (90 at D = 16): the longest command, 1,024
+       slots (64) for a downlink Gram or filter pass of 16 layers over four planes, plus the 27-cycle filter write tail,
+       less one (``formal_accept_in_bound``). ``o_idle`` is high once no command has been taken for 2,118 cycles (198):
+       1,049 (89) until the last command starts, 1,024 (64) for it, and 45 for the operand line, the longest drain and
+       the drain stages (``formal_idle_in_bound``). Simulated as ``accept_in_bound``, and ``formal_idle_in_bound``
+       through ``flush_array_in_bound``.
+   * - retry, depth 2, 2 s at D = 4 and 1 s at D = 16
+     - ``sq_sched`` (``dv/formal/sq_sched_retry.sby``), D = 4 and D = 16.
+     - The array holds ``o_cmd_ready`` low for at most 1,050 cycles in a row (90 at D = 16), as the array bound proves.
+       A retry request comes only while the scheduler runs the job or during a termination.
+     - A retry request waits at most 1,050 cycles (90), only while the array holds the scheduler's command, within
+       RETRY_BOUND, which is 4,096 at D = 4 and 256 at D = 16 (``formal_retry_served_in_bound``,
+       ``formal_retry_within_accept``, ``formal_retry_waits_for_array``). Simulated as ``retry_served_in_bound``,
+       ``retry_within_accept``.
+   * - flush, array share, depth 2, 2 s at each size
+     - ``sq_sched`` (``dv/formal/sq_sched_flush.sby``), D = 4 and D = 16.
+     - The two bounds of the array bound proof. The termination holds until the flush ends.
+     - From the cycle after the termination, ``sq_sched`` holds no command and the array is idle within 3,169 cycles at
+       D = 4 and 289 at D = 16 (``formal_flush_array_in_bound``). Simulated as ``flush_array_in_bound``.
+   * - flush, ``sq_gj`` share, depth 2, 5 s
+     - ``sq_gj`` with storage, lanes and pivot unit as stubs (``dv/formal/sq_gj_flush.sby``), 8 slots, 2 lanes.
+     - Every input free.
+     - ``sq_gj`` is idle from the second cycle of a termination (``formal_flush_gj_idle``). Simulated as
+       ``flush_gj_idle``.
+   * - flush, fetch register, depth 2, 4 s
+     - ``sq_sched`` (``dv/formal/sq_sched_fetch_flush.sby``), D = 4.
+     - The termination holds until the flush ends. Every other input is free.
+     - From the cycle after the termination, the fetch register of ``sq_sched`` is loaded no more and holds a fetch only
+       for as many cycles as ``sq_dma`` has kept ``o_fetch_ready`` low (``formal_flush_fetch_steps``). Simulated as
+       ``flush_fetch_steps``.
+   * - flush, ``sq_dma`` read manager, depth 2, 53 s
+     - ``sq_dma_rd`` (``dv/formal/sq_dma_rd_flush.sby``), 4 tags.
+     - The termination drives the discard input and holds, and no burst is offered during it (``sq_dma`` gates the
+       splitter with the same signal). A burst has 1 to 16 beats. The slave raises ARREADY within 2 cycles of ARVALID,
+       leaves at most 4 cycles without RVALID between two beats while a read is outstanding, answers only issued reads
+       with the right RLAST, and holds R while RREADY is low. ``sq_hbuf`` takes a landing write within 8 cycles during
+       it.
+     - From the cycle after the termination, every outstanding read burst has returned all its beats and the manager is
+       idle within 6 x 16 T + 13 cycles (397 at 4 tags), each beat costing at most the 4-cycle gap and one cycle in the
+       landing register (``formal_rd_rank``, ``formal_rd_idle``, ``formal_rd_tags``). Without the slave bounds, idle
+       once the flush has lasted 32 T + 3 cycles more than it waited for ARREADY, RVALID or the landing write
+       (``formal_rd_steps_or_waits``, ``formal_rd_steps_idle``). Simulated as ``rd_flush_in_bound`` (within the slave
+       bounds), ``rd_flush_steps_or_waits``, ``rd_flush_steps_idle``.
+   * - flush, ``sq_cvt`` share, depth 2, 4 s
+     - ``sq_cvt`` with the converters reduced to their valid pipelines and the multipliers and RAM wrappers as stubs
+       with free outputs (``dv/formal/sq_cvt_flush.sby``).
+     - The termination holds. ``sq_fpu`` answers every request it takes within 33 cycles (FPU_MAX_LAT) and sends no
+       response without a request, and at most 14 requests are open. Every other input is free.
+     - From the cycle after the termination, ``sq_cvt`` is idle within 33 cycles: its last operator request is taken in
+       the first cycle of the termination at the latest, and the diagonal converter drains in 3
+       (``formal_flush_cvt_idle``, ``formal_cvt_state``). Simulated as ``flush_cvt_idle``.
+   * - flush, ``sq_post`` share, depth 2, 9 s
+     - ``sq_post`` with the binary32 units and RAM wrappers as stubs with free outputs and the converter reduced to its
+       valid pipeline (``dv/formal/sq_post_flush.sby``).
+     - The termination holds, and the job register changes only at a job start, which comes only while the factor and
+       scale engines are idle. ``sq_fpu`` answers as in the ``sq_cvt`` proof. Every other input is free.
+     - From the cycle after the termination, the factor and scale engines, the detection intake and the rounding of
+       ``sq_post`` are idle within 33 cycles. The packer and the record writer are left out, because they wait for
+       ``sq_dma`` to take their writes (``formal_flush_post_compute``, ``formal_post_state`` and six drain helpers).
+       Simulated as ``flush_post_compute``.
+   * - flush, ``sq_dma`` write path, depth 2, 592 s (1,098 s on a more loaded machine), not in ``make formal``
+     - ``sq_dma_wr`` with two ``sq_dma_wr_port`` wired as in ``sq_dma`` (``dv/formal/sq_dma_wr_flush.sby``), 2 tags per
+       port, 2 group entries, route depth 2.
+     - The termination holds. ``sq_post`` holds a request until it is taken, sends bursts of at most 16 beats, raises a
+       request during the termination only in its second cycle and only if none was valid in its first, and leaves a
+       routed piece without a beat for at most 8 cycles. AWREADY and WREADY come within 2 cycles, and a write whose last
+       beat was sent is answered with at most 4 cycles without BVALID, only for a sent write.
+     - From the cycle after the termination, every issued write burst has sent its beats and been answered, and the
+       write path is idle, within 858 cycles at this size, or 1,438 at the product's 16 tags, 16 group entries and route
+       depth 4 by the same count (``formal_wr_rank``, ``formal_wr_idle``, ``formal_wr_route``, ``formal_wr_current``,
+       ``formal_wr_ports``, ``formal_wr_groups``). Simulated as ``wr_flush_in_bound`` (within the slave bounds), and the
+       assumptions on ``sq_post`` as ``wr_req_quiet`` and ``wr_beat_gap``.
 
-The record properties hold for any sequence of ``i_term`` and ``i_flush_done``, so they cover the
-records after an abort. ``formal_owner_in_direction`` holds because the job queue takes the next
-descriptor only while ``sq_sched`` reports idle, an idle array included, as a job ends on its last
-record response while a command of it may still be in the sequencer. Together the termination and
-status proofs bound a terminated job from the end of its flush to its status report at 11 R + 9
-cycles under the channel bounds, which are much tighter than the 200-cycle latency of the testbench,
-so the forms with the channel waits are the ones checked in every test.
+The assumptions are checked in simulation as ``job_start_on_idle``, ``job_held_while_busy``,
+``term_job_has_groups``, ``term_held_to_end``, ``term_flush_end_idle``, ``retry_only_in_job``,
+``cmd_handshake_stable``, ``det_pass_fits``, ``det_fold_in_range``, ``precode_fits``,
+``plane_in_range``, ``cvt_fpu_answers_in_bound``, ``post_fpu_answers_in_bound`` and
+``post_start_on_idle``, and those of the write path as in the table. The channel and slave bounds
+are much tighter than the testbench's latency of up to 200 cycles, so the bounded assertions apply
+only while a run stays within them. Under the channel bounds a terminated job reaches its status
+report at most 11 R + 9 cycles after the end of its flush. The read manager's bound depends on the
+tag count only through the 16 beats per tag that can be outstanding, so the product's 32 tags give
+3,085 cycles by the same count (1,027 in the form with the waits), which no proof has checked. The
+array bound, retry and flush proofs are joined through counters defined the same way in each
+wrapper, which no tool compares. The write path helpers let the entry of an open group that a
+termination catches retire before the caught request's writes are answered, because no request
+follows to reuse it. The record properties hold for any sequence of ``i_term`` and ``i_flush_done``,
+so they cover the records after an abort.
 
-Each proof fails on a copy of the tree with a planted fault per property (for example the refusal
-comparing ``9 * sum``, the retirement pointer stepping by two, ``o_idle`` of ``sq_sched`` without
-the array idle, a termination record that waits for its table entry), and each such fault also fails
-a top-level test on its assertion. The fetch register, read manager, ``sq_cvt`` and ``sq_post``
-proofs fail on copies in which the scheduler keeps issuing fetches during a termination, a read beat
-taken during a termination is landed instead of dropped, the termination does not reset the header
-engine of ``sq_cvt``, or it does not clear the operator request of the factor engine of ``sq_post``.
-With ``rd_flush_steps_or_waits`` allowing 16 steps instead of 1,027, ``abort``, ``dl_abort``,
+Each proof, and a top-level test on its assertion, fails on a tree copy with a planted fault per
+property, such as the refusal comparing ``9 * sum``, the retirement pointer stepping by two,
+``o_idle`` of ``sq_sched`` without the array idle, a termination record that waits for its table
+entry, fetches issued, a command loaded or slots not cleared during a termination, a read beat
+landed instead of dropped, a termination that does not reset the header engine of ``sq_cvt`` or
+clear the factor engine's operator request in ``sq_post``, a downlink filter one fold longer, a
+drain one beat longer, an operand line count one short, symbol staging one pair longer, or a retry
+that yields to Gram requests. The status proof fails with its bound one cycle lower. With their
+bounds lowered, ``d4_dl_fold_retry``, ``abort`` and ``dl_abort`` fail on their assertions, with
+``rd_flush_steps_or_waits`` allowing 16 steps instead of 1,027 ``abort``, ``dl_abort``,
 ``err_sample_read`` and ``dl_err_read`` fail at D = 4, and with ``flush_cvt_idle`` checked from 2
-cycles ``abort_prefetch`` fails. No fault was planted for the write path proof. The status proof
-fails with its bound lowered by one cycle. No fault of the status path itself was planted. The array
-bound, retry and flush proofs each fail on copies with a downlink filter one fold longer, a drain
-one beat longer, an operand line count one short, symbol staging one pair longer, a retry that
-yields to Gram requests, a command loaded during a termination, or slots not cleared by a
-termination, and ``d4_dl_fold_retry``, ``abort`` and ``dl_abort`` fail on the new assertions with
-their bounds lowered.
+cycles ``abort_prefetch`` fails. No fault was planted for the write path proof or in the status path
+itself. The termination tests at D = 4 do not show that ``flush_fetch_steps`` can fail (a copy with
+its comparison made strict passes them) or reach the 8-cycle limit of ``wr_beat_gap`` (the check
+held with its limit set to 0).
 
 Mutants
 -------
 
-``dv/mutants/table.tsv`` holds 31 one-line RTL faults, 15 in control and 16 in datapath logic across
-the units, each with its old and new text and the test that catches it. They are deliberate test
-bugs, applied only to copies of the tree, on lines drawn with ``shuf`` from a fixed random source,
-each fault from a fixed list of operators. ``make mutants`` applies each row to a copy, checks that
-it builds, and runs the row's test or, where the ``proof`` column names a module, proves the copy
-equivalent with eqy (SMT k-induction with Yices at depth 5, 300 seconds per partition, modules below
-the named one as black boxes, slang's ``index-oob`` error demoted to a warning because a constant
-index past an array's end is legal). A mutant is killed only when a simulation ran and a check, an
-assertion or the watchdog failed, and a build failure or a time-out is no kill. An unproved
-partition or a missing ``eqy`` fails the target. A top-level row first runs the two tests of its
-``focus`` column, and any outcome other than a kill runs the whole suite, so the focus never changes
-a verdict.
+``dv/mutants/table.tsv`` holds 31 one-line RTL faults, 15 in control and 16 in datapath logic, each
+with its old and new text and the test that catches it. ``make mutants`` applies each row to a copy
+of the tree, checks that it builds, and runs the row's test or, where the ``proof`` column names a
+module, proves the copy equivalent with eqy (SMT k-induction with Yices at depth 5, 300 seconds per
+partition, modules below the named one as black boxes, slang's ``index-oob`` error demoted to a
+warning because a constant index past an array's end is legal). A mutant is killed only when a
+simulation ran and a check, an assertion or the watchdog failed, never by a build failure or a
+time-out. An unproved partition or a missing ``eqy`` fails the target. A top-level row first runs
+the two tests of its ``focus`` column, and any other outcome than a kill runs the whole suite.
 
 Of the 31 rows, 26 are killed, 4 are proved equivalent and 1 is waived (``make mutants``). The
 waived row, M09, survives the ``post`` suite. Its extra loop step writes one past the end of
-``mag2_meta_r`` in ``sq_post_factor``, which the language drops, but the eqy proof of
-``sq_post_factor`` stays undecided on partition ``ctx_reg_r`` after 300 seconds. It is listed in
-``dv/tests/known_issues.txt``.
+``mag2_meta_r`` in ``sq_post_factor``, which the language drops, but its eqy proof stays undecided
+on partition ``ctx_reg_r`` after 300 seconds (``dv/tests/known_issues.txt``).
 
 Gate level
 ----------
@@ -935,61 +710,47 @@ Gate level
 ``make gate`` and ``make gate-x`` simulate the synthesized netlists of the D = 4 build and are not
 part of CI. Both first run ``make gate-netlists``, which synthesizes every unit as ``make synth``
 does, with ``sq_jobq``, ``sq_sched`` and ``sq_array`` (keeping its sub-units) at D = 4, and the
-logic of ``sq_top`` at D = 4 with the units as black boxes. Verilator reads the slow-corner Liberty
-views through Yosys (``read_liberty -ignore_miss_func``), Icarus the platform's RVT Verilog models
-and ``empty.v``, and both the macro models of ``dv/gate/macros``.
-
-The macro models have the ports of the platform's LEF and Liberty views, which its own Verilog
-models do not match. Read data appears one cycle after a read and is unknown after a write or an
-idle cycle (one port) or a cycle without a read (register file), so a wrapper that relied on a held
-output would fail. A read of the word being written returns the old word, the write mask applies per
-bit, and an unknown enable or address makes the whole array unknown. The ``ram`` suite of
-``make test`` (``dv/gate/ram_check.sh``) builds ``sq_ram_sp`` and ``sq_ram_1r1w`` with their flop
-branch and with ``SQ_ASAP7_MACROS`` and the models, drives 17 shapes (every macro, the tilings of
-the design, partial rows and columns) with the same traffic, compares every read, and fails if a
-shape does not map to macros.
+logic of ``sq_top`` at D = 4 with the units as black boxes. The netlists are those of the RTL before
+the design review's rows V8 and later and the split of the operand staging and the coefficient
+store, which is proved equivalent (array chapter). The whole netlist has about 1.42 million cell and
+macro instances, 624,254 of them in the array. Both simulators read the macro models of
+``dv/gate/macros``, which have the ports of the LEF and Liberty views and the behaviour of the
+implementation chapter (RAMs), read data being unknown after a write or an idle cycle (one port) or
+a cycle without a read (register file), and an unknown enable or address makes the whole array
+unknown. The ``ram`` suite of ``make test`` (``dv/gate/ram_check.sh``) drives ``sq_ram_sp`` and
+``sq_ram_1r1w``, built with their flop branch and with ``SQ_ASAP7_MACROS``, on 17 shapes (every
+macro, the tilings of the design, partial rows and columns) with the same traffic, compares every
+read, and fails if a shape does not map to macros.
 
 ``make gate`` builds the top-level testbench at D = 4 with ``SQ_TB_NETLIST``, which takes the glue
-and every unit as netlists, and runs ``gate_smoke`` against the model. The cost and array monitors
-and the bound properties tap nets inside the units and are left out. ``GATE_UNITS`` names units to
-take as netlists inside the RTL of the rest instead. ``make gate-x`` runs
-``dv/gate/sq_gate_x_tb.sv`` in Icarus, where every net and register starts at X. ``i_rst_n`` is low
-from time 0 for one clock edge, the reset length of the interface chapter, and the inputs are idle
-with every AXI ready high. On every falling edge the 18 control outputs (``o_pready``,
-``o_pslverr``, ``o_irq``, and the three valids and two readies of each manager) must be known, and
-those gated with ``i_rst_n`` must be low while it is low. An ID read in the first cycle after reset
-must return the ID with ``o_pslverr`` low, and the check runs for 200 more cycles. ``GATE_X_STUBS``
-leaves units out as empty modules with floating outputs, so a pass also holds for their netlists,
-whereas a failure decides nothing.
+and every unit as netlists, and runs ``gate_smoke`` against the model. ``GATE_UNITS`` instead takes
+only the named units as netlists. Monitors and bound properties tapping nets inside a netlist unit
+(``sq_dma``, ``sq_hbuf``, ``sq_jobq``, ``sq_sched``, ``sq_array``, ``sq_gj`` or ``sq_post``) are
+left out, and the top's ``GJ_LANES`` parameter is waived for the ``sq_gj`` netlist as ``D`` is.
+Mixed Verilator builds took up to 71 minutes and 5.2 GB for a quarter of the cells. ``make gate-x``
+runs ``dv/gate/sq_gate_x_tb.sv`` in Icarus from X, with ``i_rst_n`` low from time 0 for one clock
+edge (the reset length of the interface chapter) and idle inputs with every AXI ready high. On every
+falling edge the 18 control outputs (``o_pready``, ``o_pslverr``, ``o_irq``, and the three valids
+and two readies of each manager) must be known, and those gated with ``i_rst_n`` must be low while
+it is low. An ID read in the first cycle after reset must return the ID with ``o_pslverr`` low, and
+the check runs for 200 more cycles. ``GATE_X_STUBS`` leaves units out as empty modules with floating
+outputs, so a pass also holds for their netlists, whereas a failure decides nothing.
 
-===============  ==================================================================================
+===============  =======================================================================================================
 Make target      Run and result
-===============  ==================================================================================
+===============  =======================================================================================================
 ``make test``    Suite ``ram``. 17 shapes on macros, 64,006 reads equal to the flop branch.
-``make gate``    ``GATE_UNITS="sq_jobq sq_sched"`` (D = 4). ``gate_smoke`` passes.
-``make gate``    ``GATE_UNITS="sq_csr sq_dma"``. ``gate_smoke`` passes.
-``make gate``    ``GATE_UNITS="sq_gj"``. ``gate_smoke`` passes.
-``make gate``    ``GATE_UNITS="sq_post"``. ``gate_smoke`` passes.
-``make gate``    ``GATE_UNITS="sq_cvt sq_fpu sq_hbuf"`` (72 macros). ``gate_smoke`` passes.
-``make gate``    ``GATE_UNITS="sq_array"`` (D = 4). Not run.
-``make gate``    Whole netlist. Not run.
-``make gate-x``  Whole netlist. Passes: the 18 control outputs are known from reset to cycle 202 and
-                 the ID read in the first cycle after reset returns the ID (compile 3:04 at
-                 14.9 GB, run 3:09 at 5.0 GB).
-``make gate-x``  ``GATE_X_STUBS="sq_array sq_gj"``. Undecided: 14 of the 18 control outputs are
-                 known from reset, but the AW and W valids of both sample managers are X from
-                 cycles 10 and 11, fed by inputs of ``sq_post`` from the units left out.
-===============  ==================================================================================
+``make gate``    ``GATE_UNITS`` set to ``"sq_jobq sq_sched"`` (D = 4), ``"sq_csr sq_dma"``, ``"sq_gj"``, ``"sq_post"`` and
+                 ``"sq_cvt sq_fpu sq_hbuf"`` (72 macros), one run each. ``gate_smoke`` passes in each.
+``make gate``    ``GATE_UNITS="sq_array"`` (D = 4), and the whole netlist. Not run.
+``make gate-x``  Whole netlist. Passes: the 18 control outputs are known from reset to cycle 202 and the ID read in the
+                 first cycle after reset returns the ID (compile 3:04 at 14.9 GB, run 3:09 at 5.0 GB).
+``make gate-x``  ``GATE_X_STUBS="sq_array sq_gj"``. Undecided: 14 of the 18 control outputs are known from reset, but
+                 the AW and W valids of both sample managers are X from cycles 10 and 11, fed by inputs of ``sq_post``
+                 from the units left out.
+===============  =======================================================================================================
 
-Every passing run ended after 1,152 cycles with no error. The netlists are those of the RTL before
-the design review's rows V8 and later and the split of the operand staging and the coefficient store,
-which is proved equivalent (array chapter). Every unit but ``sq_array`` has passed ``gate_smoke`` as a netlist inside the RTL of the
-rest. With ``sq_dma``, ``sq_hbuf``, ``sq_jobq``, ``sq_sched``, ``sq_array``, ``sq_gj`` or
-``sq_post`` named, the monitors and bound properties that tap them are left out, and the top's
-``GJ_LANES`` parameter is waived for the ``sq_gj`` netlist as ``D`` is. The whole D = 4 netlist (about 1.42 million cell and macro instances, 624,254 in the array) has
-been run from X in Icarus, but not through ``gate_smoke`` in Verilator, whose mixed builds took up
-to 71 minutes and 5.2 GB for a quarter of the cells, so ``sq_array`` has not been simulated as a
-netlist with stimulus.
+Every passing run ended after 1,152 cycles with no error.
 
 Running
 -------
@@ -1008,98 +769,82 @@ Running
 
 Each top-level test is one simulator run with ``+test=NAME`` and ``+seed=N`` (1 unless ``SEED`` or
 ``SEEDS`` is set), logged in ``build/tb/logs``, that prints ``PASS`` or ``FAIL``. The run ends with
-``N passed, N failed`` and fails when a test fails or prints no verdict. ``make test`` runs the
-``all`` list, and the ``ci`` list, which the mutant runs use, leaves out the tests of
-``dv/tests/known_issues.txt``. A listed test or mutant is still run and reported but does not fail
-the run. To reproduce one uplink job, the test ``job`` runs ``SQ_JOB=mode,N,L,first,last,G,S``, and
-``abort_one`` aborts the job of ``abort`` once record ``r`` is in memory and ``d`` more cycles have
-passed (``SQ_ABORT=r,d``). Run directly, the simulator also takes ``+dl``, which makes the job of
-``job`` a downlink job, and ``+latency_only``, which runs it on the latency-only bus setting. The
-``d4`` list holds the tests whose jobs finish within seconds at D = 4 and the D = 4 tests of the
-plan, with expected costs from the model at D = 4. Tests that use N = 16 and L = 4 use N = 8 and
-L = 2 there, ``admission_slot`` leaves out its inversion-bound jobs, and ``dl_err_read`` sets
-SLOT_LEN to 2^20.
+``N passed, N failed`` and fails when a test fails or prints no verdict. The ``ci`` list, which the
+mutant runs use, leaves out the tests of ``dv/tests/known_issues.txt``, and a listed test or mutant
+is still run and reported but does not fail the run. The test ``job`` runs one uplink job given as
+``SQ_JOB=mode,N,L,first,last,G,S`` (a downlink job with ``+dl``, on the latency-only bus setting
+with ``+latency_only``), and ``abort_one`` aborts the job of ``abort`` once record ``r`` is in
+memory and ``d`` more cycles have passed (``SQ_ABORT=r,d``). The ``d4`` list holds the tests whose
+jobs finish within seconds at D = 4 and the D = 4 tests of the plan, with expected costs from the
+model at D = 4. Tests that use N = 16 and L = 4 use N = 8 and L = 2 there, ``admission_slot`` leaves
+out its inversion-bound jobs, and ``dl_err_read`` sets SLOT_LEN to 2^20.
 
 ``.ci/run`` installs ``make``, ``g++`` and ``ccache`` with apt and ``numpy`` and ``softfloatpy``
 with pip, fails if a tool of the image is missing, and runs the CI command above. ``lint``,
 ``test``, ``elab-d4`` and ``formal`` start together, ``elab-d16`` waits for ``test`` and ``elab-d4``
 because of their peak memory (up to 12 GB for an elaboration), and ``coverage`` and ``mutants`` wait
-for ``test`` because they read its files and compiler cache. ``TEST_PARALLEL`` (4) and
+for ``test``, whose files and compiler cache they read. ``TEST_PARALLEL`` (4) and
 ``MUTANT_PARALLEL`` (4) set the suites and rows run at once, and ``JOBS`` (3) the compile jobs per
-build and simulations per top-level run. On a clean clone of this tree, with an empty HOME and no
-standard input, ``.ci/run`` passed on 8 cores in 1,445 seconds, within the half-hour aim, with 154
-test verdicts, 13 proofs and 31 mutant rows. The four flush proofs added since (about 70
-seconds together) were not part of that run.
+build and simulations per top-level run. On a clean clone, with an empty HOME and no standard input,
+``.ci/run`` passed on 8 cores in 1,445 seconds, within the half-hour aim, with 154 test verdicts, 13
+proofs and 31 mutant rows. The flush proofs of ``sq_cvt``, ``sq_post``, the read manager and the
+fetch register (about 70 seconds together) were not part of that run.
 
-Elaboration check
-~~~~~~~~~~~~~~~~~
+The elaboration check, ``scripts/elab.sh`` (``make elab-d16`` and ``make elab-d4``), reads
+``rtl/sq_top.f`` or ``rtl/sq_top_d4.f`` with ``read_slang`` and fails on a latch cell after ``proc``
+and, through ``check -assert`` on the flattened design, on a combinational loop, a multiply driven
+net and a used net without a driver. Cells wider than 64 bits are cut into 64-bit slices
+(``scripts/elab_cuts.v``), because the time of ``check`` grows with the square of a cell's width.
+``make elab-faults`` (not part of CI) runs it on the rows of ``dv/tests/cases/elab/faults.tsv``,
+each of which must fail with the expected message or pass where it is clean.
 
-``scripts/elab.sh`` runs Yosys with ``read_slang`` on ``rtl/sq_top.f`` (``make elab-d16``) or
-``rtl/sq_top_d4.f`` (``make elab-d4``) and flattens the design, so the loop search crosses module
-boundaries. It fails on any latch cell after ``proc``, and ``check -assert`` fails on a
-combinational loop, a multiply driven net and a used net without a driver. A variable that is never
-assigned is left to Verilator's UNDRIVEN warning in ``make lint``. Because the time of ``check``
-grows with the square of a cell's width, the design is read with ``--no-implicit-memories`` as in
-the flow, wide memories become registers, bitwise selects become gates, and cells wider than 64 bits
-are cut into 64-bit slices (``scripts/elab_cuts.v``). ``make elab-faults`` (not part of CI) runs the
-script on the rows of ``dv/tests/cases/elab/faults.tsv``, a one-line edit of a copy of ``rtl/`` at
-both sizes or a small design of that folder, each of which must fail with the expected message or
-pass where it is clean.
-
-==========  ======================================================================  ================
-Row         Fault                                                                   Result
-==========  ======================================================================  ================
-E01         Latch: ``o_irq`` of ``sq_csr`` assigned in an ``always_latch`` block.   caught, both sizes
-E02         Loop: the reset input of ``u_csr`` ANDed with ``o_pready``.             caught at D = 4
-E03         Undriven: ``i_read_starved`` of ``u_csr`` left open.                    caught at D = 4
-E04         Multiply driven: ``o_idle`` of ``u_post`` connected to ``dma_idle``.    caught at D = 4
-E05 to E08  Loop through a 2,048-bit register array read at an index from its own   caught
-            word, loop through a 2,048-bit multiplexer, undriven input bit and
-            second driver on an output bit of one.
-E09         None (wide arrays at fixed and registered indices, wide multiplexers).  passes
-==========  ======================================================================  ================
+==========  ==========================================================================================  ================
+Row         Fault                                                                                       Result
+==========  ==========================================================================================  ================
+E01         Latch: ``o_irq`` of ``sq_csr`` assigned in an ``always_latch`` block.                       caught, both sizes
+E02         Loop: the reset input of ``u_csr`` ANDed with ``o_pready``.                                 caught at D = 4
+E03         Undriven: ``i_read_starved`` of ``u_csr`` left open.                                        caught at D = 4
+E04         Multiply driven: ``o_idle`` of ``u_post`` connected to ``dma_idle``.                        caught at D = 4
+E05 to E08  Loop through a 2,048-bit register array read at an index from its own word, loop through a  caught
+            2,048-bit multiplexer, undriven input bit and second driver on an output bit of one.
+E09         None (wide arrays at fixed and registered indices, wide multiplexers).                      passes
+==========  ==========================================================================================  ================
 
 Not checked
 -----------
 
-* The flush is proved only in part. Its array share ends within 3,169 cycles of the termination at
-  D = 4 and 289 at D = 16, ``sq_gj`` is idle from its second cycle and ``sq_cvt`` within 33
-  cycles, the fetch register of ``sq_sched`` waits only for ``sq_dma`` to take its fetch, and a
-  read manager of ``sq_dma`` is idle within 397 cycles at 4 tags under the slave bounds of its
-  proof (3,085 at 32 tags by the same count, not proved at that size). The write path of
-  ``sq_dma`` is proved only at 2 tags per port, 2 group entries and route depth 2, under its slave
-  bounds and its assumptions on ``sq_post``, and only when named, not in ``make formal`` or CI.
-  Not proved: the fetch table and splitter of ``sq_dma`` and with them the time to accept the held
-  fetch, the combination of these parts into the idle output of ``sq_dma``, and the packer and
-  record writer of ``sq_post``, whose writes wait for ``sq_dma`` (the rest of ``sq_post`` is idle
-  within 33 cycles). The whole flush is therefore still bounded only by the testbench watchdog.
+* The flush is proved only in part (Formal proofs): the read manager of ``sq_dma`` at 4 tags, not
+  the product's 32, and the write path at 2 tags per port, 2 group entries and route depth 2, not
+  the product's 16, 16 and 4, both only under the slave bounds of their proofs (the write path also
+  under its assumptions on ``sq_post``), and the write path only when named, not in ``make formal``
+  or CI. Not proved: the fetch table and splitter of ``sq_dma`` and with them the time to accept the
+  fetch held by ``sq_sched``, their combination into the idle output of ``sq_dma``, and the packer
+  and record writer of ``sq_post``, whose writes wait for ``sq_dma``. The whole flush is therefore
+  bounded only by the testbench watchdog.
 * The termination and status bounds are proved only under the write channel bounds of their proofs.
   Simulation checks the forms that add the channel waits.
 * M09 survives and is waived (Mutants).
-* No top-level test reaches a read served from a landing queue of ``sq_hbuf``, and none can with
-  the present sequencer and scheduler. A queue holds two words and the queues take turns, so a
-  queued word is written into its bank after at most three lost or used write slots, while the
-  array first reads a newly landed sample word eight cycles after the landing write that completes
-  its fetch (channel words later still). The array's sample reads leave a bank free in at least
-  four of every eight cycles at D = 16 and more at D = 4. This was shown by a written argument and
-  by enumerating the read streams of models of the sequencer's address generation and the
-  scheduler's ring bases, and compared with about 230,000 read cycles of top-level traces. It is
-  not a proof. The queue read stays in ``sq_hbuf``, because it makes a landed word visible from the
-  next cycle whatever the read pattern (buffers chapter, Landing queues), which the DMA unit testbench
-  checks with reads that do find their word in a queue. Without it that rule would become a timing
-  contract between the scheduler, the sequencer and the buffer.
-* An error response after a job has ended cannot occur, because a job ends only after the write responses of its
-  records, and the assertion that a bus error arrives only during a running job holds in every test.
+* No top-level test reaches a read served from a landing queue of ``sq_hbuf``, and none can with the
+  present sequencer and scheduler: a queued word reaches its bank after at most three write slots (a
+  queue holds two words and the queues take turns), the array first reads a newly landed sample word
+  eight cycles after the landing write that completes its fetch, and its sample reads leave a bank
+  free in at least four of every eight cycles at D = 16 and more at D = 4. This rests on a written
+  argument and an enumeration of models of the read streams, compared with about 230,000 read cycles
+  of top-level traces, and is not a proof. The queue read stays, because it makes a landed word
+  visible from the next cycle whatever the read pattern (buffers chapter, Landing queues).
+* No test sees an error response after a job has ended. None can occur, because a job ends only
+  after the write responses of its records, and the assertion that a bus error arrives only during a
+  running job holds in every test.
 * Downlink layers more than 30 dB apart, and retried or floored groups with layers of unequal
   energy, are not compared with double precision at the top level.
 * The SINR target is missed below a channel rms of about 2^-6.5 (Accuracy).
-* ``ul_full_backpressure`` is not held to the uplink target, and the DMA testbench reaches 1.55 to
-  1.61 read beats per cycle against the 1.73 of the budget (sample DMA chapter).
-* ``make gate`` has not been run on the whole netlist, which would take hours to build in
-  Verilator, and ``sq_array`` has not been simulated as a netlist with stimulus (Gate level).
-  ``make gate-x`` passes on the whole netlist of the RTL before the rows V8 and later and the split.
+* ``ul_full_backpressure`` is not held to the uplink target, because the default backpressure limits
+  each sample manager to 0.7 beats per cycle (scheduler chapter), and the DMA testbench reaches 1.55
+  to 1.61 read beats per cycle against the 1.73 of the budget (sample DMA chapter).
+* ``make gate`` has not been run on the whole netlist, which would take hours to build in Verilator,
+  and ``sq_array`` has not been simulated as a netlist with stimulus. ``make gate-x`` passes on the
+  whole netlist, of the RTL before the rows V8 and later and the split (Gate level).
 * The product rows E02 to E04 of ``make elab-faults`` are caught at D = 4, but their run at D = 16
-  with the present script (``python3 scripts/elab_faults.py --sizes 16 --parallel 1 E02 E03 E04``,
-  about 14 minutes and 12 GB each) has not completed, and two rows at once at D = 16 need about
-  24 GB. E01 is caught at both sizes.
+  (``python3 scripts/elab_faults.py --sizes 16 --parallel 1 E02 E03 E04``, about 14 minutes and 12
+  GB each) has not completed, and two rows at once at D = 16 need about 24 GB.
 * Coverage exclusions are given by line and must be checked by hand when a listed file changes.
