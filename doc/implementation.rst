@@ -304,7 +304,7 @@ stands for several instances is made once.
    ``sq_fpu``     ``sq_fp_add`` 1,314 (2), ``sq_fp_mul`` 3,273 (3), ``sq_fp_recip`` 16,549, ``sq_fp_rsqrt`` 23,844
    ``sq_cvt``     ``sq_cvt_load`` 22,392, ``sq_cvt_coef`` 33,902
    ``sq_dma``     ``sq_dma_fetch_tab`` 2,631, ``sq_dma_gather`` 3,600, ``sq_dma_rd`` 14,515 (2), ``sq_dma_wr``
-                  2,738, ``sq_dma_wr_port`` 7,801 (2) at ``INFO_W = 11``
+                  2,738, ``sq_dma_wr_port`` 15,259 and 10 macros (flow, 2) at ``INFO_W = 11``
    ``sq_hbuf``    ``sq_hbuf_bank`` 2,058 and 2 macros (28, 16 channel and 12 sample), ``sq_hbuf_land`` 3,687 (2),
                   ``sq_hbuf_read_channel`` 15,821, ``sq_hbuf_read_sample`` 13,383 (2) at ``BANKS = 12``,
                   ``SEL = HBUF_SMP``, ``sq_hbuf_select_channel`` 17,222, ``sq_hbuf_select_sample``
@@ -335,6 +335,11 @@ Setting                                Value and reason
 ``CTS_ARGS`` (quad)                    the flow's defaults and ``-no_insertion_delay``, so that the tree
                                        balances the cells' clock pins with the registers, as the cell's run
                                        meets hold against a launch at its clock pin
+``CORE_UTILIZATION`` (by run)          40 %, and lower where a run's port bits need a longer die edge than
+                                       40 % gives (``PNR_UTIL_<run>`` in ``syn/Makefile``: 30 % for
+                                       ``sq_post_record``, 20 % for ``sq_array_delay_flt``, 5 % or less for
+                                       the plane word builder, the drain and the read ports and bank selects
+                                       of ``sq_hbuf``, with 7,000 to 11,000 port bits each)
 ``VERILOG_FILES`` (quad)               without the cell's RTL, and the cell's LEF and models added to
                                        ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS`` and the corner's
                                        ``*_LIB_FILES``, so that synthesis takes the cell as a black box
@@ -352,65 +357,77 @@ Results
 ~~~~~~~
 
 Cells are standard cells after global route without tap and filler cells. Times are of the whole
-flow from scratch on a shared machine at ``NUM_CORES=3`` (4 for ``sq_array_seq_d4`` and ``sq_csr``).
-``sq_array_cell``, ``sq_array_seq_d4`` and ``sq_csr`` were laid out with a hold margin of 0 ps, the
-others with 20 ps. The ten passing runs, like the six that fail, were made before the hold buffers
-were allowed, with the platform's default list of cells out of use. Every passing run is routed with
-no DRC violation and a TNS of 0.0 ps for setup and hold at both corners.
+flow from scratch on a shared machine with other runs beside it, at ``NUM_CORES=2`` or 3 (4 for
+``sq_array_seq_d4`` and ``sq_csr``). Every passing run is routed with no DRC violation and a TNS of
+0.0 ps for setup and hold at both corners. ``sq_dma_wr_port`` includes the ten register-file
+macros of its W queue. The runs marked (a) were made with the platform's default
+list of cells out of use, before the hold buffers were allowed, and ``sq_array_seq_d4`` and
+``sq_csr`` with a hold margin of 0 ps. ``sq_dma_wr`` is of the RTL before design review row V19.
 
 .. table:: Passing layout runs, WNS in ps (``make pnr`` for ``sq_array_*``, ``make pnr-units`` for the others)
 
-   ====================  =====  ======  ========  ========  =======  =======  ===  ================
-   Run                   Cells  Util.   Setup WC  Setup BC  Hold WC  Hold BC  DRC  Time, memory
-   ====================  =====  ======  ========  ========  =======  =======  ===  ================
-   ``sq_array_cell``     8,817  40.8 %  +455.3    +1,221.3  +7.9     +20.5    0    1:09:52, 3.7 GB
-   ``sq_array_seq_d4``   5,379  42.5 %  +685.5    +1,314.7  +9.3     +23.5    0    26:33, 2.9 GB
-   ``sq_csr``            6,075  44.3 %  +809.3    +946.2    +3.8     +17.4    0    24:35, 6.6 GB
-   ``sq_sched``          5,908  41.4 %  +848.9    +970.3    +30.3    +29.5    0    49:14, 3.6 GB
-   ``sq_dma_fetch_tab``  3,302  41.0 %  +1,449.2  +1,688.5  +22.8    +30.2    0    39:09, 3.7 GB
-   ``sq_dma_gather``     5,833  45.3 %  +746.0    +919.1    +28.8    +30.8    0    21:15, 2.5 GB
-   ``sq_dma_wr``         4,220  46.1 %  +640.1    +867.2    +22.1    +28.3    0    18:27, 3.7 GB
-   ``sq_fp_add``         2,268  43.5 %  +994.7    +1,457.9  +7.8     +23.3    0    13:18, 1.7 GB
-   ``sq_fp_mul``         4,811  41.3 %  +854.8    +1,408.7  +18.2    +25.8    0    20:53, 3.7 GB
-   ``sq_gj_rdout``       3,184  48.5 %  +866.3    +981.2    +27.2    +30.2    0    10:09, 1.9 GB
-   ====================  =====  ======  ========  ========  =======  =======  ===  ================
+   =========================  ======  ======  ========  ========  =======  =======  ===  ================
+   Run                        Cells   Util.   Setup WC  Setup BC  Hold WC  Hold BC  DRC  Time, memory
+   =========================  ======  ======  ========  ========  =======  =======  ===  ================
+   ``sq_array_cell``          8,845   41.3 %  +433.5    +1,209.0  +26.6    +31.0    0    46:44, 2.9 GB
+   ``sq_array_seq_d4`` (a)    5,379   42.5 %  +685.5    +1,314.7  +9.3     +23.5    0    26:33, 2.9 GB
+   ``sq_array_coef_bank_d4``  13,894  41.2 %  +375.5    +747.9    +58.5    +40.0    0    1:18:17, 5.1 GB
+   ``sq_csr`` (a)             6,075   44.3 %  +809.3    +946.2    +3.8     +17.4    0    24:35, 6.6 GB
+   ``sq_sched`` (a)           5,908   41.4 %  +848.9    +970.3    +30.3    +29.5    0    49:14, 3.6 GB
+   ``sq_dma_fetch_tab`` (a)   3,302   41.0 %  +1,449.2  +1,688.5  +22.8    +30.2    0    39:09, 3.7 GB
+   ``sq_dma_gather`` (a)      5,833   45.3 %  +746.0    +919.1    +28.8    +30.8    0    21:15, 2.5 GB
+   ``sq_dma_wr`` (a)          4,220   46.1 %  +640.1    +867.2    +22.1    +28.3    0    18:27, 3.7 GB
+   ``sq_dma_wr_port``         15,259  45.1 %  +552.2    +840.6    +51.6    +7.9     0    48:38, 5.6 GB
+   ``sq_fp_add`` (a)          2,268   43.5 %  +994.7    +1,457.9  +7.8     +23.3    0    13:18, 1.7 GB
+   ``sq_fp_mul`` (a)          4,811   41.3 %  +854.8    +1,408.7  +18.2    +25.8    0    20:53, 3.7 GB
+   ``sq_hbuf_land``           6,896   51.9 %  +1,257.9  +1,601.0  +69.7    +50.7    0    58:04, 8.2 GB
+   ``sq_gj_slot``             10,270  51.0 %  +1,244.2  +1,597.7  +45.6    +34.6    0    53:28, 3.6 GB
+   ``sq_gj_rdout`` (a)        3,184   48.5 %  +866.3    +981.2    +27.2    +30.2    0    10:09, 1.9 GB
+   ``sq_gj_mag2``             7,779   42.5 %  +1,382.5  +1,753.0  +61.7    +32.2    0    52:57, 3.6 GB
+   ``sq_post_scale``          22,681  41.6 %  +1,178.0  +1,565.0  +65.9    +34.2    0    2:05:27, 6.6 GB
+   ``sq_post_record``         9,271   36.1 %  +573.2    +845.5    +62.1    +37.5    0    50:01, 3.5 GB
+   =========================  ======  ======  ========  ========  =======  =======  ===  ================
 
-The cell's macro is 52.4 um square (2,744 um2, 203 pins) with 1,030 um2 of cells, routed on M2 to
-M5, and its abstract models a clock insertion delay of 99 to 122 ps at WC and 54 to 64 ps at BC. The
-timing of a routed run takes under a minute and 0.4 GB.
+The cell's macro is 52.4 um square (2,744 um2, 203 pins), routed on M2 to M5, and its abstract
+models a clock insertion delay of 99 to 122 ps at WC and 54 to 64 ps at BC. The timing of a routed
+run takes under a minute and 0.4 GB.
 
-Six runs fail hold in clock-tree synthesis, where the flow's hold repair stops at its limit of hold
-buffers, 20 % of the run's instances, which the configuration cannot change. Their ports feed
-registers or RAM pins directly, the SDC gives every input a minimum delay of 40 ps from the clock
-edge at the port, and the run's own clock tree reaches those registers one to several hundred
-picoseconds later. None of them has a routed figure.
+Most runs miss hold before clock-tree synthesis ends at the ports that feed registers or RAM pins
+directly, because the SDC gives every input a minimum delay of 40 ps from the clock edge at the port
+while the run's own clock tree reaches those registers one to several hundred picoseconds later. The
+flow's hold repair closes this with hold buffers, up to its limit of 20 % of the run's instances,
+which the configuration cannot change. With the library's hold buffers, which give about three
+times the delay per area of the smallest ordinary buffer, ``sq_hbuf_land`` (527 buffers),
+``sq_gj_slot`` (694), ``sq_post_record`` (89) and ``sq_dma_wr_port`` (2,134) pass, which failed at
+that limit with ordinary buffers. Two runs still stop at the limit in clock-tree synthesis and have no routed figure.
 
-.. table:: Runs that fail hold in clock-tree synthesis, as the repair reports them (``make pnr``, ``make pnr-units``)
+.. table:: Runs that stop at the hold-buffer limit in clock-tree synthesis, as the repair reports them (``make pnr``)
 
-   ====================  ========================================  =========  ============  ============
-   Run                   Endpoints missing hold                    Buffers    Hold WNS      Hold TNS
-   ====================  ========================================  =========  ============  ============
-   ``sq_array_quad_d4``  operand registers ``row0_r``, ``col0_r``  800        -309.0 ps     -28,618 ps
-   ``sq_hbuf_bank``      529, RAM write-data pins                  822        -128.0 ps     -53,814 ps
-   ``sq_hbuf_land``      1,050 entry registers behind ``i_entry``  1,275      -87.2 ps      -23,065 ps
-   ``sq_post_record``    594, record registers                     1,695      -10.6 ps      -633 ps
-   ``sq_gj_slot``        1,253, pivot row registers                1,922      -50.9 ps      -15,888 ps
-   ``sq_dma_wr_port``    1,916, response and write data registers  2,098      -84.8 ps      -65,179 ps
-   ====================  ========================================  =========  ============  ============
+   ======================  =========================================  =======  ==============  ==============
+   Run                     Endpoints missing hold before repair       Buffers  Hold WNS after  Hold TNS after
+   ======================  =========================================  =======  ==============  ==============
+   ``sq_array_quad_d4``    201, operand registers ``row0_r``,         812      -108.1 ps       -5,281.8 ps
+                           ``col0_r`` (-448.1 ps)
+   ``sq_array_delay_flt``  528, first stage of the delay line         1,098    +19.1 ps        0.0 ps
+                           (-110.6 ps)
+   ======================  =========================================  =======  ==============  ==============
 
-The quad's die is 171 um square, and its clock tree reaches the registers 180 to 540 ps after the
-clock port (about 370 ps for the operand registers at BC). Balancing the cells' clock pins instead
-of their inner flops (``-no_insertion_delay``), or sink clusters of at most five registers within
-15 um, changes the misses before repair by less than 35 ps (``clock_tree_synthesis`` and
-``report_clock_latency`` on the placed database of the run). With a repair aimed at zero slack
-instead of the 20 ps margin, ``sq_post_record`` meets hold within the limit on its placed database.
+The delay line meets hold after its repair, 0.9 ps short of the 20 ps margin, but the repair has
+then inserted more buffers than its limit and the flow stops. The quad's die is 171 um square for
+its four cell macros, and its clock tree reaches the operand registers about 370 ps after the clock
+port at BC. Balancing the cells' clock pins instead of their inner flops (``-no_insertion_delay``),
+or sink clusters of at most five registers within 15 um, changes the misses before repair by less
+than 35 ps (``clock_tree_synthesis`` and ``report_clock_latency`` on the placed database of the
+run).
 
 A minimum input delay taken from the clock arrival at the register that each port feeds
-(``set_input_delay -reference_pin``) lets the quad pass with 201 hold buffers, but it takes the
-run's own clock tree out of the hold check and assumes that the staging driving the quad is clocked
-within 40 ps of its registers, which no run checks. The SDC therefore keeps the clock edge at the
-port as the reference of every port delay. The runs not made are listed in the README (Known
-issues).
+(``set_input_delay -reference_pin``) lets the quad pass, but it takes the run's own clock tree out
+of the hold check and assumes that the staging driving the quad is clocked within 40 ps of its
+registers, which no run checks. The SDC therefore keeps the clock edge at the port as the reference
+of every port delay. The plane word builder of the staging (``sq_array_stage_build_d4``, 7,942 port
+bits on a die of 4 % utilization) was stopped in detailed route to free the memory of the shared machine
+(4,689 violations after 20 minutes of its first iteration, at 8.6 GB), so it has no result. The runs
+not made are listed in the README (Known issues).
 
 Known limitations
 -----------------

@@ -411,8 +411,8 @@ read from a landing queue of ``sq_hbuf``, a retry header waiting for the operato
 =============  =========  =========================================================
 Figure         Target     ``make coverage``, ``tb`` and ``tb4`` merged, seed 1
 =============  =========  =========================================================
-Line points    90 %       1,246 of 1,263 (98.7 %)
-Branch points  90 %       1,745 of 1,780 (98.0 %)
+Line points    90 %       1,251 of 1,268 (98.7 %)
+Branch points  90 %       1,759 of 1,798 (97.8 %)
 Cover bins     every bin  247 of 247
 =============  =========  =========================================================
 
@@ -786,9 +786,8 @@ because of their peak memory (up to 12 GB for an elaboration), and ``coverage`` 
 for ``test``, whose files and compiler cache they read. ``TEST_PARALLEL`` (4) and
 ``MUTANT_PARALLEL`` (4) set the suites and rows run at once, and ``JOBS`` (3) the compile jobs per
 build and simulations per top-level run. On a clean clone, with an empty HOME and no standard input,
-``.ci/run`` passed on 8 cores in 1,445 seconds, within the half-hour aim, with 154 test verdicts, 13
-proofs and 31 mutant rows. The flush proofs of ``sq_cvt``, ``sq_post``, the read manager and the
-fetch register (about 70 seconds together) were not part of that run.
+``.ci/run`` passed on 8 cores in 1,596 seconds, within the half-hour aim, with 157 test verdicts, 17
+proofs and 31 mutant rows, while one layout run used three cores beside it.
 
 The elaboration check, ``scripts/elab.sh`` (``make elab-d16`` and ``make elab-d4``), reads
 ``rtl/sq_top.f`` or ``rtl/sq_top_d4.f`` with ``read_slang`` and fails on a latch cell after ``proc``

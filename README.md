@@ -117,7 +117,7 @@ Working and tested at the top level:
 | setup slack of the whole full-size design at 368.64 MHz (2,712.7 ps), before placement, every path between units and the glue of `sq_top` and `sq_array` included | no negative slack at WC and BC | WC +392.6 ps, BC +1,284.5 ps, TNS 0 (worst path inside `sq_array_drain`; worst path between two units +765.7 ps, drain to `sq_cvt`) | `make synth` |
 | setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +392.6 ps, `sq_array_drain` at WC) | `make synth` |
 | cells and area at D = 16 (split and glue) | none stated | 3,621,846 cells and 556,198 um2, of which 141 macros take 108,350 um2; operand staging 42,848 um2, drain 30,427 um2 | `make synth` |
-| line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.7 % of lines (1,246 of 1,263), 98.0 % of branches (1,745 of 1,780), 247 of 247 cover bins | `make coverage` |
+| line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.7 % of lines (1,251 of 1,268), 97.8 % of branches (1,759 of 1,798), 247 of 247 cover bins | `make coverage` |
 | formal proofs at small sizes | ownership, admission, tag order | 17 proofs by k-induction (depth 2 to 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), the status report within 10 cycles of the job end (write channels that stall at most 2 cycles per handshake and answer within 4), a retry request served within 1,050 cycles at D = 4 and 90 at D = 16, the array share of a flush within 3,169 and 289 cycles of the termination, the `sq_cvt` share and the `sq_post` share but its writes within 33 cycles (operator responses within 33 cycles), and the outstanding reads of a read manager within 397 cycles at 4 tags (ARREADY within 2 cycles, at most 4 cycles without RVALID between beats, landing writes taken within 8); on request, the write path share of `sq_dma` within 858 cycles at 2 tags per port, 2 group entries and route depth 2 (AWREADY and WREADY within 2 cycles, at most 4 cycles without BVALID) | `make formal`, `bash dv/formal/run.sh build/formal flush_dma_wr` |
 
 CNT_STARVED counts the cycles in which a read burst waits for a free read tag. The cycles in
@@ -138,9 +138,10 @@ of the operand staging and the coefficient store into sub-units, which is proved
 the former modules at D = 4 and D = 16 (array chapter), before the W queues of the sample
 managers (V19) and before the read ports and bank selects of `sq_hbuf` became sub-units, which is
 proved equivalent with the former module (buffers chapter, Verification). The figures of
-`make test` (the inversion batch figures included, which its `gj` suite reproduced), `make formal`,
-`make sinr-rtl` and `make fpu-sweep` are from this tree, and those of `make coverage` from the
-tree before V19, which has not been measured again.
+`make test` (the inversion batch figures included, which its `gj` suite reproduced), `make coverage`
+and `make formal` are from this tree, and those of `make sinr-rtl` and `make fpu-sweep` from the
+tree before the design review's rows V19 to V21 and the split of `sq_hbuf`, which change no
+arithmetic.
 
 ## Layout
 
@@ -151,23 +152,26 @@ as a hard macro that the quad run places four times and one quad standing for fo
 `make pnr-units` runs the others, each unit whole where it fits and otherwise as its sub-units at
 the parameters that the unit passes to them. `make pnr-unit-<run>` makes one run. Cells are from a
 quick Yosys synthesis (flow synthesis where marked), before layout. A run over 40,000 cells is
-not made (Known issues). The figures of `sq_dma_wr` and `sq_dma_wr_port` are of the RTL before
-the W queue of each sample manager (design review row V19), which adds a RAM of 16 words of 577
-bits to every `sq_dma_wr_port`, and have not been measured again.
+not made (Known issues). The runs of `sq_array_cell`, `sq_array_coef_bank_d4`, `sq_hbuf_land`,
+`sq_gj_slot`, `sq_gj_mag2`, `sq_post_scale`, `sq_post_record` and `sq_dma_wr_port`, and the runs that stop in
+clock-tree synthesis, were made with the library's hold buffers allowed, as the configuration has
+it. The other passing runs were made before, with the platform's default list of cells out of use
+(implementation chapter, Layout). The figures of `sq_dma_wr` are of the RTL before the
+W queue of each sample manager (design review row V19).
 
 | run | top and parameters | cells | copies | result |
 | --- | --- | --- | --- | --- |
-| `sq_array_cell` | `sq_array_cell`, hard macro | 8,401 (flow) | 16 in the array | passes (`make pnr`): setup +455.3 / +1,221.3 ps, hold +7.9 / +20.5 ps at WC / BC, no DRC, 8,817 cells |
-| `sq_array_quad_d4` | `sq_array_quad`, `Q = 2`, four cell macros | 1,151 and 4 macros (flow) | 4 | fails hold in clock-tree synthesis (`make pnr`, -309.0 ps), not routed (known issues) |
+| `sq_array_cell` | `sq_array_cell`, hard macro | 8,401 (flow) | 16 in the array | passes (`make pnr`): setup +433.5 / +1,209.0 ps, hold +26.6 / +31.0 ps at WC / BC, no DRC, 8,845 cells |
+| `sq_array_quad_d4` | `sq_array_quad`, `Q = 2`, four cell macros | 1,151 and 4 macros (flow) | 4 | stops at the hold-buffer limit in clock-tree synthesis (`make pnr`, hold WNS -108.1 ps after 812 buffers), not routed (known issues) |
 | `sq_array_seq_d4` | `sq_array_seq`, `D = 4` | 3,395 | 1 | passes (`make pnr`): setup +685.5 / +1,314.7 ps, hold +9.3 / +23.5 ps at WC / BC, no DRC, 5,379 cells |
-| `sq_array_coef_bank_d4` | `sq_array_coef_bank` of `sq_array_coef`, `D = 4` | 10,093 | 4 | not run |
+| `sq_array_coef_bank_d4` | `sq_array_coef_bank` of `sq_array_coef`, `D = 4` | 10,093 | 4 | passes (`make pnr`): setup +375.5 / +747.9 ps, hold +58.5 / +40.0 ps at WC / BC, no DRC, 13,894 cells |
 | `sq_array_drain_d4` | `sq_array_drain`, `D = 4` | not measured | 1 | not run |
 | `sq_array_stage_sample_d4` | `sq_array_stage_sample` of `sq_array_stage`, `D = 4`, `PORT = 1` | 22,796 (22,139 at port 0) | 2 | not run |
 | `sq_array_stage_filter_p0` | `sq_array_stage_filter` of `sq_array_stage`, `PORT = 0`, `BANK = 0` | 18,512 | 2 | not run |
 | `sq_array_stage_filter_p1` | `sq_array_stage_filter` of `sq_array_stage`, `PORT = 1`, `BANK = 1` | 18,206 | 2 | not run |
 | `sq_array_stage_gram` | `sq_array_stage_gram` of `sq_array_stage`, `FIRST_ROW = 4` | 22,327 | 2 | not run |
-| `sq_array_stage_build_d4` | `sq_array_stage_build` of `sq_array_stage`, `D = 4` | 12,021 | 1 | not run |
-| `sq_array_delay_flt` | `sq_array_delay` of `sq_array_stage`, `WIDTH = 512`, `DEPTH = 4`, no reset | 2,048 | 1 | not run |
+| `sq_array_stage_build_d4` | `sq_array_stage_build` of `sq_array_stage`, `D = 4` | 12,021 | 1 | stopped in detailed route for memory, no result (known issues) |
+| `sq_array_delay_flt` | `sq_array_delay` of `sq_array_stage`, `WIDTH = 512`, `DEPTH = 4`, no reset | 2,048 | 1 | stops at the hold-buffer limit in clock-tree synthesis (`make pnr`, hold +19.1 ps after 1,098 buffers), not routed (known issues) |
 | `sq_csr` | `sq_csr`, whole | 3,683 | 1 | passes (`make pnr-units`): setup +809.3 / +946.2 ps, hold +3.8 / +17.4 ps at WC / BC, no DRC, 6,075 cells |
 | `sq_sched` | `sq_sched`, whole, `D = 16` | 4,439 | 1 | passes (`make pnr-units`): setup +848.9 / +970.3 ps, hold +30.3 / +29.5 ps at WC / BC, no DRC, 5,908 cells |
 | `sq_jobq` | `sq_jobq`, whole, `D = 16` | 12,636 | 1 | not run |
@@ -181,24 +185,24 @@ bits to every `sq_dma_wr_port`, and have not been measured again.
 | `sq_dma_gather` | `sq_dma_gather` of `sq_dma` | 3,600 | 1 | passes (`make pnr-units`): setup +746.0 / +919.1 ps, hold +28.8 / +30.8 ps at WC / BC, no DRC, 5,833 cells |
 | `sq_dma_rd` | `sq_dma_rd` of `sq_dma` | 14,515 | 2 | not run |
 | `sq_dma_wr` | `sq_dma_wr` of `sq_dma` | 2,738 | 1 | passes (`make pnr-units`): setup +640.1 / +867.2 ps, hold +22.1 / +28.3 ps at WC / BC, no DRC, 4,220 cells |
-| `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma`, `INFO_W = 11` | 7,801 | 2 | fails hold in clock-tree synthesis (`make pnr-units`, -84.8 ps), not routed (known issues) |
+| `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma`, `INFO_W = 11` | 15,259 and 10 macros (flow) | 2 | passes (`make pnr-units`): setup +552.2 / +840.6 ps, hold +51.6 / +7.9 ps at WC / BC, no DRC, 15,259 cells and 10 macros |
 | `sq_hbuf_bank` | `sq_hbuf_bank` of `sq_hbuf` | 2,058 and 2 macros | 28 (16 channel, 12 sample) | fails hold in clock-tree synthesis (`make pnr-units`, -128.0 ps), not routed (known issues) |
-| `sq_hbuf_land` | `sq_hbuf_land` of `sq_hbuf` | 3,687 | 2 | fails hold in clock-tree synthesis (`make pnr-units`, -87.2 ps), not routed (known issues) |
+| `sq_hbuf_land` | `sq_hbuf_land` of `sq_hbuf` | 3,687 | 2 | passes (`make pnr-units`): setup +1,257.9 / +1,601.0 ps, hold +69.7 / +50.7 ps at WC / BC, no DRC, 6,896 cells |
 | `sq_hbuf_read_channel` | `sq_hbuf_read` of `sq_hbuf`, channel port | 15,821 | 1 | not run |
 | `sq_hbuf_read_sample` | `sq_hbuf_read` of `sq_hbuf`, `BANKS = 12`, `SEL = HBUF_SMP` | 13,383 | 2 | not run |
 | `sq_hbuf_select_channel` | `sq_hbuf_select` of `sq_hbuf`, channel slots | 17,222 | 1 | not run |
 | `sq_hbuf_select_sample` | `sq_hbuf_select` of `sq_hbuf`, `BANKS = 12`, `READS = 2` | 13,135 | 1 | not run |
-| `sq_gj_slot` | `sq_gj_slot` of `sq_gj` | 6,725 | 8 | fails hold in clock-tree synthesis (`make pnr-units`, -50.9 ps), not routed (known issues) |
+| `sq_gj_slot` | `sq_gj_slot` of `sq_gj` | 6,725 | 8 | passes (`make pnr-units`): setup +1,244.2 / +1,597.7 ps, hold +45.6 / +34.6 ps at WC / BC, no DRC, 10,270 cells |
 | `sq_gj_store` | `sq_gj_store` of `sq_gj` | 18,916 | 1 | not run |
 | `sq_gj_pivot` | `sq_gj_pivot` of `sq_gj` | 25,262 | 1 | not run |
 | `sq_gj_rdout` | `sq_gj_rdout` of `sq_gj` | 1,827 | 1 | passes (`make pnr-units`): setup +866.3 / +981.2 ps, hold +27.2 / +30.2 ps at WC / BC, no DRC, 3,184 cells |
-| `sq_gj_mag2` | `sq_gj_mag2` of `sq_gj`, `SIDE_W = 7` | 8,342 | 2 | not run |
+| `sq_gj_mag2` | `sq_gj_mag2` of `sq_gj`, `SIDE_W = 7` | 8,342 | 2 | passes (`make pnr-units`): setup +1,382.5 / +1,753.0 ps, hold +61.7 / +32.2 ps at WC / BC, no DRC, 7,779 cells |
 | `sq_fp_cmsub` | `sq_fp_cmsub` of `sq_gj` | 18,624 | 4 | not run |
 | `sq_post_factor` | `sq_post_factor` of `sq_post` | 39,578 | 1 | not run |
-| `sq_post_scale` | `sq_post_scale` of `sq_post` | 17,158 | 1 | not run |
+| `sq_post_scale` | `sq_post_scale` of `sq_post` | 17,158 | 1 | passes (`make pnr-units`): setup +1,178.0 / +1,565.0 ps, hold +65.9 / +34.2 ps at WC / BC, no DRC, 22,681 cells |
 | `sq_post_round` | `sq_post_round` of `sq_post`, `LAYERS = 4` (8 in `sq_post`) | 23,175 (46,319 at `LAYERS = 8`) | 1 | not run |
 | `sq_post_pack` | `sq_post_pack` of `sq_post` | 15,330 | 1 | not run |
-| `sq_post_record` | `sq_post_record` of `sq_post`, `LAYERS = 16` | 5,378 | 1 | fails hold in clock-tree synthesis (`make pnr-units`, -10.6 ps), not routed (known issues) |
+| `sq_post_record` | `sq_post_record` of `sq_post`, `LAYERS = 16` | 5,378 | 1 | passes (`make pnr-units`): setup +573.2 / +845.5 ps, hold +62.1 / +37.5 ps at WC / BC, no DRC, 9,271 cells |
 
 ## Known issues
 
@@ -215,8 +219,8 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 26 of the 31 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
 | `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
 | Gate-level test of the whole netlist not run | The whole D = 4 netlist (about 1.42 million cells) passes the check from X in Icarus (`make gate-x`: every control output known from reset, the ID read in the first cycle after reset, compile 3:04 at 14.9 GB), but `gate_smoke` has not been run on it whole in Verilator, whose build would take hours, and `sq_array` (624,254 cells at D = 4) has not been simulated as a netlist with stimulus. Every other unit's netlist passes `gate_smoke` in mixed runs. The netlists are those of `make synth` and of the same RTL, before the design review's rows V8 and later and the split of the operand staging and coefficient store (verification chapter, Gate level). |
-| `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is. Of its runs, the cell macro and the sequencer pass, and the quad fails hold in clock-tree synthesis after two attempts (best: hold WNS -309.0 ps, TNS -28,618 ps before route, `make pnr`, from the input ports into the operand registers). On its 171 um die the clock tree reaches the registers 180 to 540 ps after the clock port, against the 40 ps minimum input delay of the SDC, and the hold repair stops at its buffer limit after 800 buffers. Balancing the cells' clock pins instead of their inner flops, or smaller sink clusters, changes the misses by less than 35 ps (implementation chapter, Layout). The coefficient unit and the operand staging are laid out as their sub-units (2,048 to 22,796 cells at D = 4), which have not been run. The drain at D = 4 is not measured and not run, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. The hold misses at input ports are common to every run whose inputs feed registers or RAM pins directly (`make pnr-units` below): the SDC gives each port its delays against the clock edge at the port, while the run's own clock tree delays its registers by a few hundred picoseconds, and the flow's hold repair may add buffers for at most 20 % of a run's instances. Referencing the minimum input delay to the clock of the register that a port feeds lets the quad pass (201 hold buffers), but it would take the run's own clock tree out of the check and assume that the driving logic in the array is clocked within 40 ps of the quad, which no run checks, so the SDC is unchanged. |
-| `make pnr-units` incomplete | Of the runs of `make pnr-units`, `sq_csr`, `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_fp_add`, `sq_fp_mul` and `sq_gj_rdout` pass. `sq_hbuf_bank`, `sq_hbuf_land`, `sq_post_record`, `sq_gj_slot` and `sq_dma_wr_port` fail hold in clock-tree synthesis after one attempt each: 529 to 1,916 endpoints miss hold before repair, against the clock latency of the run's tree and the 40 ps minimum input delay of the SDC (in `sq_hbuf_bank` the write data pins of its RAM macros, which take the input ports, and in `sq_hbuf_land` the entry registers behind one multiplexer from `i_entry`), and the hold repair stops at its buffer limit of 20 % of the run's instances. Best figures before route, as the repair reports them: `sq_hbuf_bank` hold WNS -128.0 ps, TNS -53,814 ps; `sq_hbuf_land` -87.2 ps, -23,065 ps; `sq_post_record` -10.6 ps, -633 ps; `sq_gj_slot` -50.9 ps, -15,888 ps; `sq_dma_wr_port` -84.8 ps, -65,179 ps. The configuration has no setting for that limit, so a second attempt with it gives the same figures. The repair aims at the 20 ps hold margin of the configuration, without which `sq_post_record` meets hold in clock-tree synthesis (implementation chapter, Layout). Not run: `sq_jobq`, `sq_fp_recip`, `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_dma_rd`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_gj_mag2`, `sq_fp_cmsub`, `sq_post_factor`, `sq_post_scale`, `sq_post_round` and `sq_post_pack`. The read ports and bank selects of `sq_hbuf` have 7,336 to 10,816 ports each (a 512-bit word per bank), and whether a die sized by the configured utilization has room for them at its edges has not been checked. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
+| `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is, so `make pnr` takes it as eleven runs. The cell macro, the sequencer and the coefficient bank pass. The quad stops at the flow's limit of hold buffers (20 % of a run's instances) in clock-tree synthesis after four attempts (best: hold WNS -108.1 ps, TNS -5,281.8 ps after 812 buffers, `make pnr`, with the library's hold buffers allowed), at the operand registers that its input ports feed, which its own clock tree reaches about 370 ps after the clock port against the 40 ps minimum input delay of the SDC. The delay line of the staging meets hold after its repair (+19.1 ps) but with more buffers than the limit, after one attempt. The plane word builder (7,942 port bits) was stopped in detailed route to free memory for other jobs, so it has no result. Not run: the drain, the sample transpose, the two filter transpose halves and the Gram staging, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. A minimum input delay referenced to the clock of the register that a port feeds would let the quad pass, but it would take the run's own clock tree out of the check and assume that the staging driving the quad is clocked within 40 ps of it, which no run checks, so the SDC is unchanged (implementation chapter, Layout). |
+| `make pnr-units` incomplete | `sq_csr`, `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_fp_add`, `sq_fp_mul`, `sq_gj_rdout`, `sq_gj_mag2` and `sq_post_scale` pass at their first attempt, and `sq_hbuf_land`, `sq_gj_slot` and `sq_post_record` at their second, which allowed the library's hold buffers. `sq_hbuf_bank` stopped at the hold-buffer limit in clock-tree synthesis after one attempt, made before the hold buffers were allowed (hold WNS -128.0 ps, TNS -53,814 ps). `sq_dma_wr_port` passes at its second attempt, with the W queue of design review row V19 (ten register-file macros). Not run: `sq_jobq`, `sq_fp_recip`, `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_dma_rd`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_fp_cmsub`, `sq_post_factor`, `sq_post_round` and `sq_post_pack`. The read ports and bank selects of `sq_hbuf` have 7,336 to 10,816 port bits each (a 512-bit word per bank) and are set to 3 or 4 % utilization so that the die edge takes them. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to the manager with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.996 to 0.998 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (165,057 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
