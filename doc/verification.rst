@@ -795,15 +795,17 @@ and, through ``check -assert`` on the flattened design, on a combinational loop,
 net and a used net without a driver. Cells wider than 64 bits are cut into 64-bit slices
 (``scripts/elab_cuts.v``), because the time of ``check`` grows with the square of a cell's width.
 ``make elab-faults`` (not part of CI) runs it on the rows of ``dv/tests/cases/elab/faults.tsv``,
-each of which must fail with the expected message or pass where it is clean.
+each of which must fail with the expected message or pass where it is clean. A product row at
+D = 16 takes 10 to 11 minutes and up to 12 GB (E02 to E04 with ``--parallel 1``), so two such rows
+at once need about 24 GB.
 
 ==========  ==========================================================================================  ================
 Row         Fault                                                                                       Result
 ==========  ==========================================================================================  ================
 E01         Latch: ``o_irq`` of ``sq_csr`` assigned in an ``always_latch`` block.                       caught, both sizes
-E02         Loop: the reset input of ``u_csr`` ANDed with ``o_pready``.                                 caught at D = 4
-E03         Undriven: ``i_read_starved`` of ``u_csr`` left open.                                        caught at D = 4
-E04         Multiply driven: ``o_idle`` of ``u_post`` connected to ``dma_idle``.                        caught at D = 4
+E02         Loop: the reset input of ``u_csr`` ANDed with ``o_pready``.                                 caught, both sizes
+E03         Undriven: ``i_read_starved`` of ``u_csr`` left open.                                        caught, both sizes
+E04         Multiply driven: ``o_idle`` of ``u_post`` connected to ``dma_idle``.                        caught, both sizes
 E05 to E08  Loop through a 2,048-bit register array read at an index from its own word, loop through a  caught
             2,048-bit multiplexer, undriven input bit and second driver on an output bit of one.
 E09         None (wide arrays at fixed and registered indices, wide multiplexers).                      passes
@@ -843,7 +845,4 @@ Not checked
 * ``make gate`` has not been run on the whole netlist, which would take hours to build in Verilator,
   and ``sq_array`` has not been simulated as a netlist with stimulus. ``make gate-x`` passes on the
   whole netlist, of the RTL before the rows V8 and later and the split (Gate level).
-* The product rows E02 to E04 of ``make elab-faults`` are caught at D = 4, but their run at D = 16
-  (``python3 scripts/elab_faults.py --sizes 16 --parallel 1 E02 E03 E04``, about 14 minutes and 12
-  GB each) has not completed, and two rows at once at D = 16 need about 24 GB.
 * Coverage exclusions are given by line and must be checked by hand when a listed file changes.

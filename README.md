@@ -213,7 +213,7 @@ top level, and no known issue below is data corruption or a hang, but a release 
 
 | item | reason |
 | --- | --- |
-| `make synth` before the last review fixes | `make synth` ran on the RTL before the design review's rows V8 and later and the split of the operand staging and coefficient store (Measured results). Those changes add a per-shape table to the cost unit and a select on the retry bit in front of `o_mat_ready` of `sq_gj` and remove logic elsewhere, and the split keeps the logic of the staging and the store but synthesizes it by sub-unit, so the whole-design figures were not measured on this tree. |
+| `make synth` before the last review fixes | `make synth` ran on the RTL before the design review's rows V8 and later and the splits of the operand staging, the coefficient store and `sq_hbuf` (Measured results). Those changes add a per-shape table to the cost unit and a select on the retry bit in front of `o_mat_ready` of `sq_gj` and remove logic elsewhere, and the split keeps the logic of the staging and the store but synthesizes it by sub-unit, so the whole-design figures were not measured on this tree. |
 | Downlink capacity at the reset value of RETRY_MAX | Admission charges a retry for every group by default, which doubles the inversion cycles of a 64 x 16 job. A 273-block 64 x 16 downlink job then fits a slot only at G = 4 (S up to 11), and at most 69 groups at G = 1. Software can lower RETRY_MAX to fit larger jobs, and a group that fails beyond the allowance is delivered singular with RETRY_DENIED (interface chapter, Admission). |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 26 of the 31 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
@@ -224,5 +224,4 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to the manager with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.996 to 0.998 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (165,057 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
-| `make elab-faults` at D = 16 | With the present elaboration script the product fault rows E01 to E04 are caught at D = 4, and at D = 16 the latch of E01 is caught (509 s, 4.8 GB). E02 to E04 (loop, undriven, multiply driven) were caught at D = 16 only with the script's former cut, which halved wide cells level by level. Their run with the present script (`python3 scripts/elab_faults.py --sizes 16 E02 E03 E04`, about 14 minutes and 12 GB each) has not completed: E02 was stopped in its `check` pass when the memory available on the shared machine fell under 2 GB, and E03 and E04 have not been run. |
 | Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved for its array, `sq_gj` and `sq_cvt` shares and for `sq_post` but its packer and record writer, for the outstanding reads of a read manager of `sq_dma` (at 4 tags and under the slave bounds of the proof, 3,085 cycles at the product's 32 tags by the same count but not proved at that size), and the fetch register of `sq_sched` is shown to wait only for `sq_dma`. The outstanding write bursts of `sq_dma` are proved to complete only at 2 tags per port, 2 group entries and route depth 2, and that proof is not in `make formal` or CI because of its run time. Not proved: the fetch table and splitter of `sq_dma` and so the time it takes to accept the held fetch, the idle output of `sq_dma` as a whole, and the packer and record writer of `sq_post`, whose writes wait for `sq_dma`. These are bounded only by the testbench watchdog. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached at the top level: a read served from a landing queue of `sq_hbuf`. A queued word reaches its bank after at most three write slots, and the array first reads a newly landed sample word eight cycles after the write that completes its fetch, in a read pattern that leaves the bank free in at least four of eight cycles (a written argument and an enumeration of models of the sequencer's read streams, checked against top-level traces, not a proof). The queue read stays, because it keeps a landed word visible from the next cycle whatever the read pattern, which the DMA testbench checks with reads that find their word in a queue. It is kept although no top-level test can reach it, rather than shown unreachable by an assertion and removed. |
