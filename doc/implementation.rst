@@ -374,6 +374,7 @@ list of cells out of use, before the hold buffers were allowed, and ``sq_array_s
    ``sq_array_coef_bank_d4``  13,894  41.2 %  +375.5    +747.9    +58.5    +40.0    0    1:18:17, 5.1 GB
    ``sq_csr`` (a)             6,075   44.3 %  +809.3    +946.2    +3.8     +17.4    0    24:35, 6.6 GB
    ``sq_sched`` (a)           5,908   41.4 %  +848.9    +970.3    +30.3    +29.5    0    49:14, 3.6 GB
+   ``sq_jobq``                18,622  45.0 %  +623.7    +869.2    +63.0    +32.7    0    45:34, 6.0 GB
    ``sq_dma_fetch_tab`` (a)   3,302   41.0 %  +1,449.2  +1,688.5  +22.8    +30.2    0    39:09, 3.7 GB
    ``sq_dma_gather`` (a)      5,833   45.3 %  +746.0    +919.1    +28.8    +30.8    0    21:15, 2.5 GB
    ``sq_dma_wr`` (a)          4,220   46.1 %  +640.1    +867.2    +22.1    +28.3    0    18:27, 3.7 GB
