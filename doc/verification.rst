@@ -508,11 +508,13 @@ proof starts in reset, and every proved property is also a concurrent assertion 
 registers (``dv/tb/sq_tb_props.sv``) in every top-level test at both sizes. A missing tool, a
 failed, undecided or unrun proof and a time-out after 900 seconds fail the target. The write path
 proof is left out of ``make formal`` for its run time and runs when named
-(``bash dv/formal/run.sh build/formal flush_dma_wr``), with a limit of 2,400 seconds. An inductive
+(``bash dv/formal/run.sh build/formal flush_dma_wr``), with a limit of 2,400 seconds. It was proved on
+the RTL before design review row V19, whose W queues replaced the registers and ports that it names,
+so on this tree it fails to elaborate and the target fails. An inductive
 proof covers every reachable state, so no bound on job length or group count applies. D changes only
 the folds and slots of a command and the lane count only the spread over banks, so the smallest
 built sizes are used, with the product's slot count and 8-bit tags. The 17 proofs of ``make formal``
-(a proof at two sizes counts twice) are proved (``make formal``), and so is the write path proof.
+(a proof at two sizes counts twice) are proved (``make formal``).
 Times are on 8 cores shared with other jobs, from one run of ``make formal`` and, for the
 ``sq_post`` and write path proofs, runs of their own.
 
@@ -641,7 +643,8 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
        ``sq_post`` are idle within 33 cycles. The packer and the record writer are left out, because they wait for
        ``sq_dma`` to take their writes (``formal_flush_post_compute``, ``formal_post_state`` and six drain helpers).
        Simulated as ``flush_post_compute``.
-   * - flush, ``sq_dma`` write path, depth 2, 592 s (1,098 s on a more loaded machine), not in ``make formal``
+   * - flush, ``sq_dma`` write path, depth 2, 592 s (1,098 s on a more loaded machine), not in ``make formal``,
+       proved on the RTL before row V19 only, does not elaborate on this tree
      - ``sq_dma_wr`` with two ``sq_dma_wr_port`` wired as in ``sq_dma`` (``dv/formal/sq_dma_wr_flush.sby``), 2 tags per
        port, 2 group entries, route depth 2.
      - The termination holds. ``sq_post`` holds a request until it is taken, sends bursts of at most 16 beats, raises a
@@ -818,7 +821,8 @@ Not checked
   the product's 32, and the write path at 2 tags per port, 2 group entries and route depth 2, not
   the product's 16, 16 and 4, both only under the slave bounds of their proofs (the write path also
   under its assumptions on ``sq_post``), and the write path only when named, not in ``make formal``
-  or CI. Not proved: the fetch table and splitter of ``sq_dma`` and with them the time to accept the
+  or CI, and only on the RTL before design review row V19. On this tree the write path proof fails
+  to elaborate, so the flush of the write path with its W queues is unproved. Not proved: the fetch table and splitter of ``sq_dma`` and with them the time to accept the
   fetch held by ``sq_sched``, their combination into the idle output of ``sq_dma``, and the packer
   and record writer of ``sq_post``, whose writes wait for ``sq_dma``. The whole flush is therefore
   bounded only by the testbench watchdog.
