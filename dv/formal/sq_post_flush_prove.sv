@@ -92,43 +92,30 @@ module sq_post_flush_prove
       .o_idle(idle)
   );
 
-  // the proof's own start marker, so its initial value is intended
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  start_in_reset :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
-
-  // termination clock, from the cycle after the termination is raised
+  // the termination holds during the flush
+  logic started_r;
   logic term_r;
   logic [W-1:0] term_clock_r;
+
+  sq_formal_term #(
+      .W(W)
+  ) u_term (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_term(i_term),
+      .i_end(1'b0),
+      .o_started(started_r),
+      .o_term(term_r),
+      .o_clock(term_clock_r)
+  );
+
+  // The job register changes only at a job start, which comes only while the factor and scale
+  // engines are idle (post_start_on_idle).
   job_t job_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      term_r <= 1'b0;
-    end else begin
-      term_r <= i_term;
-    end
-    if (!(i_term && term_r)) begin
-      term_clock_r <= '0;
-    end else if (term_clock_r != '1) begin
-      term_clock_r <= term_clock_r + 1'b1;
-    end
-    job_r <= i_job;
-  end
-
-  // The termination holds during the flush, and the job register changes only at a job start,
-  // which comes only while the factor and scale engines are idle (post_start_on_idle).
-  term_held :
-  assume property (@(posedge i_clk) !(i_rst_n && term_r) || i_term);
-
   logic start_r;
 
   always_ff @(posedge i_clk) begin
+    job_r <= i_job;
     start_r <= i_job_start;
   end
 

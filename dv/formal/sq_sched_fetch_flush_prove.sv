@@ -77,42 +77,32 @@ module sq_sched_fetch_flush_prove
       .o_idle(idle)
   );
 
-  // the proof's own start marker, so its initial value is intended
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  start_in_reset :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
-
   // The termination holds until the job ends, which is after the end of the flush
   // (term_held_until_end in sq_jobq).
   logic term_r;
   logic [W-1:0] term_clock_r;
+
+  sq_formal_term #(
+      .W(W)
+  ) u_term (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_term(i_term),
+      .i_end(flush_done),
+      .o_started(),
+      .o_term(term_r),
+      .o_clock(term_clock_r)
+  );
+
   logic [W-1:0] fetch_wait_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      term_r <= 1'b0;
-    end else begin
-      term_r <= i_term && !flush_done;
-    end
-    if (!(i_term && term_r)) begin
-      term_clock_r <= '0;
-    end else if (term_clock_r != '1) begin
-      term_clock_r <= term_clock_r + 1'b1;
-    end
     if (!i_rst_n || !fetch_valid || i_fetch_ready) begin
       fetch_wait_r <= '0;
     end else if (fetch_wait_r != '1) begin
       fetch_wait_r <= fetch_wait_r + 1'b1;
     end
   end
-
-  term_held :
-  assume property (@(posedge i_clk) !(i_rst_n && term_r) || i_term);
 
   // The fetch register share of the flush: no fetch is loaded during the termination, so a held
   // one waits only for sq_dma to take it.

@@ -83,16 +83,6 @@ module sq_sched_flush_prove
       .o_idle(idle)
   );
 
-  // the proof's own start marker, so its initial value is intended
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  start_in_reset :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
-
   // The array holds o_cmd_ready low for at most ACCEPT_MAX cycles in a row, and it is idle once
   // no command has been taken for IDLE_MAX cycles. The array bound proof shows both for sq_array.
   logic [W-1:0] not_ready_r;
@@ -122,21 +112,17 @@ module sq_sched_flush_prove
   logic term_r;
   logic [W-1:0] term_clock_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      term_r <= 1'b0;
-    end else begin
-      term_r <= i_term && !flush_done;
-    end
-    if (!(i_term && term_r)) begin
-      term_clock_r <= '0;
-    end else if (term_clock_r != '1) begin
-      term_clock_r <= term_clock_r + 1'b1;
-    end
-  end
-
-  term_held :
-  assume property (@(posedge i_clk) !(i_rst_n && term_r) || i_term);
+  sq_formal_term #(
+      .W(W)
+  ) u_term (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_term(i_term),
+      .i_end(flush_done),
+      .o_started(),
+      .o_term(term_r),
+      .o_clock(term_clock_r)
+  );
 
   // the array share of the flush: no command is left in the scheduler or the array
   formal_flush_array_in_bound :
