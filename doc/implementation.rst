@@ -324,7 +324,10 @@ Setting                                Value and reason
 =====================================  ============================================================================
 ``HOLD_SLACK_MARGIN``                  20 ps, because the flow repairs hold on estimated wires and the routed
                                        run is timed on extracted ones (``sq_sched`` ends at -3.3 ps with a
-                                       repair aimed at zero)
+                                       repair aimed at zero); 10 ps for ``sq_array_delay_flt``
+                                       (``PNR_HOLD_MARGIN_<run>``), a line of registers with no logic
+                                       between them, whose repair at 20 ps needs more hold buffers
+                                       than the flow's limit of 20 % of the run's instances
 ``PDN_TCL`` (cell)                     the platform's ``BLOCK_grid_strategy.tcl``, whose grid ends on M5, so
                                        the macro's power pins are on M5
 ``MAX_ROUTING_LAYER`` (cell)           M5, as the grid of the quad runs its M6 stripes over the cell

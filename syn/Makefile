@@ -191,6 +191,11 @@ PNR_UTIL_sq_hbuf_select_channel = 3
 PNR_UTIL_sq_hbuf_select_sample = 4
 PNR_UTIL_sq_post_record = 30
 
+# A register-to-register line with no logic between its stages needs a hold buffer on most of its
+# bits; the repair of the delay line aims at 10 ps, so that it stays within the flow's limit of
+# hold buffers (20 % of the run's instances).
+PNR_HOLD_MARGIN_sq_array_delay_flt = 10
+
 # the cell's run ends with its abstract, the LEF and a Liberty model per corner
 PNR_GOAL_sq_array_cell = generate_abstract
 PNR_GOAL = $(or $(PNR_GOAL_$(RUN)),route)
@@ -204,7 +209,8 @@ pnr-run: check-flow
 	rm -f $(PNR_TIMING)/*.rpt
 	$(MEASURE) -o $(PNR_TIMING)/time_flow.txt $(FLOW) SQ_LAYOUT=1 SQ_TOP=$(PNR_TOP) \
 	  SQ_PARAMS="$(PNR_PARAMS_$(RUN))" SQ_RUN=$(RUN) WORK_HOME=$(PNR_WORK) \
-	  $(if $(PNR_UTIL_$(RUN)),CORE_UTILIZATION=$(PNR_UTIL_$(RUN))) $(PNR_GOAL)
+	  $(if $(PNR_UTIL_$(RUN)),CORE_UTILIZATION=$(PNR_UTIL_$(RUN))) \
+	  $(if $(PNR_HOLD_MARGIN_$(RUN)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(RUN))) $(PNR_GOAL)
 	$(MEASURE) -o $(PNR_TIMING)/time_sta.txt $(FLOW) SQ_LAYOUT=1 SQ_TOP=$(PNR_TOP) \
 	  SQ_PARAMS="$(PNR_PARAMS_$(RUN))" SQ_RUN=$(RUN) WORK_HOME=$(PNR_WORK) run \
 	  RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=sta_route SQ_STAGE=route \
