@@ -34,12 +34,12 @@ to memory. The block runs on one clock at 368.64 MHz (ASAP7 reference flow).
 
 | path | content |
 | --- | --- |
-| `rtl/` | SystemVerilog RTL; `sq_top.f` (product, D = 16) and `sq_top_d4.f` (layout build, D = 4) |
+| `rtl/` | SystemVerilog RTL with the file lists `sq_top.f` (product, D = 16) and `sq_top_d4.f` (layout build, D = 4) |
 | `doc/` | `interface.rst` (ports, registers, descriptor, memory layouts), `numerics.rst`, `microarchitecture.rst`, `design_review.rst`, `verification.rst`, `implementation.rst` |
 | `dv/` | C reference model, unit and top-level testbenches, formal proofs, macro simulation models and gate-level benches (`dv/gate`), test inputs in `dv/tests/cases/`, mutant table |
-| `sw/sq_regs.h` | C register header for software; the testbench keeps its own register package written from the interface chapter |
+| `sw/sq_regs.h` | C register header for software. The testbench keeps its own register package, written from the interface chapter |
 | `syn/` | OpenROAD flow configuration and constraints |
-| `scripts/` | test runner, mutant runner, elaboration check, seed-table generator |
+| `scripts/` | test runner, mutant runner, coverage merge, elaboration check and its planted faults, seed-table generator |
 
 ## Running the checks
 
@@ -56,14 +56,15 @@ Yices and Bitwuzla on the PATH, as on the reference machine image, and fails if 
 
 | target | content |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the D = 16 and the D = 4 build; waivers in `rtl/sq_lint.vlt` and next to the code, each with its reason |
-| `make test` | every suite through `scripts/run_tests.py`: reference model self-checks, unit testbenches (operators, Gauss-Jordan engine, DMA and buffers, job queue and registers, array and scheduler, conversion, factor and output unit), the SINR measurement, the RAM wrappers on the macro models against their flop branch, and the top-level testbench at D = 16 and its D = 4 list |
-| `make elab` | Yosys with `read_slang` on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net. `make elab-faults` runs it on planted faults, each of which must fail it (not part of CI) |
-| `make coverage` | line and branch coverage of the RTL and the cover points of the test plan, merged over the top-level lists at D = 16 and D = 4 (`scripts/coverage.sh`); fails below 90 % lines or branches or on an unhit bin. Exclusions, each with its reason, are in `dv/coverage/exclude.vlt`. Given with `test`, it reads the files of that run |
+| `make lint` | Verilator `-Wall` and slang on the D = 16 and the D = 4 build. Waivers are in `rtl/sq_lint.vlt` and next to the code, each with its reason |
+| `make test` | every suite of `scripts/run_tests.py`, which are the reference model self-checks, unit testbenches (operators, Gauss-Jordan engine, DMA and buffers, job queue and registers, array and scheduler, conversion, factor and output unit), the SINR measurement, the RAM wrappers on the macro models against their flop branch, and the top-level testbench at D = 16 and its D = 4 list |
+| `make elab` | Yosys with `read_slang` on both builds. It fails on a latch, a combinational loop, an undriven or a multiply driven net. `make elab-faults` (not part of CI) runs the same check on the rows of `dv/tests/cases/elab/faults.tsv`, eight planted faults that must fail it with the expected message and one clean row that must pass (verification chapter, Running) |
+| `make coverage` | line and branch coverage of the RTL and the cover points of the test plan, merged over the top-level lists at D = 16 and D = 4 (`scripts/coverage.sh`). It fails below 90 % lines or branches or on an unhit bin. Exclusions, each with its reason, are in `dv/coverage/exclude.vlt`. Given with `test`, it reads the files of that run |
 | `make formal` | 17 SymbiYosys proofs by k-induction (`dv/formal/run.sh`, which takes proof names to run a subset): one phase of the running job's direction owns the array, admission never accepts a slot over budget, tags retire from the Gauss-Jordan engine in order, one record per group in order across an abort, the records of a terminated job end it within a bound, the job end reaches the status report within a bound, the array takes a command and goes idle within a bound, a retry request is served within a bound, the array and `sq_gj` shares of a flush end within a bound (the last three at D = 4 and D = 16), and so do the `sq_cvt` share, the `sq_post` share but its writes and the outstanding reads of a read manager of `sq_dma`, while the fetch register of `sq_sched` is not loaded during a flush; each property also runs as a concurrent assertion in every top-level test. The write path share of `sq_dma` was proved at a reduced size in about 10 minutes on the RTL before design review row V19 and runs only when named (`bash dv/formal/run.sh build/formal flush_dma_wr`), where it now fails to elaborate (Known issues) |
-| `make mutants` | the 31 one-line mutants of `dv/mutants/table.tsv` (32 drawn, one line gone) (deliberate test bugs, applied to copies), each against its unit's test, or proved equivalent with eqy where the table's `proof` column names a module; needs eqy, sby and Yices |
-| `make sinr`, `make sinr-rtl` | post-detection SINR against double-precision MMSE on the model and on the RTL, 1,000 draws per level |
-| `make synth`, `make synth-unit`, `make synth-top`, `make pnr`, `make pnr-units` | the OpenROAD flow (implementation chapter). The whole top at D = 16 does not fit one synthesis run, so `make synth` synthesizes it as a split (every unit, the array as its sub-units and one quad counted four times) from the same config and SDC, synthesizes the logic of `sq_top` and `sq_array` with the runs as black boxes, and times the whole design in one OpenSTA run against a timing model of every run (the drain and the operand staging as netlists); it fails on negative setup slack of a run or of the whole design. `make synth-unit UNIT=<unit>` runs one unit, `make synth-top` the whole-design timing alone. `make pnr` runs the array at 4 by 4 from the same config and SDC, as the layout runs of the array below, `make pnr-units` lays out every other unit whole or by its sub-units, and `make pnr-unit-<run>` makes one run. None is part of CI |
+| `make mutants` | the 31 one-line RTL faults of `dv/mutants/table.tsv` (32 were drawn, and one row left the table when its line was removed). Each is applied to a copy of the tree and run against its unit's test, or proved equivalent with eqy where the table's `proof` column names a module. The target needs eqy, sby and Yices |
+| `make sinr`, `make sinr-rtl` | post-detection SINR against double-precision MMSE on the model and on the RTL, 1,000 draws per level. Not part of CI |
+| `make fpu-sweep`, `make gj-sweep` | the reciprocal and reciprocal square root over every normal input, and the Gauss-Jordan unit tests with 64 matrices per size, eight more stall seeds and two lanes (binary32 operators and Gauss-Jordan engine chapters). Not part of CI |
+| `make synth`, `make synth-unit`, `make synth-top`, `make pnr`, `make pnr-units` | the OpenROAD flow (implementation chapter). The whole top at D = 16 does not fit one synthesis run, so `make synth` synthesizes it as a split (every unit, the array as its sub-units and one quad counted four times) from the same config and SDC, synthesizes the logic of `sq_top` and `sq_array` with the runs as black boxes, and times the whole design in one OpenSTA run against a timing model of every run (the drain and the operand staging as netlists). It fails on negative setup slack of a run or of the whole design. `make synth-unit UNIT=<unit>` runs one unit, `make synth-top` the whole-design timing alone. `make pnr` runs the array at 4 by 4 from the same config and SDC, as the layout runs of the array below, `make pnr-units` lays out every other unit whole or by its sub-units, and `make pnr-unit-<run>` makes one run. None is part of CI |
 | `make gate`, `make gate-x` | the synthesized netlists of the D = 4 build (verification chapter, Gate level): `gate_smoke` on the top-level testbench in Verilator, and the control outputs known from reset in Icarus starting from X. `make gate-netlists` runs the synthesis steps they read. `GATE_UNITS` takes only the named units as netlists in the RTL, `GATE_X_STUBS` leaves units out of the Icarus run. Neither is part of CI |
 
 A test or a surviving mutant listed in `dv/tests/known_issues.txt` is still run and reported but
@@ -91,21 +92,20 @@ Working and tested at the top level:
 - Downlink ZF and RZF precoding for 8, 16, 32 and 64 antennas and 1 to 16 layers, group sizes 1,
   2 and 4 with partial last groups, with a norm pass that measures every precoder column and a
   write pass that stores unit-norm columns, bit-exact against the reference model at D = 16 and
-  at D = 4. The
-  top-level tests cover the all-zero group, two identical users with the retry, one layer, a
-  square 8 x 8 ZF job, an uplink-to-downlink switch under output backpressure, abort and a read
-  error.
+  at D = 4. The top-level tests cover the all-zero group, two identical users with the retry, one
+  layer, a square 8 x 8 ZF job, an uplink-to-downlink switch under output backpressure, abort and a
+  read error.
 
 ## Measured results
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,365 cycles (JOB_CYCLES, seed 1); CNT_STARVED 311 cycles, array idle waiting for samples 126 cycles | `make test` (suite tb, test `ul_full`) |
-| largest accepted downlink job (64 x 16, 273 RB, G = 4, S = 11, AXI latency up to 200) | within SLOT_LEN, 184,320 cycles | 164,956 cycles (JOB_CYCLES, seed 1), precoding 4.001 array cycles per resource element; CNT_STARVED 463 cycles, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_budget`) |
-| the same downlink job with every ready and valid line of both sample managers high 70 % of the cycles | within SLOT_LEN, 184,320 cycles | 165,057 cycles (JOB_CYCLES, seed 1); CNT_BACKPRESSURE 265 cycles, 73,824 write beats on m0 and 70,458 on m1 | `make test` (suite tb, test `dl_budget_backpressure`) |
+| reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,365 cycles (JOB_CYCLES, seed 1), with CNT_STARVED at 311 cycles and the array idle waiting for samples for 126 cycles | `make test` (suite tb, test `ul_full`) |
+| largest accepted downlink job (64 x 16, 273 RB, G = 4, S = 11, AXI latency up to 200) | within SLOT_LEN, 184,320 cycles | 164,956 cycles (JOB_CYCLES, seed 1) and 4.001 array cycles of precoding per resource element, with CNT_STARVED at 463 cycles and the array never idle waiting for symbols | `make test` (suite tb, test `dl_budget`) |
+| the same downlink job with every ready and valid line of both sample managers high 70 % of the cycles | within SLOT_LEN, 184,320 cycles | 165,057 cycles (JOB_CYCLES, seed 1), with CNT_BACKPRESSURE at 265 cycles and 73,824 write beats on m0 and 70,458 on m1 | `make test` (suite tb, test `dl_budget_backpressure`) |
 | output writes offered at one beat per cycle, every ready and valid line of both sample managers high 70 % of the cycles | one beat per cycle, the rate of downlink precoding | 0.996 to 0.998 beats per cycle (seeds 1 to 5) | `make test` (suite dma, case write bandwidth) |
-| downlink 8 x 4, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 50,595 cycles (JOB_CYCLES, seed 1) against 53,508 array and 82,992 inversion cycles admitted (44,772 and 61,152 without the retry allowance); CNT_STARVED 0, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_fetch_n8_l4`) |
-| downlink 8 x 8, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 79,144 cycles (JOB_CYCLES, seed 1) against 53,508 array and 139,776 inversion cycles admitted (44,772 and 96,096 without the retry allowance); CNT_STARVED 0, array idle waiting for symbols 0 cycles | `make test` (suite tb, test `dl_fetch_n8_l8`) |
+| downlink 8 x 4, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 50,595 cycles (JOB_CYCLES, seed 1) against 53,508 array and 82,992 inversion cycles admitted (44,772 and 61,152 without the retry allowance), with CNT_STARVED at 0 and the array never idle waiting for symbols | `make test` (suite tb, test `dl_fetch_n8_l4`) |
+| downlink 8 x 8, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 79,144 cycles (JOB_CYCLES, seed 1) against 53,508 array and 139,776 inversion cycles admitted (44,772 and 96,096 without the retry allowance), with CNT_STARVED at 0 and the array never idle waiting for symbols | `make test` (suite tb, test `dl_fetch_n8_l8`) |
 | 8 x 8 inverse, batch | 1 per 160 cycles | 1 per 143.1 cycles | `make -C dv/gj test` |
 | 16 x 16 inverse, batch | 1 per 1,200 cycles | 1 per 1,019.6 cycles | `make -C dv/gj test` |
 | worst `||XG - I||_F / sqrt(n)`, n = 1 to 16, condition number up to 100 | 2^-12 (2.4e-4) | 5.3e-6 | `make -C dv/gj test` |
@@ -114,9 +114,9 @@ Working and tested at the top level:
 | downlink ZF inter-layer leakage of `H^H W` on the bit-exact model, condition number up to 100, 200 draws per row | none stated | worst -57.4 dB (condition number 100) | `make -C dv/model test` |
 | downlink RZF column error against the closed-form precoder on the model, condition number up to 100 | none stated | worst -69.3 dB | `make -C dv/model test` |
 | reciprocal, reciprocal square root error over all normal inputs | none stated | 1.98 ulp, 2.16 ulp | `make fpu-sweep` |
-| setup slack of the whole full-size design at 368.64 MHz (2,712.7 ps), before placement, every path between units and the glue of `sq_top` and `sq_array` included | no negative slack at WC and BC | WC +392.6 ps, BC +1,284.5 ps, TNS 0 (worst path inside `sq_array_drain`; worst path between two units +765.7 ps, drain to `sq_cvt`) | `make synth` |
+| setup slack of the whole full-size design at 368.64 MHz (2,712.7 ps), before placement, every path between units and the glue of `sq_top` and `sq_array` included | no negative slack at WC and BC | WC +392.6 ps, BC +1,284.5 ps, TNS 0. The worst path is inside `sq_array_drain`, and the worst path between two units (drain to `sq_cvt`) has +765.7 ps | `make synth` |
 | setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +392.6 ps, `sq_array_drain` at WC) | `make synth` |
-| cells and area at D = 16 (split and glue) | none stated | 3,621,846 cells and 556,198 um2, of which 141 macros take 108,350 um2; operand staging 42,848 um2, drain 30,427 um2 | `make synth` |
+| cells and area at D = 16 (split and glue) | none stated | 3,621,846 cells and 556,198 um2, of which 141 macros take 108,349 um2, the operand staging 42,848 um2 and the drain 30,427 um2 | `make synth` |
 | line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.7 % of lines (1,251 of 1,268), 97.8 % of branches (1,759 of 1,798), 247 of 247 cover bins | `make coverage` |
 | formal proofs at small sizes | ownership, admission, tag order | 17 proofs by k-induction (depth 2 to 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), the status report within 10 cycles of the job end (write channels that stall at most 2 cycles per handshake and answer within 4), a retry request served within 1,050 cycles at D = 4 and 90 at D = 16, the array share of a flush within 3,169 and 289 cycles of the termination, the `sq_cvt` share and the `sq_post` share but its writes within 33 cycles (operator responses within 33 cycles), and the outstanding reads of a read manager within 397 cycles at 4 tags (ARREADY within 2 cycles, at most 4 cycles without RVALID between beats, landing writes taken within 8); on request and only on the RTL before design review row V19, the write path share of `sq_dma` within 858 cycles at 2 tags per port, 2 group entries and route depth 2 (AWREADY and WREADY within 2 cycles, at most 4 cycles without BVALID), a proof that does not elaborate on this tree | `make formal`, `bash dv/formal/run.sh build/formal flush_dma_wr` |
 
@@ -128,20 +128,22 @@ samples, so waiting for samples, from the shortfall of the DMA testbench or from
 that job at most 0.2 % of its cycles.
 
 `make sinr-rtl` runs the draws through the RTL with the scoreboard on, reads the filter back from
-the outputs and compares each layer's SINR with NumPy's double-precision MMSE. Timing figures of
-the synthesized units and of the whole design are in the implementation chapter (`make synth`).
-The figures of `make synth` were measured on the RTL with the fixes of the design review's rows V1
-to V7, before those of V8 and later (the read-out charge of the cost unit, a header check and
-elaboration checks in `sq_gj`, named latencies, dead flops removed from `sq_fp_rsqrt`, tag-order
-helpers left out of synthesis, drain registers removed from `sq_post`), before the split
-of the operand staging and the coefficient store into sub-units, which is proved equivalent with
-the former modules at D = 4 and D = 16 (array chapter), before the W queues of the sample
-managers (V19) and before the read ports and bank selects of `sq_hbuf` became sub-units, which is
-proved equivalent with the former module (buffers chapter, Verification). The figures of
-`make test` (the inversion batch figures included, which its `gj` suite reproduced), `make coverage`
-and `make formal` are from this tree, and those of `make sinr-rtl` and `make fpu-sweep` from the
-tree before the design review's rows V19 to V21 and the split of `sq_hbuf`, which change no
-arithmetic.
+the outputs and compares each layer's SINR with NumPy's double-precision MMSE. `make -C dv/gj test`
+and `make -C dv/model test` run the suites `gj` and `model` of `make test` on their own. Timing
+figures of the synthesized units and of the whole design are in the implementation chapter
+(`make synth`).
+
+The figures of `make test`, `make coverage` and `make formal` are of the RTL as delivered, apart
+from the write path proof of `sq_dma`. The figures of `make sinr-rtl` and `make fpu-sweep` are of
+the RTL without design review rows V19 to V21 and the split of `sq_hbuf`, which change no
+arithmetic. The figures of `make synth` are of the RTL with the fixes of design review rows V1 to
+V7 only. That RTL lacks the changes of rows V8 and later (the read-out charge of the cost unit, a
+header check and elaboration checks in `sq_gj`, named latencies, dead flops removed from
+`sq_fp_rsqrt`, tag-order helpers left out of synthesis, drain registers removed from `sq_post` and
+the W queues of the sample managers of row V19). It also holds the operand staging, the coefficient
+store and the read ports and bank selects of `sq_hbuf` as single modules. Their splits into
+sub-units are proved equivalent with those modules by eqy, outside the make targets (array chapter,
+Verification, at D = 4 and D = 16, and buffers chapter, Verification).
 
 ## Layout
 
@@ -153,11 +155,12 @@ as a hard macro that the quad run places four times and one quad standing for fo
 the parameters that the unit passes to them. `make pnr-unit-<run>` makes one run. Cells are from a
 quick Yosys synthesis (flow synthesis where marked), before layout. A run over 40,000 cells is
 not made (Known issues). The runs of `sq_array_cell`, `sq_array_coef_bank_d4`, `sq_hbuf_land`,
-`sq_gj_slot`, `sq_gj_mag2`, `sq_post_scale`, `sq_post_record`, `sq_dma_wr_port` and `sq_jobq`, and the runs that stop in
-clock-tree synthesis, were made with the library's hold buffers allowed, as the configuration has
-it. The other passing runs were made before, with the platform's default list of cells out of use
-(implementation chapter, Layout). The figures of `sq_dma_wr` are of the RTL before the
-W queue of each sample manager (design review row V19).
+`sq_gj_slot`, `sq_gj_mag2`, `sq_post_scale`, `sq_post_record`, `sq_dma_wr_port` and `sq_jobq`, and
+those of `sq_array_quad_d4` and `sq_array_delay_flt`, were made with the library's hold buffers
+allowed, as the configuration has it. The other runs with a result, `sq_hbuf_bank` included, were
+made with the platform's default list of cells out of use (implementation chapter, Layout). The
+figures of `sq_dma_wr` are of the RTL without the W queue of each sample manager (design review row
+V19).
 
 | run | top and parameters | cells | copies | result |
 | --- | --- | --- | --- | --- |
@@ -206,22 +209,21 @@ W queue of each sample manager (design review row V19).
 
 ## Known issues
 
-Release 1.0 is not declared. Every feature of the requirements is in the RTL and tested at the
-top level, and no known issue below is data corruption or a hang, but a release also passes
-`make pnr` and the gate-level test of the synthesized netlist, and neither has been completed
-(rows below).
+No release is declared. Every feature of the requirements is in the RTL and tested at the top
+level, and no known issue below is data corruption or a hang, but a release also passes `make pnr`
+and the gate-level test of the synthesized netlist, and neither is complete (rows below).
 
 | item | reason |
 | --- | --- |
-| `make synth` before the last review fixes | `make synth` ran on the RTL before the design review's rows V8 and later and the splits of the operand staging, the coefficient store and `sq_hbuf` (Measured results). Those changes add a per-shape table to the cost unit and a select on the retry bit in front of `o_mat_ready` of `sq_gj` and remove logic elsewhere, and the split keeps the logic of the staging and the store but synthesizes it by sub-unit, so the whole-design figures were not measured on this tree. |
+| `make synth` figures without design review rows V8 to V21 | The `make synth` figures are of the RTL without design review rows V8 and later and without the splits of the operand staging, the coefficient store and `sq_hbuf` (Measured results). Those rows add a per-shape table to the cost unit, a select on the retry bit in front of `o_mat_ready` of `sq_gj` and the W queues of the sample managers, and remove logic elsewhere. The splits only move logic into sub-units, which eqy shows equivalent to the single modules. The whole-design figures of the delivered RTL are therefore not measured. |
 | Downlink capacity at the reset value of RETRY_MAX | Admission charges a retry for every group by default, which doubles the inversion cycles of a 64 x 16 job. A 273-block 64 x 16 downlink job then fits a slot only at G = 4 (S up to 11), and at most 69 groups at G = 1. Software can lower RETRY_MAX to fit larger jobs, and a group that fails beyond the allowance is delivered singular with RETRY_DENIED (interface chapter, Admission). |
-| SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, at 2^-8 0.76 dB. A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
+| SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, and at 2^-8 it is 0.76 dB (the script of `make sinr` on the model with `--levels=-7,-8,-9`, verification chapter, Accuracy). A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 26 of the 31 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
 | `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
-| Gate-level test of the whole netlist not run | The whole D = 4 netlist (about 1.42 million cells) passes the check from X in Icarus (`make gate-x`: every control output known from reset, the ID read in the first cycle after reset, compile 3:04 at 14.9 GB), but `gate_smoke` has not been run on it whole in Verilator, whose build would take hours, and `sq_array` (624,254 cells at D = 4) has not been simulated as a netlist with stimulus. Every other unit's netlist passes `gate_smoke` in mixed runs. The netlists are those of `make synth` and of the same RTL, before the design review's rows V8 and later and the split of the operand staging and coefficient store (verification chapter, Gate level). |
+| Gate-level test of the whole netlist not run | The whole D = 4 netlist (about 1.42 million cells) passes the check from X in Icarus (`make gate-x`, with every control output known from reset and the ID read in the first cycle after reset, compile 3:04 at 14.9 GB). `gate_smoke` is not run on the whole netlist in Verilator, whose build would take hours, and `sq_array` (624,254 cells at D = 4) is not simulated as a netlist with stimulus. Every other unit's netlist passes `gate_smoke` in mixed runs (`make gate` with `GATE_UNITS`). The netlists are of the same RTL as the `make synth` figures, without design review rows V8 and later and the splits into sub-units (verification chapter, Gate level). |
 | `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is, so `make pnr` takes it as eleven runs. The cell macro, the sequencer and the coefficient bank pass. The quad stops at the flow's limit of hold buffers (20 % of a run's instances) in clock-tree synthesis after four attempts (best: hold WNS -108.1 ps, TNS -5,281.8 ps after 812 buffers, `make pnr`, with the library's hold buffers allowed), at the operand registers that its input ports feed, which its own clock tree reaches about 370 ps after the clock port against the 40 ps minimum input delay of the SDC. The delay line of the staging meets hold after its repair (+19.1 ps) but with more buffers than the limit, after one attempt. The plane word builder (7,942 port bits) was stopped in detailed route to free memory for other jobs, so it has no result. Not run: the drain, the sample transpose, the two filter transpose halves and the Gram staging, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. A minimum input delay referenced to the clock of the register that a port feeds would let the quad pass, but it would take the run's own clock tree out of the check and assume that the staging driving the quad is clocked within 40 ps of it, which no run checks, so the SDC is unchanged (implementation chapter, Layout). |
 | `make pnr-units` incomplete | `sq_csr`, `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_fp_add`, `sq_fp_mul`, `sq_gj_rdout`, `sq_gj_mag2`, `sq_post_scale` and `sq_jobq` pass at their first attempt, and `sq_hbuf_land`, `sq_gj_slot` and `sq_post_record` at their second, which allowed the library's hold buffers. `sq_hbuf_bank` stopped at the hold-buffer limit in clock-tree synthesis after one attempt, made before the hold buffers were allowed (hold WNS -128.0 ps, TNS -53,814 ps). `sq_dma_wr_port` passes at its second attempt, with the W queue of design review row V19 (ten register-file macros). Not run: `sq_fp_recip`, `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_dma_rd`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_fp_cmsub`, `sq_post_factor`, `sq_post_round` and `sq_post_pack`. The read ports and bank selects of `sq_hbuf` have 7,336 to 10,816 port bits each (a 512-bit word per bank) and are set to 3 or 4 % utilization so that the die edge takes them. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to the manager with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.996 to 0.998 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (165,057 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
-| Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
+| Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 read beats per cycle against the 1.73 of the budget (`make test`, suite dma, case read bandwidth). The reference uplink job meets its target all the same (`make test`, test `ul_full`). |
 | Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved for its array, `sq_gj` and `sq_cvt` shares and for `sq_post` but its packer and record writer, for the outstanding reads of a read manager of `sq_dma` (at 4 tags and under the slave bounds of the proof, 3,085 cycles at the product's 32 tags by the same count but not proved at that size), and the fetch register of `sq_sched` is shown to wait only for `sq_dma`. The outstanding write bursts of `sq_dma` are proved to complete only at 2 tags per port, 2 group entries and route depth 2, and that proof is not in `make formal` or CI because of its run time. It was made on the RTL before the W queues of design review row V19 and no longer elaborates, so on this tree the flush of the write path is unproved. Not proved: the fetch table and splitter of `sq_dma` and so the time it takes to accept the held fetch, the idle output of `sq_dma` as a whole, and the packer and record writer of `sq_post`, whose writes wait for `sq_dma`. These are bounded only by the testbench watchdog. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached at the top level: a read served from a landing queue of `sq_hbuf`. A queued word reaches its bank after at most three write slots, and the array first reads a newly landed sample word eight cycles after the write that completes its fetch, in a read pattern that leaves the bank free in at least four of eight cycles (a written argument and an enumeration of models of the sequencer's read streams, checked against top-level traces, not a proof). The queue read stays, because it keeps a landed word visible from the next cycle whatever the read pattern, which the DMA testbench checks with reads that find their word in a queue. It is kept although no top-level test can reach it, rather than shown unreachable by an assertion and removed. |
