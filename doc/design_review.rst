@@ -1,13 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan,
-and later changes to the architecture were reviewed the same way. Each finding is a concrete
-failing case. The fixes are part of the specification (interface and numerics chapters) and of
-the microarchitecture. Rows R are findings on the plan, S on later readings of the plan and of the
-downlink specification, D on the downlink design, A on the retry allowance and the downlink at
-D = 4, and V on the reading of the whole RTL against the specification before release. The last
-column names the test or run that covers each finding.
+The plan was reviewed before design work from the requirements and the plan alone, and changes to
+the architecture were reviewed the same way. Each finding is a concrete failing case. The fixes are
+part of the specification (interface and numerics chapters) and of the microarchitecture. Rows R
+are findings on the plan, S on further readings of the plan and of the downlink specification, D on
+the downlink design, A on the retry allowance and the downlink at D = 4, and V on a reading of the
+whole RTL against the specification. The last column names the test or run that covers each
+finding.
 
 .. list-table::
    :header-rows: 1
@@ -57,9 +57,10 @@ column names the test or run that covers each finding.
      - The retry is a separate highest-priority array request that reuses the group's own
        channel and matrix slots and is served within a bounded time.
      - Gauss-Jordan unit test with a singular matrix in the middle of a batch that holds all eight
-       slots, assertion ``retry_served_in_bound`` (256 cycles) in the scheduler, top-level test
-       ``ul_singular_batch``. ``make formal`` proves that retirement keeps tag order with retries,
-       but not the bound.
+       slots, assertion ``retry_served_in_bound`` in the scheduler (RETRY_BOUND, 256 cycles at
+       D = 16 and 4,096 at D = 4), top-level test ``ul_singular_batch``. ``make formal`` proves
+       that retirement keeps tag order with retries (proof ``tag_order``) and that a retry request
+       is served within RETRY_BOUND (proofs ``retry_d4`` and ``retry_d16``).
    * - R5
      - high
      - After a retry the ZF SINR formula reported a high SINR for two identical users, and a
@@ -79,8 +80,9 @@ column names the test or run that covers each finding.
        drop stale results. An abort while idle only clears ENABLE and discards a fetched
        descriptor.
      - Top-level tests ``abort`` and ``err_sample_read``, job-queue unit tests ``abort_running``,
-       ``abort_sweep`` and ``abort_idle``, top-level tests ``abort_retry`` and ``dl_abort``. There
-       is no bounded-progress assertion from abort to status.
+       ``abort_sweep`` and ``abort_idle``, top-level tests ``abort_retry`` and ``dl_abort``. Progress
+       from abort to status is bounded by proofs and assertions only in parts (verification
+       chapter, Formal proofs).
    * - R7
      - high
      - An error response to a record write had no defined outcome.
@@ -255,8 +257,8 @@ column names the test or run that covers each finding.
        one resource block and one symbol was costed 112 cycles and runs 136 (64 x 1: 76 against
        118), so a job costed at 90% of the slot overruns it.
      - The downlink cost table counts the wait: Gram ``max(P * L, 16)`` for ``L <= 8``, filter
-       ``2 * ((P - 1) * L + 16)``. The reference configuration (L = 16) is unchanged at 768 cycles
-       per group.
+       ``2 * ((P - 1) * L + 16)``. The reference configuration (L = 16) keeps its 768 cycles per
+       group, to which row A3 adds the gate allowance of 20.
      - Model self-check ``test_dl_jobs`` (cost at L = 1, 4, 8, 12 and 16 and N = 8), top-level
        test ``dl_phase_counters`` at D = 16 and D = 4 (CNT_DL_GRAM, CNT_DL_FILTER and CNT_PRECODE
        of six jobs with the latency-only setting against the Downlink cost table, the 64 x 4 and
@@ -384,7 +386,7 @@ column names the test or run that covers each finding.
      - An ENABLE write whose APB access ends in the cycle of a failing status write response
        raises ENABLE in the cycle the halt is reported, and the rise cleared HALTED. ENABLE and
        HALTED both read 0 after the halt, against the interface chapter (the halt wins).
-     - A rise of ENABLE in the cycle of a halt report no longer clears HALTED.
+     - A rise of ENABLE in the cycle of a halt report leaves HALTED set.
      - Job-queue unit test ``enable_meets_status_halt`` (the write swept across the response).
    * - V2
      - low
@@ -433,7 +435,7 @@ column names the test or run that covers each finding.
      - No change. It loads ``i_re`` (or the enable) in every cycle, which is low in reset, so it is
        known after the first reset cycle, and the read data before the first read is undefined
        as for any RAM.
-     - ``make gate-x`` (not run on the whole netlist, verification chapter, Gate level).
+     - ``make gate-x`` on the whole D = 4 netlist (verification chapter, Gate level).
    * - V8
      - medium
      - Admission charges a downlink group its array and inversion cycles, but at N = 8 a group
@@ -543,11 +545,11 @@ column names the test or run that covers each finding.
        not flag it. The monitor charged no cycle between two commands to any group and had no
        check of the job total.
      - No change to the charge. The array had no command for 174,029 of those cycles, 164,979 of
-       them without an output credit, because the sample managers took the output writes (one beat
-       per array cycle) at 0.71 beats per cycle, before the W queues of row V19. The reference
-       64 x 16 job at G = 4 and S = 11 then took 212,257 cycles under the same backpressure, and the
-       64 x 1 job 140,051 cycles with latency alone. Admission charges array and inversion cycles only, and waits for memory are not
-       charged (interface chapter, Admission). The monitor charges the hand-off cycle between two
+       them without an output credit, because the sample managers without the W queues of row V19
+       took the output writes (one beat per array cycle) at 0.71 beats per cycle. On that RTL the
+       reference 64 x 16 job at G = 4 and S = 11 took 212,257 cycles under the same backpressure,
+       and the 64 x 1 job 140,051 cycles with latency alone. Admission charges array and inversion
+       cycles only, and waits for memory are not charged (interface chapter, Admission). The monitor charges the hand-off cycle between two
        commands to the offered command, checks the job's owned cycles against the job queue's cost
        and counts the cycles without a command apart. The ``job`` test with ``+latency_only``, run
        outside CI on the largest accepted job at G = 1 and S = 14 of every N and L, ends every job
