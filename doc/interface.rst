@@ -81,7 +81,7 @@ Parameters of ``sq_top``:
      - Function
    * - ``D``
      - 16
-     - Array dimension. The product uses 16; the layout build uses 4.
+     - Array dimension. The product uses 16 and the layout build 4.
    * - ``GJ_LANES``
      - 4
      - Complex lanes of the Gauss-Jordan engine.
@@ -100,19 +100,20 @@ crosses a 4 KB boundary. Every address issued is aligned to the bus width.
   interleaved across IDs and in any order between IDs.
 * The block never asserts ``wvalid`` for a burst before its ``awvalid``.
 * ``bready`` and ``rready`` may be deasserted for backpressure. A response or read beat whose ID
-  does not match an outstanding transaction is a protocol violation by the subordinate; the
-  behaviour is undefined and an assertion fires in simulation.
+  does not match an outstanding transaction is a protocol violation by the subordinate. The
+  behaviour is then undefined, and an assertion fires in simulation.
 
 Reset
 -----
 
 ``i_rst_n`` resets every register of the block in the cycle it is sampled low. While it is low
-``o_pready`` is low, no AXI ``valid`` is asserted, ``bready`` and ``rready`` are low, and
-``o_irq`` is low. These outputs are gated with ``i_rst_n``, so they are low from the cycle in
-which ``i_rst_n`` falls and not only from the first clock edge that samples it. Because the same reset is ARESETn of the AXI interfaces, the interconnect and
-memory must be reset with the block. An APB access or a ring enable in the first cycle after
-``i_rst_n`` rises is served normally. A job interrupted by reset leaves the descriptor status and
-the output memory in an undefined but written-only-inside-its-regions state.
+``o_pready`` is low, no AXI ``valid`` is asserted, ``bready`` and ``rready`` are low, and ``o_irq``
+is low. These outputs are gated with ``i_rst_n``, so they are low from the cycle in which
+``i_rst_n`` falls and not only from the first clock edge that samples it. Because the same reset is
+ARESETn of the AXI interfaces, the interconnect and memory must be reset with the block. An APB
+access or a ring enable in the first cycle after ``i_rst_n`` rises is served normally. A job
+interrupted by reset leaves the descriptor status and the output memory in an undefined but
+written-only-inside-its-regions state.
 
 For a clean stop without reset, software clears ENABLE, sets ABORT if a job runs, and waits for
 STATUS.IDLE. IDLE means that no job runs, no descriptor fetch or status write is pending and no
@@ -122,9 +123,9 @@ Registers
 ---------
 
 All registers are 32 bits. An access to an address not listed below completes with
-``o_pslverr`` high; a read returns 0 and a write has no effect. ``i_pstrb`` applies to every
-writable field; a read ignores it. The APB interface inserts one wait state (``o_pready`` is high
-in the second cycle of the access phase).
+``o_pslverr`` high. A read of such an address returns 0 and a write has no effect. ``i_pstrb``
+applies to every writable field and is ignored by a read. The APB interface inserts one wait state
+(``o_pready`` is high in the second cycle of the access phase).
 
 .. list-table::
    :header-rows: 1
@@ -144,13 +145,13 @@ in the second cycle of the access phase).
      - CTRL
      - RW
      - 0
-     - bit 0 ENABLE: the ring runs while set. bit 1 ABORT: writing 1 requests an abort; reads as 0.
+     - Bit 0 ENABLE, the ring runs while set. Bit 1 ABORT, writing 1 requests an abort, reads as 0.
    * - 0x008
      - STATUS
      - RO
      - 0x1
-     - bit 0 IDLE, bit 1 BUSY (a job runs), bit 2 HALTED (the ring halted on a descriptor
-       fetch or status write error; cleared by writing ENABLE from 0 to 1).
+     - Bit 0 IDLE, bit 1 BUSY (a job runs), bit 2 HALTED (the ring halted on a descriptor
+       fetch or status write error). HALTED is cleared by writing ENABLE from 0 to 1.
    * - 0x00c
      - IRQ_STATUS
      - W1C
@@ -176,7 +177,7 @@ in the second cycle of the access phase).
      - RING_SIZE
      - RW
      - 0
-     - bits 4:0 log2 of the entry count (0 to 15; larger values read back as 15).
+     - Bits 4:0 hold log2 of the entry count (0 to 15). Larger values read back as 15.
    * - 0x020
      - RING_HEAD
      - RW
@@ -323,11 +324,11 @@ The block may fetch the next entry while a job runs. A fetched descriptor is dis
 ENABLE is cleared or an abort is accepted, and is fetched again from RING_TAIL after ENABLE is
 set, so software may rewrite entries while the ring is disabled.
 
-RING_BASE and RING_SIZE may be written only while ENABLE is 0 and STATUS.BUSY is 0; a write at
+RING_BASE and RING_SIZE may be written only while ENABLE is 0 and STATUS.BUSY is 0. A write at
 any other time leaves the ring's behaviour undefined.
 
 When ENABLE is written from 0 to 1 the HALTED bit clears. RING_TAIL is reset only by
-``i_rst_n``. Software may write RING_HEAD at any time; a change is seen within two cycles, and a
+``i_rst_n``. Software may write RING_HEAD at any time. A change is seen within two cycles, and a
 write in the cycle the block compares the pointers is seen at the next comparison.
 
 Concurrent events
@@ -341,9 +342,9 @@ Concurrent events
    * - APB write of IRQ_STATUS (one to clear) in the cycle the block sets the same bit
      - The bit is set. The event is not lost.
    * - APB write of CTRL clearing ENABLE while a job runs
-     - The running job completes normally; no further entry is started.
+     - The running job completes normally, and no further entry is started.
    * - APB write of CTRL setting ENABLE in the cycle the ring halts
-     - The halt wins; ENABLE reads 0 and HALTED 1.
+     - The halt wins. ENABLE reads 0 and HALTED 1.
    * - ABORT while a job runs
      - The job terminates with status ABORTED (below), ENABLE is cleared and RING_TAIL advances
        past the job.
@@ -378,7 +379,7 @@ Concurrent events
        after the decision applies to later descriptors only. A job uses the one sampled value
        for its charge and for its grants.
    * - Write of RING_HEAD in the cycle the block compares it with RING_TAIL
-     - The comparison uses the old value; the new value is used from the next cycle.
+     - The comparison uses the old value, and the new value is used from the next cycle.
    * - Two managers writing overlapping addresses
      - Only possible when software makes output, record or ring regions overlap. The final
        content of an overlapping byte is then undefined.
@@ -400,13 +401,13 @@ A descriptor is 64 bytes, little-endian, 64-byte aligned.
      - Content
    * - 0x00
      - ctrl
-     - bit 0 dir (0 UL, 1 DL); bits 2:1 mode (0 MMSE, 1 ZF, 2 RZF); bit 3 reserved;
-       bits 10:4 antennas N (8, 16, 32 or 64); bits 15:11 layers L; bits 18:16 group size G
-       (1, 2 or 4 resource blocks); bit 19 reserved; bits 23:20 symbols S (1 to 14);
+     - Bit 0 dir (0 UL, 1 DL), bits 2:1 mode (0 MMSE, 1 ZF, 2 RZF), bit 3 reserved,
+       bits 10:4 antennas N (8, 16, 32 or 64), bits 15:11 layers L, bits 18:16 group size G
+       (1, 2 or 4 resource blocks), bit 19 reserved, bits 23:20 symbols S (1 to 14) and
        bits 31:24 slot number.
    * - 0x04
      - range
-     - bits 8:0 first resource block; bits 24:16 last resource block (inclusive).
+     - Bits 8:0 first resource block, bits 24:16 last resource block (inclusive).
    * - 0x08
      - noise
      - binary32 noise variance sigma^2 (UL) or regularization (DL RZF), in the Q1.15 power
@@ -567,9 +568,9 @@ fewer than ``M`` groups of its job before it failed their first inversion. Other
 delivered as after a second failure, with zero outputs and the flags SINGULAR and RETRY_DENIED
 (record format), without RETRIED. Its loading is that of its first inversion. A group at the
 reference floor is never inverted and does not count. The grant does not depend on the order in
-which the engine finishes its inversions. CNT_RETRY counts granted retries whose Gram pass was issued. At the reset
-value of RETRY_MAX every failing group is retried. A smaller value lets larger jobs fit at the
-cost of RETRY_DENIED groups beyond the allowance.
+which the engine finishes its inversions. CNT_RETRY counts granted retries whose Gram pass was
+issued. At the reset value of RETRY_MAX every failing group is retried. A smaller value lets larger
+jobs fit at the cost of RETRY_DENIED groups beyond the allowance.
 
 Admission charges array and inversion cycles only. A cycle in which the array has no command
 because a sample read has not landed or an output write is held by the memory is not charged
@@ -578,10 +579,10 @@ while the memory keeps up with the block. At D = 16 a downlink job writes one 51
 per array cycle while it precodes, whatever N and L, and the two sample managers together must
 accept that rate.
 
-Consecutive accepted jobs with the same slot number share a slot: their costs add up. A job with
-a different slot number than the previous accepted job starts a new sum, and so does the first job
-after reset. A job is refused (status REFUSED, no records) when either sum including the job would exceed
-``9 * SLOT_LEN / 10``, that is when ``10 * sum > 9 * SLOT_LEN``. A refused job does not add to the
+Consecutive accepted jobs with the same slot number share a slot, and their costs add up. A job
+with a different slot number than the previous accepted job starts a new sum, and so does the first
+job after reset. A job is refused (status REFUSED, no records) when either sum including the job
+would exceed ``9 * SLOT_LEN / 10``, that is when ``10 * sum > 9 * SLOT_LEN``. A refused job does not add to the
 sums. An INVALID job leaves the sums unchanged.
 
 With RETRY_MAX at its reset value, jobs of 273 resource blocks cost the following. Each includes
@@ -760,7 +761,7 @@ Status codes
      - Meaning
    * - 1
      - DONE
-     - Every group ran; bits 15:8 hold the OR of all record flags.
+     - Every group ran. Bits 15:8 hold the OR of all record flags.
    * - 2
      - INVALID
      - A field check failed.
@@ -781,8 +782,8 @@ Data in memory
 Let ``A = min(N, 16)`` be the antennas per plane, ``P = N / A`` the plane count, ``Lp`` the
 layer count rounded up to a power of two, ``Ls = max(Lp, 4)``, and ``G_g`` the resource blocks in
 group ``g``. Groups
-are numbered from 0 in resource block order; group ``g`` starts at resource block ``first + g *
-G`` and the last group may be partial. The group count is ``ceil((last - first + 1) / G)``. A
+are numbered from 0 in resource block order. Group ``g`` starts at resource block ``first + g *
+G``, and the last group may be partial. The group count is ``ceil((last - first + 1) / G)``. A
 resource element of group ``g`` has the index ``e = s * 12 * G_g + c`` where ``s`` is the symbol
 and ``c`` the subcarrier within the group.
 
@@ -820,9 +821,9 @@ Record format:
    * - Offset
      - Content
    * - 0x00
-     - bits 15:0 group index; bits 23:16 record status (1 DONE, 4 BUS_ERROR, 5 ABORTED);
-       bits 31:24 flags: bit 24 RETRIED, 25 SINGULAR, 26 REF_FLOOR, 27 LAYER_FLOOR, 28 SINR_SAT,
-       29 RETRY_DENIED.
+     - Bits 15:0 group index, bits 23:16 record status (1 DONE, 4 BUS_ERROR, 5 ABORTED) and
+       bits 31:24 flags, which are bit 24 RETRIED, 25 SINGULAR, 26 REF_FLOOR, 27 LAYER_FLOOR,
+       28 SINR_SAT and 29 RETRY_DENIED.
    * - 0x04
      - Loading ``lambda`` applied to the group (binary32).
    * - 0x08
@@ -831,11 +832,11 @@ Record format:
      - bits 15:0 floor mask, one bit per layer whose factor (UL) or column scale (DL) was floored.
    * - 0x10 to 0x1f
      - Signed 8-bit shift of layer ``k`` at byte ``0x10 + k``: the output shift ``r_k`` (UL) or
-       the filter shift ``sh_k`` of the write pass (DL); 0 for unused layers.
+       the filter shift ``sh_k`` of the write pass (DL), and 0 for unused layers.
    * - 0x20 to 0x3f
      - 0.
    * - 0x40 to 0x7f
-     - 16 binary32 values: post-detection SINR per layer (UL) or column scale (DL); 0 for
+     - 16 binary32 values, the post-detection SINR per layer (UL) or column scale (DL), and 0 for
        ``k >= L``.
 
 A record of a group that did not run (BUS_ERROR or ABORTED) holds the group index, status and
@@ -857,7 +858,7 @@ discarded, write bursts send all their beats), and then writes a BUS_ERROR recor
 whose record was not yet issued. The job status is BUS_ERROR with the first error's channel and
 address in ERR_CODE and ERR_ADDR. ERR_ADDR holds the start address of the burst whose response
 carried the error. An error response to a record write gives status BUS_ERROR with
-channel 4; the record is not reissued and every later group still gets its record.
+channel 4. The record is not reissued, and every later group still gets its record.
 
 An abort terminates the job the same way with ABORTED records and status ABORTED, and clears
 ENABLE.

@@ -34,7 +34,7 @@ every operator in the block (``fadd``, ``fsub``, ``fmul``, ``recip``, ``rsqrt``,
 * ``fadd(x, -x)`` for finite ``x`` is +0. ``fadd(+0, -0)`` is +0 and ``fadd(-0, -0)`` is -0.
 * ``fsub(a, b)`` is ``fadd(a, b')`` where ``b'`` is ``b`` with its sign bit inverted (also for a
   NaN or zero ``b``).
-* ``fmul(0, inf)`` is NaN; ``inf - inf`` is NaN; other infinite cases follow IEEE 754.
+* ``fmul(0, inf)`` and ``inf - inf`` are NaN. Other infinite cases follow IEEE 754.
 * No operation is fused. ``a*b + c`` is ``fadd(fmul(a, b), c)``.
 * A compare (``<=``, ``<``, largest) treats a subnormal operand as a zero of its sign and -0 as
   equal to +0. It is false when either operand is NaN, unless stated otherwise.
@@ -57,8 +57,8 @@ NaN gives NaN. For a finite nonzero ``x`` with biased exponent ``E`` (1 to 254) 
 ``m = RECIP_SEED[f[22:16]]`` (128 entries, 8 bits), ``x0`` = sign of ``x``, biased exponent
 ``253 - E``, fraction ``{m, 15'b0}``,
 
-where entry ``i`` is ``round(131072 / (257 + 2i)) - 256`` (round half up; the result lies in
-0 to 254). Two Newton-Raphson steps follow, each ``e = fsub(2, fmul(|x|, xi)); x(i+1) =
+where entry ``i`` is ``round(131072 / (257 + 2i)) - 256`` (round half up, a result
+from 0 to 254). Two Newton-Raphson steps follow, each ``e = fsub(2, fmul(|x|, xi)); x(i+1) =
 fmul(xi, e)`` computed on the magnitude with the sign applied at the end. The result is ``x2``.
 
 Reciprocal square root
@@ -94,12 +94,12 @@ Gram
 ``acc_ij = sum over a of conj(h_int[a][i]) * h_int[a][j]``, exact in 48 bits, for every antenna
 ``a`` of the group's channel block. The binary32 Gram element is ``G_ij = fix2f(acc_ij, 30)``
 for ``i <= j``. The lower triangle is the conjugate of the upper triangle (``G_ji = (G_ijr,
--G_iji)``); the imaginary part of a diagonal element is zero.
+-G_iji)``), and the imaginary part of a diagonal element is zero.
 
 Loading
 ~~~~~~~
 
-* ``dmax`` is the largest ``G_ii`` (binary32 compare; all are non-negative).
+* ``dmax`` is the largest ``G_ii`` (binary32 compare, all being non-negative).
 * The base loading is ``lambda0 = sigma2`` for MMSE and ``lambda0 = 0`` for ZF. A subnormal
   ``sigma2`` is replaced by a zero of its sign here and in the factors, so the record carries that
   zero as ``lambda``.
@@ -141,20 +141,20 @@ Factors
 
 For every layer ``k`` (row ``k`` of ``B``, ``Bkk`` its real diagonal value):
 
-* ``s_k``: four partial sums ``p[0..3]`` start at +0; for ``j = 0 .. n-1`` in order, ``p[j mod 4]
-  = fadd(p[j mod 4], mag2(B[k][j]))``; ``s_k = fadd(fadd(p0, p1), fadd(p2, p3))``.
+* ``s_k``: four partial sums ``p[0..3]`` start at +0. For ``j = 0 .. n-1`` in order, ``p[j mod 4]
+  = fadd(p[j mod 4], mag2(B[k][j]))``, and then ``s_k = fadd(fadd(p0, p1), fadd(p2, p3))``.
 * ``mu = fsub(1, fmul(lambda, Bkk))``.
 * ``t1 = fsub(Bkk, fmul(lambda, s_k))``.
 * ``den = fadd(fmul(sigma2, t1), fmul(fmul(lambda, lambda), fsub(s_k, fmul(Bkk, Bkk))))``.
 * If ``mu <= MMSE_FLOOR`` (binary32 compare, any sign, NaN counts as below): ``d = 0``,
   ``sinr = 0``, the layer is flagged (record flag LAYER_FLOOR and the layer's bit in the floor
   mask).
-* Otherwise ``d = recip(mu)``. If ``den <= 0`` or ``den`` is NaN, ``sinr = SINR_MAX``; otherwise
+* Otherwise ``d = recip(mu)``. If ``den <= 0`` or ``den`` is NaN, ``sinr = SINR_MAX``. Otherwise
   ``sinr = fmul(fmul(mu, mu), recip(den))`` and, if that exceeds ``SINR_MAX`` or is NaN,
   ``SINR_MAX``. Saturation sets the record flag SINR_SAT. ``SINR_MAX`` is 2^20 (0x49800000).
 * The filter row norm is ``v = fmul(fmul(d, d), t1)``. If ``v`` is positive and finite with
   biased exponent ``Ev``, the filter exponent is ``g = -(floor((Ev - 127) / 2) + 1)`` (floor
-  division); otherwise ``g = 0``.
+  division). Otherwise ``g = 0``.
 * A singular group has ``d = 0``, ``sinr = 0`` and ``g = 0`` for every layer, and sets neither
   LAYER_FLOOR, SINR_SAT nor a floor mask bit.
 
@@ -288,8 +288,8 @@ Record
 ~~~~~~
 
 The record of a downlink group carries ``lambda``, the flags RETRIED, SINGULAR, REF_FLOOR,
-LAYER_FLOOR and RETRY_DENIED with the floor mask, the filter shifts ``sh_j`` and the column scales ``c_j`` for
-``j < L`` (zero for ``j >= L``). SINR_SAT is never set in the downlink.
+LAYER_FLOOR and RETRY_DENIED with the floor mask, the filter shifts ``sh_j`` and the column scales
+``c_j`` for ``j < L`` (zero for ``j >= L``). SINR_SAT is never set in the downlink.
 
 Accuracy
 ~~~~~~~~
