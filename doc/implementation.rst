@@ -155,11 +155,12 @@ its design area, macros included.
 Results
 ~~~~~~~
 
-The figures are of the RTL before the design review's rows V8 and later and before the operand
-staging and coefficient store were split into sub-units (proved equivalent, array chapter), with the
-platform's default list of cells out of use. Row V19 adds a RAM of 16 words of 577 bits to each
-``sq_dma_wr_port`` (sample DMA chapter, Writes), which the RAM wrapper maps to ten 64 x 64
-register-file macros. Every run and the whole design meet setup at WC and BC.
+The figures are of the RTL without design review rows V8 and later, with the operand staging and
+the coefficient store as single modules (their split into sub-units is proved equivalent, array
+chapter, Verification), and with the platform's default list of cells out of use. Row V19 adds a RAM
+of 16 words of 577 bits to each ``sq_dma_wr_port`` (sample DMA chapter, Writes), which the RAM
+wrapper maps to ten 64 x 64 register-file macros, so the delivered RTL maps 20 more macros than
+the RAMs section lists. Every run and the whole design meet setup at WC and BC.
 
 .. table:: Runs of the split, area in um2, slack in ps, peak memory of synthesis / timing (``make synth``)
 

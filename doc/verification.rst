@@ -157,8 +157,8 @@ All tests use fixed seeds, draw their inputs from the seed at run time, and plac
 at random 64-byte offsets within a page, so that bursts cross pages. Uplink jobs are MMSE unless
 stated otherwise, and every test runs with the scoreboard, the monitors and all assertions. The last
 column names the design-review row (design review chapter) or the cover group served. Every
-top-level test passed at seed 1 in the CI run (Running), and the JOB_CYCLES figures at seed 1 are
-from ``make test`` (suite ``tb``), where SLOT_LEN is 184,320. Suite ``tb`` runs the ``all`` list at
+top-level test passes at seed 1 in the run of ``.ci/run`` given under Running, and the JOB_CYCLES
+figures at seed 1 are from ``make test`` (suite ``tb``), where SLOT_LEN is 184,320. Suite ``tb`` runs the ``all`` list at
 D = 16 and suite ``tb4`` the ``d4`` list at D = 4 (Running). Tests named ``d4_*`` need D = 4, and
 ``dl_budget``, ``dl_budget_backpressure``, ``dl_fetch_n8_l4``, ``dl_fetch_n8_l8``,
 ``dl_n8_slot_shared`` and ``dl_small_l_budget`` need D = 16.
@@ -423,8 +423,10 @@ The Gauss-Jordan suite of ``make -C dv/model test`` (seed 7, 200 matrices per si
 Hermitian positive-definite matrices built through the SVD, with singular values spread
 log-uniformly up to a condition number drawn from 1 to 100 and a scale from 2^-12 to 2^6, rounded to
 binary32, at PIVOT_THRESH of reset. Errors are taken against the double-precision inverse of the
-rounded matrix, and the mean errors are normalized to its RMS value. No pivot failed. The target is
-2^-12.
+rounded matrix, and the mean errors are normalized to its RMS value. No pivot fails. The target is
+2^-12. The table is of the bit-exact model. The Gauss-Jordan unit testbench applies the same method
+to the RTL with its own matrices (Gauss-Jordan engine chapter, Accuracy), and its largest residual,
+5.3e-6 (``make -C dv/gj test``), is the figure given in the README (Measured results).
 
 =====  ==========================  ==========  =================
 n      Worst ||XG - I||_F/sqrt(n)  Mean error  Mean square error
@@ -508,15 +510,15 @@ proof starts in reset, and every proved property is also a concurrent assertion 
 registers (``dv/tb/sq_tb_props.sv``) in every top-level test at both sizes. A missing tool, a
 failed, undecided or unrun proof and a time-out after 900 seconds fail the target. The write path
 proof is left out of ``make formal`` for its run time and runs when named
-(``bash dv/formal/run.sh build/formal flush_dma_wr``), with a limit of 2,400 seconds. It was proved on
-the RTL before design review row V19, whose W queues replaced the registers and ports that it names,
-so on this tree it fails to elaborate and the target fails. An inductive
-proof covers every reachable state, so no bound on job length or group count applies. D changes only
+(``bash dv/formal/run.sh build/formal flush_dma_wr``), with a limit of 2,400 seconds. It was proved
+on the RTL without design review row V19, whose W queues take the place of the registers and ports
+that it names, so on the delivered RTL it fails to elaborate and the run fails. An inductive proof
+covers every reachable state, so no bound on job length or group count applies. D changes only
 the folds and slots of a command and the lane count only the spread over banks, so the smallest
-built sizes are used, with the product's slot count and 8-bit tags. The 17 proofs of ``make formal``
-(a proof at two sizes counts twice) are proved (``make formal``).
-Times are on 8 cores shared with other jobs, from one run of ``make formal`` and, for the
-``sq_post`` and write path proofs, runs of their own.
+built sizes are used, with the product's slot count and 8-bit tags. ``make formal`` runs 17 proofs
+(a proof at two sizes counts twice), and all 17 are proved. The first column gives each proof's name
+in ``dv/formal/run.sh``. Times are on 8 cores shared with other jobs, from one run of
+``make formal`` and, for the ``sq_post`` and write path proofs, runs of their own.
 
 .. list-table::
    :header-rows: 1
@@ -526,7 +528,7 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
      - Design and sizes
      - Assumptions
      - Properties
-   * - ownership, depth 4, 4 s
+   * - ``ownership``, depth 4, 4 s
      - ``sq_sched``, ``sq_array_seq`` and the operand line of ``sq_array`` (``dv/array/sq_sched.sby``), D = 4.
      - Inputs from other units free. A job starts only while ``o_idle`` is high, and the job register changes only then.
        The array is idle when the sequencer is not busy, the operand line is empty and a free drain input is high.
@@ -536,13 +538,13 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
        to a command's last belongs to that command (``owner_is_issuing_phase``, ``one_command_until_its_end``).
        Simulated as ``owner_one_command``, ``owner_command_in_direction``, ``owner_window_precode``,
        ``owner_phase_in_direction``, ``owner_in_direction``, ``owner_is_issuing_phase``, ``one_command_until_its_end``.
-   * - admission, depth 3, 6 s
+   * - ``admission``, depth 3, 6 s
      - ``sq_jobq_cost`` (``dv/jobq/sq_jobq_cost.sby``), D = 16.
      - Every input free.
      - An accepting decision, and the committed slot sums, have both ``10 * sum`` within ``9 * SLOT_LEN``, retry term
        included (``formal_decision_consistent``, ``formal_sums_never_over_budget``). Simulated as
        ``admission_decision_fits``, ``admission_slot_fits``.
-   * - tag order, depth 4, 34 s
+   * - ``tag_order``, depth 4, 34 s
      - ``sq_gj`` with abstract slots and datapath (``dv/formal/sq_gj.sby``), 8 slots, 2 lanes.
      - First headers in tag order from any tag on an empty engine, only to a free slot, a retry header only to the slot
        that waits for it. Jobs start on an empty engine, and ``retry_max`` holds while it is not empty.
@@ -553,14 +555,14 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
        ``retry_max``, and requests never exceed grants (``formal_grants_within_allowance``,
        ``formal_grants_within_job``, ``formal_retries_within_grants``). Simulated as ``gj_retire_in_tag_order`` and the
        like (``gj_`` for ``formal_``), ``gj_retries_within_allowance``.
-   * - records, depth 4, 1 s
+   * - ``records``, depth 4, 1 s
      - ``sq_post_record`` (``dv/formal/sq_post_record.sby``), 16 entries, 16 layers.
      - Jobs start after the previous one ends, the job register holds during a job, a response answers a record sent and
        not yet answered.
      - Each record request is for the next group, below the group count, and a job ends with exactly one record sent per
        group (``formal_records_in_order``, ``formal_records_complete``). Simulated as ``record_for_next_group``,
        ``record_every_group``.
-   * - termination, depth 3, 13 s
+   * - ``termination``, depth 3, 13 s
      - ``sq_post_record`` with a bounded write channel (``dv/formal/sq_post_record_term.sby``), 16 entries, 16 layers.
      - As for records. A request or beat waits at most 2 cycles for its ready, and a record is answered within 4 cycles.
        ``i_term`` holds to the job end, and ``i_flush_done`` comes at least one cycle after it, with the unit idle and
@@ -569,7 +571,7 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
        issued plus the channel waits plus 2, holding without the bounds (``formal_term_to_job_end``,
        ``formal_term_steps_or_waits``). Simulated as ``term_within_bound`` (within the channel bounds),
        ``term_steps_or_waits``.
-   * - status, depth 4, 2 s
+   * - ``status``, depth 4, 2 s
      - ``sq_jobq`` and ``sq_jobq_axi``, field check and cost as stubs with free outputs
        (``dv/formal/sq_jobq_status.sby``), D = 4.
      - The status write waits at most 2 cycles for AWREADY and for WREADY and at most 3 cycles in a row with BREADY high
@@ -577,7 +579,7 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
      - The report (RING_TAIL advanced, ``o_report`` valid) within 10 cycles of the job end, and within 5 cycles plus the
        descriptor write channel waits (``formal_end_to_status``, ``formal_end_steps_or_waits``). Simulated as
        ``status_within_bound`` (within the channel bounds), ``status_steps_or_waits``.
-   * - array bound, depth 2, 15 s at D = 4 and 18 s at D = 16
+   * - ``array_bound_d4`` and ``array_bound_d16``, depth 2, 15 s and 18 s
      - ``sq_array`` (sequencer, operand line, drain) with the operand build, cells and coefficient store as stubs with
        free outputs (``dv/formal/sq_array_bound.sby``), D = 4 and D = 16.
      - A command is held with its job until it is taken, the job passed the field check, and the command's phase belongs
@@ -589,7 +591,7 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
        1,049 (89) until the last command starts, 1,024 (64) for it, and 45 for the operand line, the longest drain and
        the drain stages (``formal_idle_in_bound``). Simulated as ``accept_in_bound``, and ``formal_idle_in_bound``
        through ``flush_array_in_bound``.
-   * - retry, depth 2, 2 s at D = 4 and 1 s at D = 16
+   * - ``retry_d4`` and ``retry_d16``, depth 2, 2 s and 1 s
      - ``sq_sched`` (``dv/formal/sq_sched_retry.sby``), D = 4 and D = 16.
      - The array holds ``o_cmd_ready`` low for at most 1,050 cycles in a row (90 at D = 16), as the array bound proves.
        A retry request comes only while the scheduler runs the job or during a termination.
@@ -597,23 +599,23 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
        RETRY_BOUND, which is 4,096 at D = 4 and 256 at D = 16 (``formal_retry_served_in_bound``,
        ``formal_retry_within_accept``, ``formal_retry_waits_for_array``). Simulated as ``retry_served_in_bound``,
        ``retry_within_accept``.
-   * - flush, array share, depth 2, 2 s at each size
+   * - ``flush_array_d4`` and ``flush_array_d16`` (array share), depth 2, 2 s each
      - ``sq_sched`` (``dv/formal/sq_sched_flush.sby``), D = 4 and D = 16.
      - The two bounds of the array bound proof. The termination holds until the flush ends.
      - From the cycle after the termination, ``sq_sched`` holds no command and the array is idle within 3,169 cycles at
        D = 4 and 289 at D = 16 (``formal_flush_array_in_bound``). Simulated as ``flush_array_in_bound``.
-   * - flush, ``sq_gj`` share, depth 2, 5 s
+   * - ``flush_gj`` (``sq_gj`` share), depth 2, 5 s
      - ``sq_gj`` with storage, lanes and pivot unit as stubs (``dv/formal/sq_gj_flush.sby``), 8 slots, 2 lanes.
      - Every input free.
      - ``sq_gj`` is idle from the second cycle of a termination (``formal_flush_gj_idle``). Simulated as
        ``flush_gj_idle``.
-   * - flush, fetch register, depth 2, 4 s
+   * - ``flush_fetch`` (fetch register), depth 2, 4 s
      - ``sq_sched`` (``dv/formal/sq_sched_fetch_flush.sby``), D = 4.
      - The termination holds until the flush ends. Every other input is free.
      - From the cycle after the termination, the fetch register of ``sq_sched`` is loaded no more and holds a fetch only
        for as many cycles as ``sq_dma`` has kept ``o_fetch_ready`` low (``formal_flush_fetch_steps``). Simulated as
        ``flush_fetch_steps``.
-   * - flush, ``sq_dma`` read manager, depth 2, 53 s
+   * - ``flush_dma_rd`` (``sq_dma`` read manager), depth 2, 53 s
      - ``sq_dma_rd`` (``dv/formal/sq_dma_rd_flush.sby``), 4 tags.
      - The termination drives the discard input and holds, and no burst is offered during it (``sq_dma`` gates the
        splitter with the same signal). A burst has 1 to 16 beats. The slave raises ARREADY within 2 cycles of ARVALID,
@@ -626,7 +628,7 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
        once the flush has lasted 32 T + 3 cycles more than it waited for ARREADY, RVALID or the landing write
        (``formal_rd_steps_or_waits``, ``formal_rd_steps_idle``). Simulated as ``rd_flush_in_bound`` (within the slave
        bounds), ``rd_flush_steps_or_waits``, ``rd_flush_steps_idle``.
-   * - flush, ``sq_cvt`` share, depth 2, 4 s
+   * - ``flush_cvt`` (``sq_cvt`` share), depth 2, 4 s
      - ``sq_cvt`` with the converters reduced to their valid pipelines and the multipliers and RAM wrappers as stubs
        with free outputs (``dv/formal/sq_cvt_flush.sby``).
      - The termination holds. ``sq_fpu`` answers every request it takes within 33 cycles (FPU_MAX_LAT) and sends no
@@ -634,7 +636,7 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
      - From the cycle after the termination, ``sq_cvt`` is idle within 33 cycles: its last operator request is taken in
        the first cycle of the termination at the latest, and the diagonal converter drains in 3
        (``formal_flush_cvt_idle``, ``formal_cvt_state``). Simulated as ``flush_cvt_idle``.
-   * - flush, ``sq_post`` share, depth 2, 9 s
+   * - ``flush_post`` (``sq_post`` share), depth 2, 9 s
      - ``sq_post`` with the binary32 units and RAM wrappers as stubs with free outputs and the converter reduced to its
        valid pipeline (``dv/formal/sq_post_flush.sby``).
      - The termination holds, and the job register changes only at a job start, which comes only while the factor and
@@ -643,8 +645,8 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
        ``sq_post`` are idle within 33 cycles. The packer and the record writer are left out, because they wait for
        ``sq_dma`` to take their writes (``formal_flush_post_compute``, ``formal_post_state`` and six drain helpers).
        Simulated as ``flush_post_compute``.
-   * - flush, ``sq_dma`` write path, depth 2, 592 s (1,098 s on a more loaded machine), not in ``make formal``,
-       proved on the RTL before row V19 only, does not elaborate on this tree
+   * - ``flush_dma_wr`` (``sq_dma`` write path), depth 2, 592 s (1,098 s under a heavier load), not in
+       ``make formal``, proved on the RTL without row V19 only, does not elaborate on the delivered RTL
      - ``sq_dma_wr`` with two ``sq_dma_wr_port`` wired as in ``sq_dma`` (``dv/formal/sq_dma_wr_flush.sby``), 2 tags per
        port, 2 group entries, route depth 2.
      - The termination holds. ``sq_post`` holds a request until it is taken, sends bursts of at most 16 beats, raises a
@@ -705,7 +707,7 @@ the two tests of its ``focus`` column, and any other outcome than a kill runs th
 Of the 31 rows, 26 are killed, 4 are proved equivalent and 1 is waived (``make mutants``). The
 waived row, M09, survives the ``post`` suite. Its extra loop step writes one past the end of
 ``mag2_meta_r`` in ``sq_post_factor``, which the language drops, but its eqy proof stays undecided
-on partition ``ctx_reg_r`` after 300 seconds (``dv/tests/known_issues.txt``).
+on partition ``ctx_reg_r`` after 300 seconds (README, Known issues).
 
 Gate level
 ----------
@@ -713,9 +715,9 @@ Gate level
 ``make gate`` and ``make gate-x`` simulate the synthesized netlists of the D = 4 build and are not
 part of CI. Both first run ``make gate-netlists``, which synthesizes every unit as ``make synth``
 does, with ``sq_jobq``, ``sq_sched`` and ``sq_array`` (keeping its sub-units) at D = 4, and the
-logic of ``sq_top`` at D = 4 with the units as black boxes. The netlists are those of the RTL before
-the design review's rows V8 and later and the split of the operand staging and the coefficient
-store, which is proved equivalent (array chapter). The whole netlist has about 1.42 million cell and
+logic of ``sq_top`` at D = 4 with the units as black boxes. The netlists are of the RTL without
+design review rows V8 and later and without the split of the operand staging and the coefficient
+store, which is proved equivalent (array chapter, Verification). The whole netlist has about 1.42 million cell and
 macro instances, 624,254 of them in the array. Both simulators read the macro models of
 ``dv/gate/macros``, which have the ports of the LEF and Liberty views and the behaviour of the
 implementation chapter (RAMs), read data being unknown after a write or an idle cycle (one port) or
@@ -753,7 +755,7 @@ Make target      Run and result
                  from the units left out.
 ===============  =======================================================================================================
 
-Every passing run ended after 1,152 cycles with no error.
+Every passing ``make gate`` run ends after 1,152 cycles with no error.
 
 Running
 -------
@@ -778,7 +780,7 @@ is still run and reported but does not fail the run. The test ``job`` runs one u
 ``SQ_JOB=mode,N,L,first,last,G,S`` (a downlink job with ``+dl``, on the latency-only bus setting
 with ``+latency_only``), and ``abort_one`` aborts the job of ``abort`` once record ``r`` is in
 memory and ``d`` more cycles have passed (``SQ_ABORT=r,d``). The ``d4`` list holds the tests whose
-jobs finish within seconds at D = 4 and the D = 4 tests of the plan, with expected costs from the
+jobs finish within seconds at D = 4 and the D = 4 tests of the test plan, with expected costs from the
 model at D = 4. Tests that use N = 16 and L = 4 use N = 8 and L = 2 there, ``admission_slot`` leaves
 out its inversion-bound jobs, and ``dl_err_read`` sets SLOT_LEN to 2^20.
 
@@ -788,9 +790,9 @@ with pip, fails if a tool of the image is missing, and runs the CI command above
 because of their peak memory (up to 12 GB for an elaboration), and ``coverage`` and ``mutants`` wait
 for ``test``, whose files and compiler cache they read. ``TEST_PARALLEL`` (4) and
 ``MUTANT_PARALLEL`` (4) set the suites and rows run at once, and ``JOBS`` (3) the compile jobs per
-build and simulations per top-level run. On a clean clone, with an empty HOME and no standard input,
-``.ci/run`` passed on 8 cores in 1,596 seconds, within the half-hour aim, with 157 test verdicts, 17
-proofs and 31 mutant rows, while one layout run used three cores beside it.
+build and simulations per top-level run. On a clean clone, with an empty HOME and no standard
+input, ``.ci/run`` passes in 1,596 seconds on 8 cores, within the half-hour aim, with 157 test
+verdicts, 17 proofs and 31 mutant rows (measured beside one layout run on three cores).
 
 The elaboration check, ``scripts/elab.sh`` (``make elab-d16`` and ``make elab-d4``), reads
 ``rtl/sq_top.f`` or ``rtl/sq_top_d4.f`` with ``read_slang`` and fails on a latch cell after ``proc``
@@ -821,9 +823,10 @@ Not checked
   the product's 32, and the write path at 2 tags per port, 2 group entries and route depth 2, not
   the product's 16, 16 and 4, both only under the slave bounds of their proofs (the write path also
   under its assumptions on ``sq_post``), and the write path only when named, not in ``make formal``
-  or CI, and only on the RTL before design review row V19. On this tree the write path proof fails
-  to elaborate, so the flush of the write path with its W queues is unproved. Not proved: the fetch table and splitter of ``sq_dma`` and with them the time to accept the
-  fetch held by ``sq_sched``, their combination into the idle output of ``sq_dma``, and the packer
+  or CI, and only on the RTL without design review row V19. On the delivered RTL the write path
+  proof fails to elaborate, so the flush of the write path with its W queues is unproved. Not
+  proved: the fetch table and splitter of ``sq_dma`` and with them the time to accept the fetch
+  held by ``sq_sched``, their combination into the idle output of ``sq_dma``, and the packer
   and record writer of ``sq_post``, whose writes wait for ``sq_dma``. The whole flush is therefore
   bounded only by the testbench watchdog.
 * The termination and status bounds are proved only under the write channel bounds of their proofs.
@@ -846,7 +849,10 @@ Not checked
 * ``ul_full_backpressure`` is not held to the uplink target, because the default backpressure limits
   each sample manager to 0.7 beats per cycle (scheduler chapter), and the DMA testbench reaches 1.55
   to 1.61 read beats per cycle against the 1.73 of the budget (sample DMA chapter).
-* ``make gate`` has not been run on the whole netlist, which would take hours to build in Verilator,
-  and ``sq_array`` has not been simulated as a netlist with stimulus. ``make gate-x`` passes on the
-  whole netlist, of the RTL before the rows V8 and later and the split (Gate level).
+* ``make gate`` is not run on the whole netlist, which would take hours to build in Verilator, and
+  ``sq_array`` is not simulated as a netlist with stimulus. ``make gate-x`` passes on the whole
+  netlist, which is of the RTL without design review rows V8 and later and the split (Gate level).
 * Coverage exclusions are given by line and must be checked by hand when a listed file changes.
+* The equivalence of the split operand staging, coefficient store and ``sq_hbuf`` with their single
+  modules (array chapter and buffers chapter, Verification) was proved with eqy outside the make
+  targets, and the repository holds no script that repeats it.

@@ -193,16 +193,16 @@ Assertions
 Verification
 ------------
 
-``sq_hbuf`` is verified inside the DMA unit testbench (see the DMA chapter). Every landed word is
-read back through the array ports after its fetch completes, newest words first so that some
+``sq_hbuf`` is tested inside the DMA unit testbench (sample DMA chapter, Verification). Every landed
+word is read back through the array ports after its fetch completes, newest words first so that some
 reads find their word still in a landing queue, while other reads aimed at the bank being landed
-hold the queues back for a few hundred cycles at a time. The filter store is written at random
-while both read ports read either slot, a read of the word being written included.
+hold the queues back for a few hundred cycles at a time. The filter store is written at random while
+both read ports read either slot, a read of the word being written included.
 
 The unit with its read ports and bank selects as sub-units is proved equivalent with its former
 form as one module by eqy (SMT k-induction with Yices at depth 5, the banks, landing queues and
 filter copies as black boxes on both sides). ``sq_hbuf`` takes no parameter from the top, so the
-proof holds for the D = 16 and D = 4 builds.
+proof holds for the D = 16 and D = 4 builds. The proof is not part of any make target.
 
 Downlink
 --------
