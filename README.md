@@ -35,7 +35,7 @@ to memory. The block runs on one clock at 368.64 MHz (ASAP7 reference flow).
 | path | content |
 | --- | --- |
 | `rtl/` | SystemVerilog RTL with the file lists `sq_top.f` (product, D = 16) and `sq_top_d4.f` (layout build, D = 4) |
-| `doc/` | `interface.rst` (ports, registers, descriptor, memory layouts), `numerics.rst`, `microarchitecture.rst`, `design_review.rst`, `verification.rst`, `implementation.rst` |
+| `doc/` | `interface.rst` (ports, registers, descriptor, memory layouts), `numerics.rst`, `microarchitecture.rst` (with one chapter per unit from `doc/units/`), `design_review.rst`, `verification.rst`, `implementation.rst` |
 | `dv/` | C reference model, unit and top-level testbenches, formal proofs, macro simulation models and gate-level benches (`dv/gate`), test inputs in `dv/tests/cases/`, mutant table |
 | `sw/sq_regs.h` | C register header for software. The testbench keeps its own register package, written from the interface chapter |
 | `syn/` | OpenROAD flow configuration and constraints |
