@@ -234,6 +234,7 @@ module sq_hbuf
       .SEL(HBUF_CHAN)
   ) u_ch_read (
       .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
       .i_en(i_ch_rd_en),
       .i_addr({i_ch_rd_slot, i_ch_rd_word}),
       .i_bank(i_ch_rd_slot),
@@ -250,6 +251,7 @@ module sq_hbuf
         .SEL(HBUF_SMP)
     ) u_read (
         .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
         .i_en(i_smp_rd_en[p]),
         .i_addr(i_smp_rd_addr[p]),
         .i_bank(smp_bank(i_smp_rd_addr[p])),

@@ -6,6 +6,7 @@ module sq_hbuf_read
     parameter hbuf_sel_e SEL = HBUF_CHAN
 ) (
     input logic i_clk,
+    input logic i_rst_n,
 
     input logic i_en,
     input logic [SMP_ADDR_W-1:0] i_addr,
@@ -41,7 +42,14 @@ module sq_hbuf_read
   logic [BANK_W-1:0] bank_r;
 
   always_ff @(posedge i_clk) begin
-    hit_r <= hit;
+    if (!i_rst_n) begin
+      hit_r <= 1'b0;
+    end else begin
+      hit_r <= hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (hit) begin
       hit_data_r <= hit_data;
     end
@@ -54,5 +62,42 @@ module sq_hbuf_read
   always_ff @(posedge i_clk) begin
     o_data <= hit_r ? hit_data_r : i_bank_data[bank_r];
   end
+
+  if (HBUF_RD_LAT != 2) begin : g_latency_check
+    $error("sq_hbuf_read: the port has two register stages, HBUF_RD_LAT differs");
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  logic [ENTRIES-1:0] match;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      match[e] = i_en && i_queued_valid[e] && i_queued[e].sel == SEL && i_queued[e].addr == i_addr;
+    end
+  end
+
+  control_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_en, hit_r}))
+  else $error("sq_hbuf_read: read enable or queue hit unknown");
+
+  request_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> !$isunknown({i_addr, i_bank}))
+  else $error("sq_hbuf_read: read address unknown");
+
+  bank_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> 32'(i_bank) < BANKS)
+  else $error("sq_hbuf_read: bank outside the buffer");
+
+  queue_hit_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match))
+  else $error("sq_hbuf_read: read found its word in two queue entries");
+
+  queue_word_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit |-> ##HBUF_RD_LAT o_data == $past(
+      hit_data, HBUF_RD_LAT
+  ))
+  else $error("sq_hbuf_read: queued word not returned at the read latency");
+`endif
 
 endmodule

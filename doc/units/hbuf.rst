@@ -169,8 +169,9 @@ rewritten only after the array has consumed it, and an assertion checks this.
 Reset
 -----
 
-Only the landing queues and the turn flag are reset. Buffer contents are undefined after reset,
-and a read of a word not written since reset returns an undefined value.
+Only the landing queues, the turn flag and the queue-hit flag of each read port are reset. Buffer
+contents are undefined after reset, and a read of a word not written since reset returns an
+undefined value.
 
 Assertions
 ----------
@@ -189,6 +190,19 @@ Assertions
      - Sample words below 768.
    * - ``dma_wr_stable``
      - Landing writes are held while not accepted.
+   * - ``control_known``, ``request_known`` (read port)
+     - The read enable and the queue-hit flag are known out of reset, and so are the word and bank
+       of every read.
+   * - ``bank_in_range`` (read port)
+     - A read names a bank of its buffer.
+   * - ``queue_hit_unique`` (read port)
+     - A read finds its word in at most one landing queue entry.
+   * - ``queue_word_returned`` (read port)
+     - A read served from a landing queue returns the queued word ``HBUF_RD_LAT`` cycles after the
+       request.
+
+An elaboration check of ``sq_hbuf_read`` stops the build when ``HBUF_RD_LAT`` differs from the two
+register stages of the port.
 
 Verification
 ------------
@@ -202,7 +216,8 @@ while both read ports read either slot, a read of the word being written include
 The unit with its read ports and bank selects as sub-units is proved equivalent with its former
 form as one module by eqy (SMT k-induction with Yices at depth 5, the banks, landing queues and
 filter copies as black boxes on both sides). ``sq_hbuf`` takes no parameter from the top, so the
-proof holds for the D = 16 and D = 4 builds.
+proof holds for the D = 16 and D = 4 builds. The proof predates the reset of the queue-hit flag of
+the read ports, which changes the flag only while ``i_rst_n`` is low.
 
 Downlink
 --------
