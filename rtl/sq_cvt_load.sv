@@ -700,6 +700,9 @@ module sq_cvt_load
   no_outstanding_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r != 4'hf)
   else $error("sq_cvt_load: operator responses lost");
+  responses_back_before_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_term |=> i_term || outstanding_r == '0)
+  else $error("sq_cvt_load: termination released with operator responses outstanding");
 `endif
 
 endmodule

@@ -230,7 +230,8 @@ Termination
 
 ``i_term`` clears every queue, pipeline valid bit and state machine in the cycle it is seen, and
 the unit drops all inputs while it stays high. The header engine counts operator requests in
-flight, ignores their late responses, and ``o_idle`` stays low until they have returned.
+flight, ignores their late responses, and ``o_idle`` stays low until they have returned. ``i_term``
+must stay high until then, because a late response would otherwise reach the next matrix.
 
 Assertions
 ----------
@@ -247,6 +248,8 @@ Assertions
      - A Gram row lies inside the job's matrix and ``last`` marks row ``L - 1``.
    * - ``mat_queue_space``
      - No more matrices wait than there are slots.
+   * - ``responses_back_before_release``
+     - ``i_term`` never falls while an operator request is outstanding.
    * - ``diag_busy_in_step``
      - The idle tracker of the diagonal converter (``CVT_FIX2F_LAT - 1`` stages) runs in step with
        the converter's output.
