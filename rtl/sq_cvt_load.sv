@@ -41,6 +41,9 @@ module sq_cvt_load
   localparam int unsigned STORE_ADDR_W = MAT_SLOT_W + FOLD_W;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 2);
   localparam int unsigned DIAG_AHEAD = CVT_FIX2F_LAT - 1;
+  // the diagonal pass of one matrix has the most operator requests in flight
+  localparam int unsigned OUTSTANDING_MAX = MAX_LAYERS;
+  localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING_MAX + 1);
 
   typedef struct packed {
     logic [EPOCH_W-1:0] epoch;
@@ -275,7 +278,7 @@ module sq_cvt_load
   logic [FP_W-1:0] thresh_r;
   logic [MAT_IDX_W-1:0] diag_issue_r;
   logic [MAT_DIM_W-1:0] diag_done_r;
-  logic [3:0] outstanding_r;
+  logic [OUTSTANDING_W-1:0] outstanding_r;
   logic fpu_fire;
   logic rsp_take;
   logic hdr_take;
@@ -370,7 +373,7 @@ module sq_cvt_load
     if (!i_rst_n) begin
       outstanding_r <= '0;
     end else begin
-      outstanding_r <= outstanding_r + 4'(fpu_fire) - 4'(i_fpu_rsp.valid);
+      outstanding_r <= outstanding_r + OUTSTANDING_W'(fpu_fire) - OUTSTANDING_W'(i_fpu_rsp.valid);
     end
   end
 
@@ -697,9 +700,10 @@ module sq_cvt_load
       diag_busy_r[DIAG_AHEAD-1]
   ))
   else $error("sq_cvt_load: idle tracker out of step with the diagonal converter");
-  no_outstanding_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r != 4'hf)
-  else $error("sq_cvt_load: operator responses lost");
+  outstanding_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      outstanding_r <= OUTSTANDING_W'(OUTSTANDING_MAX))
+  else $error("sq_cvt_load: more operator requests in flight than rows of one matrix");
   responses_back_before_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_term |=> i_term || outstanding_r == '0)
   else $error("sq_cvt_load: termination released with operator responses outstanding");

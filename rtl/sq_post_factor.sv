@@ -53,7 +53,6 @@ module sq_post_factor
   localparam int unsigned REGS = 8 + OPS;
   localparam int unsigned REG_W = 5;
   localparam int unsigned TABLE_W = $clog2(TABLE_ENTRIES);
-  localparam int unsigned OUTSTANDING_W = 7;
   localparam int unsigned MAG2_LAT = FP_MUL_LAT + FP_ADD_LAT;
   localparam logic [FP_W-1:0] SINR_MAX = 32'h4980_0000;
   localparam int signed OUT_SHIFT_BASE = 18;
@@ -286,6 +285,21 @@ module sq_post_factor
       default: return UNIT_PORT;
     endcase
   endfunction
+
+  // each context has at most its port operations in flight
+  function automatic int unsigned port_ops();
+    int unsigned count;
+    count = 0;
+    for (int op = 0; op < OPS; op++) begin
+      if (unit_of(PROGRAM[op].op) == UNIT_PORT) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  localparam int unsigned OUTSTANDING_MAX = CONTEXTS * port_ops();
+  localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING_MAX + 1);
 
   logic [UNITS-1:0] issue_found;
   op_ref_t issue_ref[UNITS];
@@ -665,6 +679,10 @@ module sq_post_factor
       i_fpu_rsp.valid |-> ctx_issued_r[rsp_ctx][rsp_op]
       && !ctx_ready_r[rsp_ctx][REG_W'(rsp_op)+R_HALF01])
   else $error("sq_post_factor: operator answered twice or unasked");
+  outstanding_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      outstanding_r <= OUTSTANDING_W'(OUTSTANDING_MAX))
+  else $error("sq_post_factor: more operator requests in flight than the contexts can issue");
   responses_back_before_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_term |=> i_term || outstanding_r == '0)
   else $error("sq_post_factor: termination released with operator responses outstanding");

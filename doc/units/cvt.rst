@@ -230,8 +230,9 @@ Termination
 
 ``i_term`` clears every queue, pipeline valid bit and state machine in the cycle it is seen, and
 the unit drops all inputs while it stays high. The header engine counts operator requests in
-flight, ignores their late responses, and ``o_idle`` stays low until they have returned. ``i_term``
-must stay high until then, because a late response would otherwise reach the next matrix.
+flight, at most one per row of the matrix in its diagonal pass, ignores their late responses, and
+``o_idle`` stays low until they have returned. ``i_term`` must stay high until then, because a
+late response would otherwise reach the next matrix.
 
 Assertions
 ----------
@@ -250,6 +251,8 @@ Assertions
      - No more matrices wait than there are slots.
    * - ``responses_back_before_release``
      - ``i_term`` never falls while an operator request is outstanding.
+   * - ``outstanding_bounded``
+     - No more operator requests are in flight than the 16 rows of a matrix.
    * - ``diag_busy_in_step``
      - The idle tracker of the diagonal converter (``CVT_FIX2F_LAT - 1`` stages) runs in step with
        the converter's output.

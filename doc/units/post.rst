@@ -156,8 +156,9 @@ rules exclude. The output shift is ``r_k = 18 + g_k``.
 ``sigma2`` is the flushed noise of the job for MMSE and ZF alike, and ``lambda`` is taken from the
 read-out, so a retried group uses the loading that was really applied.
 
-The engine counts its operator requests in flight and drops every response that returns while
-``i_term`` is high. ``i_term`` falls when the job ends. Either the job still owes termination
+The engine counts its operator requests in flight. A context is freed only when all its results
+are in, so at most its two reciprocals per context (eight) are counted, and the counter's width is
+taken from that bound. The engine drops every response that returns while ``i_term`` is high. ``i_term`` falls when the job ends. Either the job still owes termination
 records, which are written only after the scheduler's flush has seen ``o_idle`` (which needs the
 count at zero), or every record was issued before the termination and the engine is already empty.
 No response of a terminated group can therefore reach a later job, which
@@ -324,6 +325,8 @@ Assertions
        refer to groups present in the table.
    * - ``response_once``, ``response_expected``
      - Every operator response answers one outstanding request.
+   * - ``outstanding_bounded``
+     - No more than the port operations of the four contexts are in flight.
    * - ``responses_back_before_release``
      - ``i_term`` never falls while an operator request is outstanding.
    * - ``stale_credit_kept``

@@ -11,19 +11,21 @@ coverage_off -file "*verilated_std.sv"
 coverage_off -file "rtl/sq_ram_1r1w.sv" -lines 17-62
 coverage_off -file "rtl/sq_ram_sp.sv" -lines 16-73
 
-// cost tables, computed at elaboration into localparams and never run in simulation
+// cost tables and the port operation count of the factor program, computed at elaboration into
+// localparams and never run in simulation
 coverage_off -file "rtl/sq_jobq_cost.sv" -lines 49-230
+coverage_off -file "rtl/sq_post_factor.sv" -lines 290-298
 
 // Functions whose branches end in a return. Verilator 5.052 does not count a point whose block
 // leaves the function through a return (a small example with every branch taken read 0 on each),
 // so these points would read 0 whatever the tests do.
 coverage_off -file "rtl/sq_fpu.sv" -lines 38-56
-coverage_off -file "rtl/sq_post_factor.sv" -lines 282-288
+coverage_off -file "rtl/sq_post_factor.sv" -lines 281-287
 coverage_off -file "rtl/sq_post_scale.sv" -lines 70-95
 coverage_off -file "rtl/sq_array_drain.sv" -lines 191-225
 
 // defaults of state machines whose case lists every state; a reset state never reaches them
 coverage_off -file "rtl/sq_jobq.sv" -lines 264
 coverage_off -file "rtl/sq_jobq.sv" -lines 438
-coverage_off -file "rtl/sq_cvt_load.sv" -lines 474
+coverage_off -file "rtl/sq_cvt_load.sv" -lines 477
 coverage_off -file "rtl/sq_post_record.sv" -lines 148

@@ -123,9 +123,9 @@ module sq_cvt_flush_prove
   fpu_answers_in_bound :
   assume property (@(posedge i_clk) !i_rst_n || 32'(since_fire_r) < RSP_MAX || open_r == '0);
 
-  // fewer than 15 requests open (no_outstanding_overflow in sq_cvt_load)
+  // no more requests open than rows of one matrix (outstanding_bounded in sq_cvt_load)
   fpu_open_room :
-  assume property (@(posedge i_clk) !i_rst_n || open_r < 5'd15);
+  assume property (@(posedge i_clk) !i_rst_n || 32'(open_r) <= MAX_LAYERS);
 
   // The termination resets the header engine, so the last request is taken in its first cycle at
   // the latest, and only the diagonal converter drains after it.
