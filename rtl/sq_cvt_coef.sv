@@ -106,7 +106,7 @@ module sq_cvt_coef
   assign fac_push = i_fac_valid && o_fac_ready;
   assign fac_pop = rd_fire && i_rd.row_last && use_fac;
 
-  sq_cvt_fifo #(
+  sq_fifo #(
       .DEPTH(FAC_DEPTH),
       .WIDTH($bits(factor_t))
   ) u_fac_queue (
@@ -270,7 +270,7 @@ module sq_cvt_coef
   row_info_t row_head;
   logic [ELEM_COUNT_W-1:0] row_count;
 
-  sq_cvt_fifo #(
+  sq_fifo #(
       .DEPTH(ELEM_DEPTH),
       .WIDTH($bits(scaled_t))
   ) u_elem_queue (
@@ -285,7 +285,7 @@ module sq_cvt_coef
       .o_count(elem_count)
   );
 
-  sq_cvt_fifo #(
+  sq_fifo #(
       .DEPTH(ELEM_DEPTH),
       .WIDTH($bits(row_info_t))
   ) u_row_queue (
@@ -376,7 +376,7 @@ module sq_cvt_coef
     end
   end
 
-  sq_cvt_fifo #(
+  sq_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH($bits(coef_t))
   ) u_out_queue (

@@ -250,7 +250,7 @@ module sq_cvt_load
           dmax: dmax_nxt
       };
 
-  sq_cvt_fifo #(
+  sq_fifo #(
       .DEPTH(MAT_SLOTS),
       .WIDTH($bits(mat_entry_t))
   ) u_mat_queue (
@@ -624,7 +624,7 @@ module sq_cvt_load
     end
   end
 
-  sq_cvt_fifo #(
+  sq_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH($bits(gj_elem_t))
   ) u_out_queue (

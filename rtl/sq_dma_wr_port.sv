@@ -123,7 +123,7 @@ module sq_dma_wr_port
   assign beat_take = i_beat_valid && o_beat_ready;
   assign w_take = w_valid && i_wready;
 
-  sq_cvt_fifo #(
+  sq_fifo #(
       .DEPTH(W_DEPTH),
       .WIDTH(W_ENTRY_W)
   ) u_w_queue (

@@ -436,7 +436,7 @@ module sq_post_pack
           group_last: req_entry.group_last
       };
 
-  sq_cvt_fifo #(
+  sq_fifo #(
       .DEPTH(BEAT_DEPTH),
       .WIDTH($bits(beat_entry_t))
   ) u_beat_queue (
@@ -451,7 +451,7 @@ module sq_post_pack
       .o_count(beat_count)
   );
 
-  sq_cvt_fifo #(
+  sq_fifo #(
       .DEPTH(REQ_DEPTH),
       .WIDTH($bits(req_entry_t))
   ) u_req_queue (

@@ -156,7 +156,7 @@ module sq_post_scale
   assign term_in   = '{layer: conv_meta.layer, value: term_value};
   assign term_push = conv_valid && !i_term && conv_meta.plane != '0;
 
-  sq_cvt_fifo #(
+  sq_fifo #(
       .DEPTH(TERM_DEPTH),
       .WIDTH($bits(term_t))
   ) u_term_queue (

@@ -18,7 +18,6 @@ rtl/sq_csr.sv
 rtl/sq_cvt.sv
 rtl/sq_cvt_coef.sv
 rtl/sq_cvt_f2fix.sv
-rtl/sq_cvt_fifo.sv
 rtl/sq_cvt_fix2f.sv
 rtl/sq_cvt_load.sv
 rtl/sq_dma.sv
@@ -27,6 +26,7 @@ rtl/sq_dma_gather.sv
 rtl/sq_dma_rd.sv
 rtl/sq_dma_wr.sv
 rtl/sq_dma_wr_port.sv
+rtl/sq_fifo.sv
 rtl/sq_fp_round.sv
 rtl/sq_fp_add.sv
 rtl/sq_fp_cmsub.sv

@@ -9,8 +9,8 @@ state. Every value follows the numerics chapter (sections Gram, Loading, Filter 
 Conversions) bit for bit.
 
 ``sq_cvt`` contains ``sq_cvt_load`` and ``sq_cvt_coef``. The converters ``sq_cvt_fix2f`` and
-``sq_cvt_f2fix`` and the queue ``sq_cvt_fifo`` are its building blocks. ``sq_post`` uses the same
-queue.
+``sq_cvt_f2fix`` and the queue ``sq_fifo`` are its building blocks. ``sq_post`` and the W queues of
+``sq_dma`` use the same queue.
 
 Ports
 -----

@@ -175,8 +175,8 @@ order, so with a single W register per manager a stalled manager would hold the 
 other, and the pair would take no more than one manager alone. A beat enters a queue while fewer
 than 16 beats are queued there. The first W beat of a burst is valid at the earliest three cycles
 after its AW register is loaded, so the AW of a burst is valid before its first W beat. The queue
-of each manager is a one-read one-write RAM of 16 words of 577 bits (data, strobes and last)
-behind the RAM wrapper.
+of each manager is an ``sq_fifo`` of 16 words of 577 bits (data, strobes and last), a one-read
+one-write RAM behind the RAM wrapper.
 
 Acknowledgements come from a 16-entry ring in request order. A sample group opens an entry with its
 first request, and the entry is closed once the last burst of the request marked ``group_last`` is

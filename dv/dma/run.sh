@@ -15,7 +15,7 @@ verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" "${build_options[@]}
   --x-assign unique --x-initial unique \
   -Irtl --top-module sq_dma_tb -Mdir "$out/obj" -o sq_dma_tb \
   rtl/sq_lint.vlt dv/dma/sq_dma_tb.vlt rtl/sq_pkg.sv rtl/sq_ram_sp.sv rtl/sq_ram_1r1w.sv \
-  rtl/sq_cvt_fifo.sv rtl/sq_dma_*.sv rtl/sq_dma.sv rtl/sq_hbuf_*.sv rtl/sq_hbuf.sv \
+  rtl/sq_fifo.sv rtl/sq_dma_*.sv rtl/sq_dma.sv rtl/sq_hbuf_*.sv rtl/sq_hbuf.sv \
   dv/dma/sq_dma_tb_pkg.sv dv/dma/sq_dma_tb_axi.sv dv/dma/sq_dma_tb.sv \
   >"$out/build.log" 2>&1 || {
   tail -40 "$out/build.log"

@@ -29,7 +29,7 @@ verilator --binary --timing --assert -O2 --x-assign unique --x-initial unique \
   -LDFLAGS "$build/tb_post_model.o $build/tb_dl_group.o $build/model/libsq_model.a -lm" \
   "$rtl/sq_pkg.sv" "$rtl/sq_ram_1r1w.sv" "$rtl/sq_fp_round.sv" "$rtl/sq_fp_add.sv" "$rtl/sq_fp_mul.sv" \
   "$rtl/sq_fp_recip_seed.sv" "$rtl/sq_fp_recip.sv" "$rtl/sq_fp_rsqrt_seed.sv" "$rtl/sq_fp_rsqrt.sv" \
-  "$rtl/sq_fpu.sv" "$rtl/sq_cvt_fifo.sv" "$rtl/sq_cvt_fix2f.sv" "$rtl/sq_post_factor.sv" "$rtl/sq_post_round.sv" \
+  "$rtl/sq_fpu.sv" "$rtl/sq_fifo.sv" "$rtl/sq_cvt_fix2f.sv" "$rtl/sq_post_factor.sv" "$rtl/sq_post_round.sv" \
   "$rtl/sq_post_scale.sv" "$rtl/sq_post_pack.sv" "$rtl/sq_post_record.sv" "$rtl/sq_post.sv" \
   dv/post/tb_post.sv >"$build/build.log" 2>&1 || {
   tail -40 "$build/build.log"

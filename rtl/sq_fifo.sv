@@ -1,4 +1,4 @@
-module sq_cvt_fifo #(
+module sq_fifo #(
     parameter int unsigned DEPTH = 32,
     parameter int unsigned WIDTH = 64
 ) (
@@ -67,10 +67,10 @@ module sq_cvt_fifo #(
   no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_push |-> 32'(ram_count_r) < DEPTH)
-  else $error("sq_cvt_fifo: push into a full fifo");
+  else $error("sq_fifo: push into a full fifo");
   no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_pop |-> head_valid_r)
-  else $error("sq_cvt_fifo: pop from an empty fifo");
+  else $error("sq_fifo: pop from an empty fifo");
 `endif
 
 endmodule
