@@ -156,6 +156,7 @@ module sq_hbuf
       .READS(1)
   ) u_ch_select (
       .i_read(ch_use),
+      .i_read_any(ch_use),
       .i_read_row(i_ch_rd_word),
       .i_write(ch_write),
       .i_write_row({head[1].addr[CH_WORD_W-1:0], head[0].addr[CH_WORD_W-1:0]}),
@@ -192,6 +193,7 @@ module sq_hbuf
       .READS(2)
   ) u_smp_select (
       .i_read(smp_port_use),
+      .i_read_any(smp_use),
       .i_read_row({smp_row(i_smp_rd_addr[1]), smp_row(i_smp_rd_addr[0])}),
       .i_write(smp_write),
       .i_write_row({smp_row(head[1].addr), smp_row(head[0].addr)}),

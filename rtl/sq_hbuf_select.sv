@@ -5,8 +5,9 @@ module sq_hbuf_select
     parameter int unsigned ROW_W = CH_WORD_W,
     parameter int unsigned READS = 1
 ) (
-    // array reads, one-hot bank per port
+    // array reads, one-hot bank per port, and their OR, which sq_hbuf forms for the queue heads
     input logic [READS-1:0][BANKS-1:0] i_read,
+    input logic [BANKS-1:0] i_read_any,
     input logic [READS-1:0][ROW_W-1:0] i_read_row,
 
     // landing queue heads, one-hot bank per head
@@ -20,16 +21,9 @@ module sq_hbuf_select
     output logic [BANKS-1:0][SMP_DATA_W-1:0] o_wdata
 );
 
-  logic [BANKS-1:0] read;
-
   // reads take the bank first, the lower port ahead of the higher
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      read[b] = 1'b0;
-      for (int p = 0; p < READS; p++) begin
-        read[b] = read[b] || i_read[p][b];
-      end
-
       o_addr[b] = i_write[0][b] ? i_write_row[0] : i_write_row[1];
       for (int p = READS - 1; p >= 0; p--) begin
         if (i_read[p][b]) begin
@@ -37,8 +31,8 @@ module sq_hbuf_select
         end
       end
 
-      o_en[b] = read[b] || i_write[0][b] || i_write[1][b];
-      o_we[b] = !read[b];
+      o_en[b] = i_read_any[b] || i_write[0][b] || i_write[1][b];
+      o_we[b] = !i_read_any[b];
       o_wdata[b] = i_write[0][b] ? i_write_data[0] : i_write_data[1];
     end
   end

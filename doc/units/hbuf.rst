@@ -25,8 +25,8 @@ Structure
      - Landing queue of one manager.
    * - ``sq_hbuf_select``
      - Enable, write enable, row and write data of every bank of one buffer, from the array
-       reads and the two queue heads. One instance for the channel slots and one for the sample
-       buffer.
+       reads, the banks they use (formed once in ``sq_hbuf``) and the two queue heads. One
+       instance for the channel slots and one for the sample buffer.
    * - ``sq_hbuf_bank``
      - One bank of 64 words.
    * - ``sq_hbuf_read``
@@ -216,8 +216,10 @@ while both read ports read either slot, a read of the word being written include
 The unit with its read ports and bank selects as sub-units is proved equivalent with its former
 form as one module by eqy (SMT k-induction with Yices at depth 5, the banks, landing queues and
 filter copies as black boxes on both sides). ``sq_hbuf`` takes no parameter from the top, so the
-proof holds for the D = 16 and D = 4 builds. The proof predates the reset of the queue-hit flag of
-the read ports, which changes the flag only while ``i_rst_n`` is low.
+proof holds for the D = 16 and D = 4 builds. The proof predates two later changes: the reset of
+the queue-hit flag of the read ports, which changes the flag only while ``i_rst_n`` is low, and
+the input ``i_read_any`` of the bank selects, which carries the OR of their read ports that
+``sq_hbuf`` forms for the queue heads in place of the same OR inside each select.
 
 Downlink
 --------
