@@ -9,8 +9,8 @@ state. Every value follows the numerics chapter (sections Gram, Loading, Filter 
 Conversions) bit for bit.
 
 ``sq_cvt`` contains ``sq_cvt_load`` and ``sq_cvt_coef``. The converters ``sq_cvt_fix2f`` and
-``sq_cvt_f2fix`` and the queue ``sq_cvt_fifo`` are its building blocks. ``sq_post`` uses the same
-queue.
+``sq_cvt_f2fix`` and the queue ``sq_fifo`` are its building blocks. ``sq_post`` and the W queues of
+``sq_dma`` use the same queue.
 
 Ports
 -----
@@ -230,7 +230,9 @@ Termination
 
 ``i_term`` clears every queue, pipeline valid bit and state machine in the cycle it is seen, and
 the unit drops all inputs while it stays high. The header engine counts operator requests in
-flight, ignores their late responses, and ``o_idle`` stays low until they have returned.
+flight, at most one per row of the matrix in its diagonal pass, ignores their late responses, and
+``o_idle`` stays low until they have returned. ``i_term`` must stay high until then, because a
+late response would otherwise reach the next matrix.
 
 Assertions
 ----------
@@ -247,6 +249,10 @@ Assertions
      - A Gram row lies inside the job's matrix and ``last`` marks row ``L - 1``.
    * - ``mat_queue_space``
      - No more matrices wait than there are slots.
+   * - ``responses_back_before_release``
+     - ``i_term`` never falls while an operator request is outstanding.
+   * - ``outstanding_bounded``
+     - No more operator requests are in flight than the 16 rows of a matrix.
    * - ``diag_busy_in_step``
      - The idle tracker of the diagonal converter (``CVT_FIX2F_LAT - 1`` stages) runs in step with
        the converter's output.

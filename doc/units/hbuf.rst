@@ -25,8 +25,8 @@ Structure
      - Landing queue of one manager.
    * - ``sq_hbuf_select``
      - Enable, write enable, row and write data of every bank of one buffer, from the array
-       reads and the two queue heads. One instance for the channel slots and one for the sample
-       buffer.
+       reads, the banks they use (formed once in ``sq_hbuf``) and the two queue heads. One
+       instance for the channel slots and one for the sample buffer.
    * - ``sq_hbuf_bank``
      - One bank of 64 words.
    * - ``sq_hbuf_read``
@@ -131,8 +131,11 @@ Each 32-bit element carries I in bits 15:0 and Q in bits 31:16, as in memory.
 Read ports
 ----------
 
-A read requested in cycle ``t`` returns its data in cycle ``t + 2`` (``HBUF_RD_LAT``) and the
-output holds until the next read of that port completes. Reads always succeed.
+A read requested in cycle ``t`` returns its data in cycle ``t + 2`` (``HBUF_RD_LAT``), and the
+data is valid in that cycle only. The array takes every word exactly then, so the output may
+change in later cycles without a read of the port (a word served from a landing queue is followed
+by the bank's older word, and a sample port follows the other port's read of the same bank).
+Reads always succeed.
 
 .. list-table::
    :header-rows: 1
@@ -169,8 +172,9 @@ rewritten only after the array has consumed it, and an assertion checks this.
 Reset
 -----
 
-Only the landing queues and the turn flag are reset. Buffer contents are undefined after reset,
-and a read of a word not written since reset returns an undefined value.
+Only the landing queues, the turn flag and the queue-hit flag of each read port are reset. Buffer
+contents are undefined after reset, and a read of a word not written since reset returns an
+undefined value.
 
 Assertions
 ----------
@@ -189,6 +193,19 @@ Assertions
      - Sample words below 768.
    * - ``dma_wr_stable``
      - Landing writes are held while not accepted.
+   * - ``control_known``, ``request_known`` (read port)
+     - The read enable and the queue-hit flag are known out of reset, and so are the word and bank
+       of every read.
+   * - ``bank_in_range`` (read port)
+     - A read names a bank of its buffer.
+   * - ``queue_hit_unique`` (read port)
+     - A read finds its word in at most one landing queue entry.
+   * - ``queue_word_returned`` (read port)
+     - A read served from a landing queue returns the queued word ``HBUF_RD_LAT`` cycles after the
+       request.
+
+An elaboration check of ``sq_hbuf_read`` stops the build when ``HBUF_RD_LAT`` differs from the two
+register stages of the port.
 
 Verification
 ------------
@@ -202,7 +219,10 @@ both read ports read either slot, a read of the word being written included.
 The unit with its read ports and bank selects as sub-units is proved equivalent with its former
 form as one module by eqy (SMT k-induction with Yices at depth 5, the banks, landing queues and
 filter copies as black boxes on both sides). ``sq_hbuf`` takes no parameter from the top, so the
-proof holds for the D = 16 and D = 4 builds. The proof is not part of any make target.
+proof holds for the D = 16 and D = 4 builds. The proof predates two later changes: the reset of
+the queue-hit flag of the read ports, which changes the flag only while ``i_rst_n`` is low, and
+the input ``i_read_any`` of the bank selects, which carries the OR of their read ports that
+``sq_hbuf`` forms for the queue heads in place of the same OR inside each select.
 
 Downlink
 --------
