@@ -28,4 +28,26 @@ module sq_hbuf_bank
     );
   end
 
+  if (MACROS == 0 || MACROS * MACRO_WIDTH != SMP_DATA_W) begin : g_width_check
+    $error("sq_hbuf_bank: MACRO_WIDTH must divide the buffer word");
+  end
+
+`ifndef SYNTHESIS
+  // The bank has no reset, so an enable that is still unknown before the first reset edge is let
+  // through. Once known it must stay known, and every access must carry a known kind and row.
+  enable_stays_known :
+  assert property (@(posedge i_clk) !$isunknown(i_en) |=> !$isunknown(i_en))
+  else $error("sq_hbuf_bank: enable unknown after it was known");
+
+  access_known :
+  assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}))
+  else $error("sq_hbuf_bank: access with an unknown write enable or row");
+
+  // one access per cycle, and the read ports take the data one cycle after the read, so a write
+  // or an idle cycle must leave the last read data in place
+  read_data_held :
+  assert property (@(posedge i_clk) !(i_en && !i_we) |=> $stable(o_rdata))
+  else $error("sq_hbuf_bank: read data changed without a read");
+`endif
+
 endmodule

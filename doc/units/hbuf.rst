@@ -189,6 +189,15 @@ Assertions
      - Sample words below 768.
    * - ``dma_wr_stable``
      - Landing writes are held while not accepted.
+   * - ``enable_stays_known``, ``access_known`` (``sq_hbuf_bank``)
+     - A bank enable stays known once it is known, and every access has a known write enable and
+       row. The bank has no reset, so an enable that is unknown before the first reset edge is
+       not flagged.
+   * - ``read_data_held`` (``sq_hbuf_bank``)
+     - The read data of a bank change only after a read, so a write in the cycle after a read
+       leaves the word that the read port takes.
+
+An elaboration check in ``sq_hbuf_bank`` requires the macro width to divide the 512-bit word.
 
 Verification
 ------------
