@@ -46,8 +46,10 @@ finding.
        drain ended, and the filter store could not absorb the drain rate.
      - No pass copies into the shadow before the previous drain ends. The filter store takes
        one drained word per cycle. The admission cost counts the extra cycles.
-     - Assertion ``shadow_not_overwritten`` in the array drain and ``flt_write_free`` in the
-       buffers, top-level tests ``ul_antennas`` (N = 8 to 64), ``case_ul_square_8x8_zf``,
+     - Assertion ``shadow_not_overwritten`` in the array drain and ``flt_read_not_written`` on
+       the filter store (bound by the top-level testbench, no read of the word written in the
+       same cycle),
+       top-level tests ``ul_antennas`` (N = 8 to 64), ``case_ul_square_8x8_zf``,
        ``ul_square_8x8_zf`` and ``ul_phase_counters`` (counters within the admitted cost), the
        group-by-group cost monitor ``sq_tb_cost_mon`` in the top-level testbench.
    * - R4

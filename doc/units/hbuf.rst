@@ -150,6 +150,10 @@ output holds until the next read of that port completes. Reads always succeed.
        content.
 
 An assertion checks the sample rule. A violation returns the port 0 word on both sample ports.
+The array may read a filter slot while the last words of its filter are still being written, as
+the filter-store gate allows (array chapter, Passes), but never the word that its drain writes in
+the same cycle. The top-level testbench binds ``flt_read_not_written`` to ``sq_hbuf`` to check
+this. The unit itself allows such reads.
 
 Landing queues
 --------------

@@ -883,6 +883,32 @@ module sq_tb_post_flush_props
 
 endmodule
 
+module sq_tb_hbuf_props
+  import sq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flt_wr_en,
+    input logic i_flt_wr_slot,
+    input logic [FLT_WORD_W-1:0] i_flt_wr_word,
+    input logic [1:0] i_flt_rd_en,
+    input logic [1:0] i_flt_rd_slot,
+    input logic [1:0][FLT_WORD_W-1:0] i_flt_rd_word
+);
+
+  // The filter store returns the old word to a read of the word being written, which its unit
+  // bench uses. The array reads a slot during the write tail of its filter, but never the word
+  // that the drain writes in the same cycle.
+  for (genvar p = 0; p < 2; p++) begin : g_port
+    flt_read_not_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_flt_wr_en && i_flt_rd_en[p] |-> i_flt_rd_slot[p] != i_flt_wr_slot
+        || i_flt_rd_word[p] != i_flt_wr_word)
+    else $error("filter store read of the word written in the same cycle");
+  end
+
+endmodule
+
 bind sq_sched sq_tb_owner_props u_owner_props (
     .i_clk,
     .i_rst_n,
@@ -1078,4 +1104,15 @@ bind sq_top sq_tb_dma_wr_flush_props u_wr_flush_props (
     .i_w_last({o_m1_wvalid && i_m1_wready && o_m1_wlast, o_m0_wvalid && i_m0_wready && o_m0_wlast}),
     .i_b_take({i_m1_bvalid && o_m1_bready, i_m0_bvalid && o_m0_bready}),
     .i_idle(u_dma.wr_idle && &u_dma.port_idle && !wr_req_valid)
+);
+
+bind sq_hbuf sq_tb_hbuf_props u_hbuf_props (
+    .i_clk,
+    .i_rst_n,
+    .i_flt_wr_en,
+    .i_flt_wr_slot,
+    .i_flt_wr_word,
+    .i_flt_rd_en,
+    .i_flt_rd_slot,
+    .i_flt_rd_word
 );
