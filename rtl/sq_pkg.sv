@@ -220,6 +220,23 @@ package sq_pkg;
   localparam int unsigned RF_RETRY_DENIED = 5;
   localparam int unsigned RF_W = 8;
 
+  // group record in memory, last byte first
+  localparam int unsigned REC_GROUP_W = 16;
+  localparam int unsigned REC_ZERO_WORDS = 8;
+
+  typedef struct packed {
+    logic [MAX_LAYERS-1:0][FP_W-1:0] value;  // 0x40
+    logic [REC_ZERO_WORDS-1:0][FP_W-1:0] zero;  // 0x20
+    logic [MAX_LAYERS-1:0][SHIFT_W-1:0] shift;  // 0x10
+    logic [FP_W-MAX_LAYERS-1:0] mask_pad;
+    logic [MAX_LAYERS-1:0] floor_mask;  // 0x0c
+    logic [TAG_W-1:0] tag;  // 0x08
+    logic [FP_W-1:0] lambda;  // 0x04
+    logic [RF_W-1:0] flags;
+    status_e status;
+    logic [REC_GROUP_W-1:0] group;  // 0x00
+  } record_t;
+
   typedef struct packed {
     logic [SLOT_ID_W-1:0] slot;
     logic [SYM_W-1:0] symbols;

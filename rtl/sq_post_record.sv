@@ -60,7 +60,7 @@ module sq_post_record
   localparam int unsigned ACC_DEPTH = 4;
   localparam int unsigned ACC_PTR_W = $clog2(ACC_DEPTH);
   localparam int unsigned REC_SHIFT = $clog2(REC_BYTES);
-  localparam int unsigned SHIFT_BYTE = 16;
+  localparam int unsigned RECORD_BITS = $bits(record_t);
   localparam int unsigned UL_READS = MAX_UL_LAYERS;
 
   typedef enum logic [2:0] {
@@ -99,8 +99,8 @@ module sq_post_record
   logic [LAYER_W_IDX-1:0] capture_layer_r;
   logic capture_r;
   logic [LAYERS-1:0][FP_W-1:0] sinr_r;
-  logic [SMP_DATA_W-1:0] rec_beat0_r;
-  logic [SMP_DATA_W-1:0] rec_beat1_r;
+  record_t rec_r;
+  logic [REC_BEATS-1:0][SMP_DATA_W-1:0] rec_beats;
   logic [RF_W-1:0] rec_flags_r;
   logic [RF_W-1:0] entry_flags;
   logic rec_term_r;
@@ -172,35 +172,43 @@ module sq_post_record
   end
 
   // record images
+  record_t term_record;
+  record_t done_record;
+
+  always_comb begin
+    term_record = '0;
+    term_record.group = REC_GROUP_W'(next_group_r);
+    term_record.status = i_term_status;
+    term_record.tag = i_job.tag;
+
+    done_record = '0;
+    done_record.group = REC_GROUP_W'(next_group_r);
+    done_record.status = ST_DONE;
+    done_record.flags = entry_flags;
+    done_record.lambda = i_entry_lambda;
+    done_record.tag = i_job.tag;
+    done_record.floor_mask = i_entry_floor_mask;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      if (32'(layer) < 32'(i_job.layers)) begin
+        done_record.shift[layer] = i_entry_shift[layer];
+        done_record.value[layer] = sinr_r[layer];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (start_term_record) begin
-      rec_beat0_r <= '0;
-      rec_beat0_r[31:0] <= {8'h00, 8'(i_term_status), 16'(next_group_r)};
-      rec_beat0_r[95:64] <= i_job.tag;
-      rec_beat1_r <= '0;
+      rec_r <= term_record;
       rec_flags_r <= '0;
       rec_term_r <= 1'b1;
     end else if (rec_state_r == REC_HOLD) begin
-      rec_beat0_r <= '0;
-      rec_beat0_r[31:0] <= {entry_flags, 8'(ST_DONE), 16'(next_group_r)};
-      rec_beat0_r[63:32] <= i_entry_lambda;
-      rec_beat0_r[95:64] <= i_job.tag;
-      rec_beat0_r[111:96] <= i_entry_floor_mask;
-      for (int layer = 0; layer < LAYERS; layer++) begin
-        if (32'(layer) < 32'(i_job.layers)) begin
-          rec_beat0_r[(SHIFT_BYTE+layer)*8+:8] <= i_entry_shift[layer];
-        end
-      end
-      rec_beat1_r <= '0;
-      for (int layer = 0; layer < LAYERS; layer++) begin
-        if (32'(layer) < 32'(i_job.layers)) begin
-          rec_beat1_r[layer*FP_W+:FP_W] <= sinr_r[layer];
-        end
-      end
+      rec_r <= done_record;
       rec_flags_r <= entry_flags;
-      rec_term_r  <= 1'b0;
+      rec_term_r <= 1'b0;
     end
   end
+
+  assign rec_beats = rec_r;
 
   // write request register and the order of accepted writes
   logic req_valid_r;
@@ -296,7 +304,7 @@ module sq_post_record
     if (acc_count_r != '0) begin
       if (acc_head.is_record) begin
         o_wr_beat_valid = 1'b1;
-        o_wr_beat.data  = beat_index_r == '0 ? rec_beat0_r : rec_beat1_r;
+        o_wr_beat.data  = beat_index_r == '0 ? rec_beats[0] : rec_beats[1];
         o_wr_beat.strb  = '1;
       end else begin
         o_wr_beat_valid = i_beat_valid && !i_beat_phantom;
@@ -389,6 +397,10 @@ module sq_post_record
   assign o_job_end = job_end_r;
   assign o_job_end_flags = flags_or_r;
   assign o_idle = rec_state_r != REC_SEND && !req_valid_r && acc_count_r == '0;
+
+  if (RECORD_BITS != 8 * REC_BYTES || REC_BEATS != 2 || LAYERS > MAX_LAYERS) begin : g_record_check
+    $error("sq_post_record: the record is two beats of at most MAX_LAYERS layers");
+  end
 
 `ifdef FORMAL
   // records sent in this job, and the group count it started with
