@@ -112,6 +112,8 @@ package sq_pkg;
   localparam int unsigned FP_MANT_W = FP_FRAC_W + 1;
   localparam int unsigned FP_BIAS = 127;
   localparam logic [FP_EXP_W-1:0] FP_EXP_MAX = 8'hff;
+  // largest biased exponent of a finite value
+  localparam int FP_EXP_MAX_FINITE = int'(FP_EXP_MAX) - 1;
   localparam int unsigned FP_SEED_IDX_W = 7;
   localparam int unsigned FP_SEED_W = 8;
 

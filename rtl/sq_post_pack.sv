@@ -44,11 +44,17 @@ module sq_post_pack
   localparam int unsigned BYTES_W = OFFSET_W + 1;
   localparam int unsigned PAGE_LINES_W = $clog2(PAGE_BYTES / BEAT_BYTES);
   localparam int unsigned BURST_W = $clog2(MAX_BURST_BEATS + 1);
-  localparam int unsigned RUN_W = 6;
-  localparam int unsigned RB_W = PRB_W + 3;
-  localparam int unsigned BASE_OFF_W = RB_W + 9;
-  localparam int unsigned PARAM_LAT = 4;
   localparam int unsigned WORD_BYTES = CPLX16_W / 8;
+  // elements of one symbol run
+  localparam int unsigned RUN_W = $clog2(SC_PER_PRB * MAX_GROUP_PRB + 1);
+  // first block of a group, its index times the group size plus the first block of the job
+  localparam int unsigned RB_W = GROUP_W + $clog2(MAX_GROUP_PRB) + 1;
+  // bytes of one block for one word of the element
+  localparam int unsigned RB_BYTES = SC_PER_PRB * WORD_BYTES;
+  localparam int unsigned RB_BYTES_W = RB_W + $clog2(RB_BYTES);
+  // offset of the first run of a group, below NUM_PRB blocks of 16-word elements
+  localparam int unsigned BASE_OFF_W = $clog2(NUM_PRB * RB_BYTES * PLANE_ANT);
+  localparam int unsigned PARAM_LAT = 4;
   localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_DEPTH + 2);
   localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 2);
   localparam int unsigned LEN_W = $clog2(MAX_BURST_BEATS);
@@ -101,7 +107,7 @@ module sq_post_pack
   logic [2:0] param_age_r;
   logic [RB_W-1:0] p1_rb_first_r;
   logic [RB_W-1:0] p2_rb_avail_r;
-  logic [RB_W+6-1:0] p2_rb48_r;
+  logic [RB_BYTES_W-1:0] p2_rb_bytes_r;
   logic [RUN_W-1:0] p3_run_r;
   logic [BASE_OFF_W-1:0] p3_base_off_r;
   logic [RUN_W-1:0] p4_run_r;
@@ -115,9 +121,9 @@ module sq_post_pack
   always_ff @(posedge i_clk) begin
     p1_rb_first_r <= RB_W'(i_job.prb_first) + (RB_W'(expect_group_r) << group_shift);
     p2_rb_avail_r <= RB_W'(i_job.prb_last) + 1'b1 - p1_rb_first_r;
-    p2_rb48_r <= (RB_W + 6)'(p1_rb_first_r) * (RB_W + 6)'(SC_PER_PRB * WORD_BYTES);
+    p2_rb_bytes_r <= RB_BYTES_W'(p1_rb_first_r) * RB_BYTES_W'(RB_BYTES);
     p3_run_r <= RUN_W'(group_blocks) * RUN_W'(SC_PER_PRB);
-    p3_base_off_r <= BASE_OFF_W'(p2_rb48_r) << elem_shift;
+    p3_base_off_r <= BASE_OFF_W'(p2_rb_bytes_r) << elem_shift;
     p4_run_r <= p3_run_r;
     p4_base_r <= i_job.out_addr + ADDR_W'(p3_base_off_r);
   end
@@ -501,9 +507,9 @@ module sq_post_pack
   assign region_end = dl_job ? i_job.out_addr
       + ADDR_W'(i_job.symbols - 1'b1) * ADDR_W'(i_job.ant_sym_stride)
       + ADDR_W'(last_plane) * ADDR_W'(i_job.ant_plane_stride)
-      + (ADDR_W'(i_job.prb_last) + 1) * ADDR_W'(SC_PER_PRB * WORD_BYTES) * (ADDR_W'(1) << elem_shift)
+      + (ADDR_W'(i_job.prb_last) + 1) * ADDR_W'(RB_BYTES) * (ADDR_W'(1) << elem_shift)
       : i_job.out_addr + ADDR_W'(i_job.symbols - 1'b1) * ADDR_W'(i_job.lay_sym_stride)
-      + (ADDR_W'(i_job.prb_last) + 1) * ADDR_W'(SC_PER_PRB * WORD_BYTES) * ADDR_W'(i_job.layers_pad);
+      + (ADDR_W'(i_job.prb_last) + 1) * ADDR_W'(RB_BYTES) * ADDR_W'(i_job.layers_pad);
 
   group_params_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)

@@ -72,7 +72,7 @@ module sq_post_scale
     biased = k + EXP_ARITH_W'(FP_BIAS);
     if (biased < 1) begin
       return FP_ZERO;
-    end else if (biased > 254) begin
+    end else if (biased > EXP_ARITH_W'(FP_EXP_MAX_FINITE)) begin
       return FP_POS_INF;
     end else begin
       return {1'b0, FP_EXP_W'(biased), FP_FRAC_W'(0)};
@@ -87,7 +87,7 @@ module sq_post_scale
       return {x[FP_W-1], {(FP_W - 1) {1'b0}}};
     end else if (x[FP_W-2-:FP_EXP_W] == FP_EXP_MAX) begin
       return fp_is_nan(x) ? FP_QNAN : x;
-    end else if (biased > 254) begin
+    end else if (biased > EXP_ARITH_W'(FP_EXP_MAX_FINITE)) begin
       return {x[FP_W-1], FP_EXP_MAX, FP_FRAC_W'(0)};
     end else begin
       return {x[FP_W-1], FP_EXP_W'(biased), x[FP_FRAC_W-1:0]};
