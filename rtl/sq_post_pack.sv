@@ -217,7 +217,6 @@ module sq_post_pack
   logic [2:0] a_elem_shift_r;
   logic a_whole_r;
   logic [ELEMS*LAYERS-1:0][CPLX16_W-1:0] a_words_r;
-  logic [GROUP_W-1:0] a_group_r;
   logic a_run_end_r;
   logic a_group_end_r;
   logic a_pass_last_r;
@@ -238,7 +237,6 @@ module sq_post_pack
     a_elem_shift_r <= elem_shift;
     a_whole_r <= dl_job;
     a_words_r <= i_words;
-    a_group_r <= i_group;
     a_run_end_r <= take && run_end;
     a_group_end_r <= take && group_end;
     a_pass_last_r <= i_pass_last;
@@ -253,7 +251,6 @@ module sq_post_pack
   logic [OFFSET_W-1:0] b_first_r;
   logic [OFFSET_W-1:0] b_last_r;
   logic b_full_r;
-  logic [GROUP_W-1:0] b_group_r;
   logic b_run_end_r;
   logic b_group_end_r;
   logic b_pass_last_r;
@@ -289,7 +286,6 @@ module sq_post_pack
     b_first_r <= a_offset_r;
     b_last_r <= OFFSET_W'(BYTES_W'(a_offset_r) + a_bytes_r - 1'b1);
     b_full_r <= BYTES_W'(a_offset_r) + a_bytes_r == BYTES_W'(BEAT_BYTES);
-    b_group_r <= a_group_r;
     b_run_end_r <= a_run_end_r;
     b_group_end_r <= a_group_end_r;
     b_pass_last_r <= a_pass_last_r;
@@ -298,7 +294,6 @@ module sq_post_pack
   // stage c: merge into the open beat and close it at a line, run or pass end
   logic open_valid_r;
   logic [LINE_W-1:0] open_line_r;
-  logic [GROUP_W-1:0] open_group_r;
   logic [SMP_DATA_W-1:0] open_data_r;
   logic [OFFSET_W-1:0] open_first_r;
   logic [OFFSET_W-1:0] open_last_r;
@@ -310,7 +305,6 @@ module sq_post_pack
   logic beat_push;
   logic phantom_push;
   logic [LINE_W-1:0] push_line;
-  logic [GROUP_W-1:0] push_group;
   beat_entry_t beat_entry;
 
   assign piece_in = b_valid_r && !b_empty_r && !i_term;
@@ -321,7 +315,6 @@ module sq_post_pack
   assign phantom_push = b_valid_r && b_empty_r && b_pass_last_r && !open_valid_r && !i_term;
   assign beat_push = piece_in && close_beat || flush_open;
   assign push_line = piece_in ? b_line_r : open_line_r;
-  assign push_group = piece_in ? b_group_r : open_group_r;
 
   always_comb begin
     if (phantom_push) begin
@@ -358,7 +351,6 @@ module sq_post_pack
   always_ff @(posedge i_clk) begin
     if (piece_in) begin
       open_line_r  <= b_line_r;
-      open_group_r <= b_group_r;
       open_data_r  <= merged_data;
       open_first_r <= merged_first;
       open_last_r  <= b_last_r;
@@ -369,16 +361,12 @@ module sq_post_pack
   logic burst_open_r;
   logic [LINE_W-1:0] burst_line_r;
   logic [BURST_W-1:0] burst_beats_r;
-  logic [GROUP_W-1:0] burst_group_r;
   logic [LINE_W-1:0] burst_start;
   logic [BURST_W-1:0] burst_beats;
   logic close_burst;
   logic close_empty;
   logic req_push;
-  // the queue holds sample bursts only, so the kind is not stored
-  /* verilator lint_off UNUSEDSIGNAL */
-  wr_req_t req_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BURST_W-1:0] req_beats;
   req_entry_t req_stored;
 
   assign burst_start = burst_open_r ? burst_line_r : push_line;
@@ -388,25 +376,14 @@ module sq_post_pack
   assign close_empty = phantom_push && burst_open_r;
   assign req_push = beat_push && close_burst || close_empty;
 
-  always_comb begin
-    if (close_empty) begin
-      req_entry = '{
-          kind: WR_SAMPLES,
-          group: burst_group_r,
-          group_last: 1'b0,
-          addr: {burst_line_r, OFFSET_W'(0)},
-          len: AXI_LEN_W'(burst_beats_r - 1'b1)
+  // the queue holds sample bursts only, so neither the kind nor the group is stored
+  assign req_beats = close_empty ? burst_beats_r : burst_beats;
+  assign req_stored = '{
+          pad: 1'b0,
+          line: close_empty ? burst_line_r : burst_start,
+          len: LEN_W'(req_beats - 1'b1),
+          group_last: !close_empty && piece_in && b_group_end_r
       };
-    end else begin
-      req_entry = '{
-          kind: WR_SAMPLES,
-          group: push_group,
-          group_last: piece_in && b_group_end_r,
-          addr: {burst_start, OFFSET_W'(0)},
-          len: AXI_LEN_W'(burst_beats - 1'b1)
-      };
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_term) begin
@@ -422,7 +399,6 @@ module sq_post_pack
     if (beat_push) begin
       burst_line_r  <= burst_start;
       burst_beats_r <= burst_beats;
-      burst_group_r <= push_group;
     end
   end
 
@@ -434,13 +410,6 @@ module sq_post_pack
   req_entry_t req_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [GROUP_W-1:0] out_group_r;
-
-  assign req_stored = '{
-          pad: 1'b0,
-          line: req_entry.addr[ADDR_W-1:OFFSET_W],
-          len: LEN_W'(req_entry.len),
-          group_last: req_entry.group_last
-      };
 
   sq_cvt_fifo #(
       .DEPTH(BEAT_DEPTH),
@@ -503,6 +472,9 @@ module sq_post_pack
 
 `ifndef SYNTHESIS
   logic [ADDR_W-1:0] region_end;
+  logic [ADDR_W-1:0] req_addr;
+
+  assign req_addr = {req_stored.line, OFFSET_W'(0)};
 
   assign region_end = dl_job ? i_job.out_addr
       + ADDR_W'(i_job.symbols - 1'b1) * ADDR_W'(i_job.ant_sym_stride)
@@ -520,16 +492,6 @@ module sq_post_pack
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       take |-> i_elem_valid[0] && (i_elem_valid != 2'b01 || run_end || dl_job))
   else $error("sq_post_pack: unexpected element pattern");
-  logic [GROUP_W-1:0] in_group_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_job_start) begin
-      in_group_r <= '0;
-    end else if (req_push && req_entry.group_last) begin
-      in_group_r <= in_group_r + 1'b1;
-    end
-  end
-
   open_beat_same_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       piece_in && open_valid_r |-> b_line_r == open_line_r
@@ -540,11 +502,10 @@ module sq_post_pack
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       32'(req_count) <= 8 * DL_OUT_CREDITS)
   else $error("sq_post_pack: more bursts queued than the output credits can close");
-  bursts_in_group_order :
+  burst_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      req_push |-> (req_entry.group == in_group_r || dl_job && req_entry.group == in_group_r + 1'b1)
-      && req_entry.len < AXI_LEN_W'(MAX_BURST_BEATS))
-  else $error("sq_post_pack: burst out of group order");
+      req_push |-> req_beats != '0 && 32'(req_beats) <= MAX_BURST_BEATS)
+  else $error("sq_post_pack: burst longer than the bus allows");
   burst_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       beat_push && burst_open_r |-> push_line == burst_line_r + LINE_W'(burst_beats_r))
@@ -555,8 +516,7 @@ module sq_post_pack
   else $error("sq_post_pack: output buffer overrun");
   output_in_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      req_push |-> req_entry.addr + ADDR_W'(BEAT_BYTES) > i_job.out_addr
-      && req_entry.addr < region_end)
+      req_push |-> req_addr + ADDR_W'(BEAT_BYTES) > i_job.out_addr && req_addr < region_end)
   else $error("sq_post_pack: write outside the output region");
 `endif
 

@@ -245,8 +245,9 @@ strobes, and the strobes are rebuilt at the queue output.
 
 A request entry carries no group. Bursts leave in group order and the last burst of every group
 has ``group_last`` set, so a counter at the queue output, cleared at the job start, supplies the
-group. The assertion ``bursts_in_group_order`` checks this at the input. The pad bit brings the
-queue to 4,096 bits, the smallest array that the RAM wrapper maps to a macro.
+group. The unit testbench checks the group at the write port: every byte of a sample burst
+belongs to the group the burst is written under or, in the downlink only, to the next group. The
+pad bit brings the queue to 4,096 bits, the smallest array that the RAM wrapper maps to a macro.
 
 A pass closes at most eight bursts: its 32 elements touch at most four runs (a run has at least 12
 elements), and the part of a run inside one pass (at most 1,024 bytes) crosses at most one 4 KB
@@ -314,9 +315,9 @@ Assertions
    * - ``burst_contiguous``, ``open_beat_same_line``, ``beat_queue_space``
      - Bursts are contiguous, a piece merges only into its own line right after the bytes already
        there, and the output buffer never overruns.
-   * - ``bursts_in_group_order``, ``request_queue_bound``
-     - A burst entering the request queue belongs to the group counted from the ``group_last``
-       flags before it, and no more than 32 bursts are queued.
+   * - ``burst_length``, ``request_queue_bound``
+     - A burst entering the request queue has 1 to 16 beats, and no more than 32 bursts are
+       queued.
    * - ``phantom_between_bursts``
      - A pass marker leaves the beat queue only while no sample burst is partly sent.
    * - ``table_entry_free``, ``det_group_known``, ``ack_for_busy_group``
@@ -338,8 +339,8 @@ acknowledgement delays. For every group a channel
 is drawn in C (``dv/post/tb_post_model.c``) and passed to the reference model, which gives the
 record image, the output shifts and the SINR values. The testbench also inverts the loaded Gram
 with the model's Gauss-Jordan routine, feeds that inverse as the read-out, and checks every
-factor, every output byte (padding layers included, no byte written twice or outside the layout)
-and every record word. Jobs cover layer counts 1, 2, 3, 4, 5 and 8, MMSE and ZF, group sizes 1, 2
+factor, every output byte (padding layers included, no byte written twice or outside the layout),
+the group of every sample burst and every record word. Jobs cover layer counts 1, 2, 3, 4, 5 and 8, MMSE and ZF, group sizes 1, 2
 and 4 with partial last groups, 1 to 14 symbols, all-zero, duplicated-column and weak channels,
 empty drain beats (some of them ending a pass), a dropped beat of another epoch that ends a pass
 at the end of every job, whose credit must return, error responses to records, four terminations

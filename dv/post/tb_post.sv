@@ -647,9 +647,26 @@ module tb_post;
   wr_ack_t ack_q[$];
   int group_open;
 
+  // group whose output holds the byte, from the layout of x or of z
+  function automatic int owner_group(input longint addr);
+    longint offset;
+    longint width;
+    offset = addr - longint'(job.out_addr);
+    if (job.dir == DIR_DL) begin
+      offset = offset % longint'(job.ant_sym_stride) % longint'(job.ant_plane_stride);
+      width  = job.antennas < ANT_W'(PLANE_ANT) ? longint'(job.antennas) : longint'(PLANE_ANT);
+    end else begin
+      offset = offset % longint'(job.lay_sym_stride);
+      width  = longint'(lp);
+    end
+    return (int'(offset / (4 * width * 12)) - prb_first) / group_prb;
+  endfunction
+
   task automatic serve_writes();
     burst_t b;
     int beat;
+    bit owned;
+    int stray;
     longint addr;
     logic [511:0] rec_data[2];
     forever begin
@@ -699,13 +716,30 @@ module tb_post;
           if (b.req.kind == WR_SAMPLES) begin
             if ($test$plusargs("trace"))
               $display("beat addr %h strb %h data %h", addr, wr_beat.strb, wr_beat.data[127:0]);
+            // a burst is acknowledged under its group, so it may not carry bytes of an earlier
+            // group, and only a downlink burst may carry bytes of the next one
+            owned = 1'b1;
+            stray = 0;
             for (int byte_index = 0; byte_index < 64; byte_index++) begin
               if (wr_beat.strb[byte_index]) begin
+                int owner;
                 check(!mem.exists(addr + byte_index), $sformatf(
                       "byte %h written twice", addr + byte_index));
                 mem[addr+byte_index] = wr_beat.data[8*byte_index+:8];
+                owner = owner_group(addr + byte_index);
+                if (owner != int'(b.req.group) &&
+                    !(job.dir == DIR_DL && owner == int'(b.req.group) + 1)) begin
+                  owned = 1'b0;
+                  stray = owner;
+                end
               end
             end
+            check(owned, $sformatf(
+                  "sample burst of group %0d at %h holds bytes of group %0d",
+                  b.req.group,
+                  b.req.addr,
+                  stray
+                  ));
           end else begin
             check(wr_beat.strb == '1, "record strobes");
             rec_data[b.beat_index] = wr_beat.data;
