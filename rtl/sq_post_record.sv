@@ -398,6 +398,11 @@ module sq_post_record
   assign o_job_end_flags = flags_or_r;
   assign o_idle = rec_state_r != REC_SEND && !req_valid_r && acc_count_r == '0;
 
+  // the accepted-write pointers wrap at 2^ACC_PTR_W
+  if (ACC_DEPTH < 2 || ACC_DEPTH != 1 << ACC_PTR_W) begin : g_acc_depth_check
+    $error("sq_post_record: ACC_DEPTH must be a power of two of at least 2");
+  end
+
   if (RECORD_BITS != 8 * REC_BYTES || REC_BEATS != 2 || LAYERS > MAX_LAYERS) begin : g_record_check
     $error("sq_post_record: the record is two beats of at most MAX_LAYERS layers");
   end

@@ -258,7 +258,8 @@ Record sequencer and write port
 -------------------------------
 
 The write port holds one request register and a four-entry queue of accepted requests, and sends
-beats strictly in the order of accepted requests. A record has priority over sample bursts when
+beats strictly in the order of accepted requests. The queue pointers wrap at a power of two, which
+an elaboration check requires of the queue depth (``ACC_DEPTH``). A record has priority over sample bursts when
 both are ready.
 
 The sequencer holds the next group whose record has not been issued. It starts a DONE record when
