@@ -55,9 +55,15 @@ module sq_post_pack
   // offset of the first run of a group, below NUM_PRB blocks of 16-word elements
   localparam int unsigned BASE_OFF_W = $clog2(NUM_PRB * RB_BYTES * PLANE_ANT);
   localparam int unsigned PARAM_LAT = 4;
+  // bursts closed by one detection pass or precoding command at most
+  localparam int unsigned CREDIT_BURSTS = 8;
   localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_DEPTH + 2);
   localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 2);
   localparam int unsigned LEN_W = $clog2(MAX_BURST_BEATS);
+
+  if (REQ_DEPTH < CREDIT_BURSTS * DL_OUT_CREDITS) begin : g_req_depth_check
+    $error("sq_post_pack: the request queue cannot hold the bursts of every output credit");
+  end
 
   // the bytes of a beat are always one contiguous range, so it is kept as its two ends
   typedef struct packed {
@@ -497,10 +503,9 @@ module sq_post_pack
       piece_in && open_valid_r |-> b_line_r == open_line_r
       && 32'(b_first_r) == 32'(open_last_r) + 1)
   else $error("sq_post_pack: piece outside the open beat or not next to it");
-  // a pass closes at most eight bursts
   request_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      32'(req_count) <= 8 * DL_OUT_CREDITS)
+      32'(req_count) <= CREDIT_BURSTS * (dl_job ? DL_OUT_CREDITS : OUT_CREDITS))
   else $error("sq_post_pack: more bursts queued than the output credits can close");
   burst_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)

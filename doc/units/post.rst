@@ -251,8 +251,10 @@ pad bit brings the queue to 4,096 bits, the smallest array that the RAM wrapper 
 
 A pass closes at most eight bursts: its 32 elements touch at most four runs (a run has at least 12
 elements), and the part of a run inside one pass (at most 1,024 bytes) crosses at most one 4 KB
-page. Four passes therefore need 32 request entries. The queue keeps 64, because a 32-entry queue
-would stay in flops and take more area than the single register-file macro.
+page. A precoding command of the downlink covers at most 32 elements of one plane and closes at
+most eight bursts for the same reasons. Only passes that hold an output credit have bursts in the
+queue, so the four uplink credits need 32 request entries and the eight downlink credits 64. The
+queue keeps 64, which an elaboration check requires of ``REQ_DEPTH``.
 
 Record sequencer and write port
 -------------------------------
@@ -317,8 +319,8 @@ Assertions
      - Bursts are contiguous, a piece merges only into its own line right after the bytes already
        there, and the output buffer never overruns.
    * - ``burst_length``, ``request_queue_bound``
-     - A burst entering the request queue has 1 to 16 beats, and no more than 32 bursts are
-       queued.
+     - A burst entering the request queue has 1 to 16 beats, and no more than eight bursts per
+       output credit of the job's direction are queued (32 in the uplink, 64 in the downlink).
    * - ``phantom_between_bursts``
      - A pass marker leaves the beat queue only while no sample burst is partly sent.
    * - ``table_entry_free``, ``det_group_known``, ``ack_for_busy_group``
