@@ -112,6 +112,8 @@ package sq_pkg;
   localparam int unsigned FP_MANT_W = FP_FRAC_W + 1;
   localparam int unsigned FP_BIAS = 127;
   localparam logic [FP_EXP_W-1:0] FP_EXP_MAX = 8'hff;
+  // largest biased exponent of a finite value
+  localparam int FP_EXP_MAX_FINITE = int'(FP_EXP_MAX) - 1;
   localparam int unsigned FP_SEED_IDX_W = 7;
   localparam int unsigned FP_SEED_W = 8;
 
@@ -219,6 +221,23 @@ package sq_pkg;
   localparam int unsigned RF_SINR_SAT = 4;
   localparam int unsigned RF_RETRY_DENIED = 5;
   localparam int unsigned RF_W = 8;
+
+  // group record in memory, last byte first
+  localparam int unsigned REC_GROUP_W = 16;
+  localparam int unsigned REC_ZERO_WORDS = 8;
+
+  typedef struct packed {
+    logic [MAX_LAYERS-1:0][FP_W-1:0] value;  // 0x40
+    logic [REC_ZERO_WORDS-1:0][FP_W-1:0] zero;  // 0x20
+    logic [MAX_LAYERS-1:0][SHIFT_W-1:0] shift;  // 0x10
+    logic [FP_W-MAX_LAYERS-1:0] mask_pad;
+    logic [MAX_LAYERS-1:0] floor_mask;  // 0x0c
+    logic [TAG_W-1:0] tag;  // 0x08
+    logic [FP_W-1:0] lambda;  // 0x04
+    logic [RF_W-1:0] flags;
+    status_e status;
+    logic [REC_GROUP_W-1:0] group;  // 0x00
+  } record_t;
 
   typedef struct packed {
     logic [SLOT_ID_W-1:0] slot;

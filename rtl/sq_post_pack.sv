@@ -44,14 +44,26 @@ module sq_post_pack
   localparam int unsigned BYTES_W = OFFSET_W + 1;
   localparam int unsigned PAGE_LINES_W = $clog2(PAGE_BYTES / BEAT_BYTES);
   localparam int unsigned BURST_W = $clog2(MAX_BURST_BEATS + 1);
-  localparam int unsigned RUN_W = 6;
-  localparam int unsigned RB_W = PRB_W + 3;
-  localparam int unsigned BASE_OFF_W = RB_W + 9;
-  localparam int unsigned PARAM_LAT = 4;
   localparam int unsigned WORD_BYTES = CPLX16_W / 8;
+  // elements of one symbol run
+  localparam int unsigned RUN_W = $clog2(SC_PER_PRB * MAX_GROUP_PRB + 1);
+  // first block of a group, its index times the group size plus the first block of the job
+  localparam int unsigned RB_W = GROUP_W + $clog2(MAX_GROUP_PRB) + 1;
+  // bytes of one block for one word of the element
+  localparam int unsigned RB_BYTES = SC_PER_PRB * WORD_BYTES;
+  localparam int unsigned RB_BYTES_W = RB_W + $clog2(RB_BYTES);
+  // offset of the first run of a group, below NUM_PRB blocks of 16-word elements
+  localparam int unsigned BASE_OFF_W = $clog2(NUM_PRB * RB_BYTES * PLANE_ANT);
+  localparam int unsigned PARAM_LAT = 4;
+  // bursts closed by one detection pass or precoding command at most
+  localparam int unsigned CREDIT_BURSTS = 8;
   localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_DEPTH + 2);
   localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 2);
   localparam int unsigned LEN_W = $clog2(MAX_BURST_BEATS);
+
+  if (REQ_DEPTH < CREDIT_BURSTS * DL_OUT_CREDITS) begin : g_req_depth_check
+    $error("sq_post_pack: the request queue cannot hold the bursts of every output credit");
+  end
 
   // the bytes of a beat are always one contiguous range, so it is kept as its two ends
   typedef struct packed {
@@ -101,7 +113,7 @@ module sq_post_pack
   logic [2:0] param_age_r;
   logic [RB_W-1:0] p1_rb_first_r;
   logic [RB_W-1:0] p2_rb_avail_r;
-  logic [RB_W+6-1:0] p2_rb48_r;
+  logic [RB_BYTES_W-1:0] p2_rb_bytes_r;
   logic [RUN_W-1:0] p3_run_r;
   logic [BASE_OFF_W-1:0] p3_base_off_r;
   logic [RUN_W-1:0] p4_run_r;
@@ -115,9 +127,9 @@ module sq_post_pack
   always_ff @(posedge i_clk) begin
     p1_rb_first_r <= RB_W'(i_job.prb_first) + (RB_W'(expect_group_r) << group_shift);
     p2_rb_avail_r <= RB_W'(i_job.prb_last) + 1'b1 - p1_rb_first_r;
-    p2_rb48_r <= (RB_W + 6)'(p1_rb_first_r) * (RB_W + 6)'(SC_PER_PRB * WORD_BYTES);
+    p2_rb_bytes_r <= RB_BYTES_W'(p1_rb_first_r) * RB_BYTES_W'(RB_BYTES);
     p3_run_r <= RUN_W'(group_blocks) * RUN_W'(SC_PER_PRB);
-    p3_base_off_r <= BASE_OFF_W'(p2_rb48_r) << elem_shift;
+    p3_base_off_r <= BASE_OFF_W'(p2_rb_bytes_r) << elem_shift;
     p4_run_r <= p3_run_r;
     p4_base_r <= i_job.out_addr + ADDR_W'(p3_base_off_r);
   end
@@ -211,7 +223,6 @@ module sq_post_pack
   logic [2:0] a_elem_shift_r;
   logic a_whole_r;
   logic [ELEMS*LAYERS-1:0][CPLX16_W-1:0] a_words_r;
-  logic [GROUP_W-1:0] a_group_r;
   logic a_run_end_r;
   logic a_group_end_r;
   logic a_pass_last_r;
@@ -232,7 +243,6 @@ module sq_post_pack
     a_elem_shift_r <= elem_shift;
     a_whole_r <= dl_job;
     a_words_r <= i_words;
-    a_group_r <= i_group;
     a_run_end_r <= take && run_end;
     a_group_end_r <= take && group_end;
     a_pass_last_r <= i_pass_last;
@@ -247,7 +257,6 @@ module sq_post_pack
   logic [OFFSET_W-1:0] b_first_r;
   logic [OFFSET_W-1:0] b_last_r;
   logic b_full_r;
-  logic [GROUP_W-1:0] b_group_r;
   logic b_run_end_r;
   logic b_group_end_r;
   logic b_pass_last_r;
@@ -283,7 +292,6 @@ module sq_post_pack
     b_first_r <= a_offset_r;
     b_last_r <= OFFSET_W'(BYTES_W'(a_offset_r) + a_bytes_r - 1'b1);
     b_full_r <= BYTES_W'(a_offset_r) + a_bytes_r == BYTES_W'(BEAT_BYTES);
-    b_group_r <= a_group_r;
     b_run_end_r <= a_run_end_r;
     b_group_end_r <= a_group_end_r;
     b_pass_last_r <= a_pass_last_r;
@@ -292,7 +300,6 @@ module sq_post_pack
   // stage c: merge into the open beat and close it at a line, run or pass end
   logic open_valid_r;
   logic [LINE_W-1:0] open_line_r;
-  logic [GROUP_W-1:0] open_group_r;
   logic [SMP_DATA_W-1:0] open_data_r;
   logic [OFFSET_W-1:0] open_first_r;
   logic [OFFSET_W-1:0] open_last_r;
@@ -304,7 +311,6 @@ module sq_post_pack
   logic beat_push;
   logic phantom_push;
   logic [LINE_W-1:0] push_line;
-  logic [GROUP_W-1:0] push_group;
   beat_entry_t beat_entry;
 
   assign piece_in = b_valid_r && !b_empty_r && !i_term;
@@ -315,7 +321,6 @@ module sq_post_pack
   assign phantom_push = b_valid_r && b_empty_r && b_pass_last_r && !open_valid_r && !i_term;
   assign beat_push = piece_in && close_beat || flush_open;
   assign push_line = piece_in ? b_line_r : open_line_r;
-  assign push_group = piece_in ? b_group_r : open_group_r;
 
   always_comb begin
     if (phantom_push) begin
@@ -352,7 +357,6 @@ module sq_post_pack
   always_ff @(posedge i_clk) begin
     if (piece_in) begin
       open_line_r  <= b_line_r;
-      open_group_r <= b_group_r;
       open_data_r  <= merged_data;
       open_first_r <= merged_first;
       open_last_r  <= b_last_r;
@@ -363,16 +367,12 @@ module sq_post_pack
   logic burst_open_r;
   logic [LINE_W-1:0] burst_line_r;
   logic [BURST_W-1:0] burst_beats_r;
-  logic [GROUP_W-1:0] burst_group_r;
   logic [LINE_W-1:0] burst_start;
   logic [BURST_W-1:0] burst_beats;
   logic close_burst;
   logic close_empty;
   logic req_push;
-  // the queue holds sample bursts only, so the kind is not stored
-  /* verilator lint_off UNUSEDSIGNAL */
-  wr_req_t req_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BURST_W-1:0] req_beats;
   req_entry_t req_stored;
 
   assign burst_start = burst_open_r ? burst_line_r : push_line;
@@ -382,25 +382,14 @@ module sq_post_pack
   assign close_empty = phantom_push && burst_open_r;
   assign req_push = beat_push && close_burst || close_empty;
 
-  always_comb begin
-    if (close_empty) begin
-      req_entry = '{
-          kind: WR_SAMPLES,
-          group: burst_group_r,
-          group_last: 1'b0,
-          addr: {burst_line_r, OFFSET_W'(0)},
-          len: AXI_LEN_W'(burst_beats_r - 1'b1)
+  // the queue holds sample bursts only, so neither the kind nor the group is stored
+  assign req_beats = close_empty ? burst_beats_r : burst_beats;
+  assign req_stored = '{
+          pad: 1'b0,
+          line: close_empty ? burst_line_r : burst_start,
+          len: LEN_W'(req_beats - 1'b1),
+          group_last: !close_empty && piece_in && b_group_end_r
       };
-    end else begin
-      req_entry = '{
-          kind: WR_SAMPLES,
-          group: push_group,
-          group_last: piece_in && b_group_end_r,
-          addr: {burst_start, OFFSET_W'(0)},
-          len: AXI_LEN_W'(burst_beats - 1'b1)
-      };
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_term) begin
@@ -416,7 +405,6 @@ module sq_post_pack
     if (beat_push) begin
       burst_line_r  <= burst_start;
       burst_beats_r <= burst_beats;
-      burst_group_r <= push_group;
     end
   end
 
@@ -428,13 +416,6 @@ module sq_post_pack
   req_entry_t req_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [GROUP_W-1:0] out_group_r;
-
-  assign req_stored = '{
-          pad: 1'b0,
-          line: req_entry.addr[ADDR_W-1:OFFSET_W],
-          len: LEN_W'(req_entry.len),
-          group_last: req_entry.group_last
-      };
 
   sq_fifo #(
       .DEPTH(BEAT_DEPTH),
@@ -497,13 +478,16 @@ module sq_post_pack
 
 `ifndef SYNTHESIS
   logic [ADDR_W-1:0] region_end;
+  logic [ADDR_W-1:0] req_addr;
+
+  assign req_addr = {req_stored.line, OFFSET_W'(0)};
 
   assign region_end = dl_job ? i_job.out_addr
       + ADDR_W'(i_job.symbols - 1'b1) * ADDR_W'(i_job.ant_sym_stride)
       + ADDR_W'(last_plane) * ADDR_W'(i_job.ant_plane_stride)
-      + (ADDR_W'(i_job.prb_last) + 1) * ADDR_W'(SC_PER_PRB * WORD_BYTES) * (ADDR_W'(1) << elem_shift)
+      + (ADDR_W'(i_job.prb_last) + 1) * ADDR_W'(RB_BYTES) * (ADDR_W'(1) << elem_shift)
       : i_job.out_addr + ADDR_W'(i_job.symbols - 1'b1) * ADDR_W'(i_job.lay_sym_stride)
-      + (ADDR_W'(i_job.prb_last) + 1) * ADDR_W'(SC_PER_PRB * WORD_BYTES) * ADDR_W'(i_job.layers_pad);
+      + (ADDR_W'(i_job.prb_last) + 1) * ADDR_W'(RB_BYTES) * ADDR_W'(i_job.layers_pad);
 
   group_params_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
@@ -514,31 +498,19 @@ module sq_post_pack
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       take |-> i_elem_valid[0] && (i_elem_valid != 2'b01 || run_end || dl_job))
   else $error("sq_post_pack: unexpected element pattern");
-  logic [GROUP_W-1:0] in_group_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_job_start) begin
-      in_group_r <= '0;
-    end else if (req_push && req_entry.group_last) begin
-      in_group_r <= in_group_r + 1'b1;
-    end
-  end
-
   open_beat_same_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       piece_in && open_valid_r |-> b_line_r == open_line_r
       && 32'(b_first_r) == 32'(open_last_r) + 1)
   else $error("sq_post_pack: piece outside the open beat or not next to it");
-  // a pass closes at most eight bursts
   request_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      32'(req_count) <= 8 * DL_OUT_CREDITS)
+      32'(req_count) <= CREDIT_BURSTS * (dl_job ? DL_OUT_CREDITS : OUT_CREDITS))
   else $error("sq_post_pack: more bursts queued than the output credits can close");
-  bursts_in_group_order :
+  burst_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      req_push |-> (req_entry.group == in_group_r || dl_job && req_entry.group == in_group_r + 1'b1)
-      && req_entry.len < AXI_LEN_W'(MAX_BURST_BEATS))
-  else $error("sq_post_pack: burst out of group order");
+      req_push |-> req_beats != '0 && 32'(req_beats) <= MAX_BURST_BEATS)
+  else $error("sq_post_pack: burst longer than the bus allows");
   burst_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       beat_push && burst_open_r |-> push_line == burst_line_r + LINE_W'(burst_beats_r))
@@ -549,8 +521,7 @@ module sq_post_pack
   else $error("sq_post_pack: output buffer overrun");
   output_in_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      req_push |-> req_entry.addr + ADDR_W'(BEAT_BYTES) > i_job.out_addr
-      && req_entry.addr < region_end)
+      req_push |-> req_addr + ADDR_W'(BEAT_BYTES) > i_job.out_addr && req_addr < region_end)
   else $error("sq_post_pack: write outside the output region");
 `endif
 

@@ -153,6 +153,10 @@ Reads always succeed.
        content.
 
 An assertion checks the sample rule. A violation returns the port 0 word on both sample ports.
+The array may read a filter slot while the last words of its filter are still being written, as
+the filter-store gate allows (array chapter, Passes), but never the word that its drain writes in
+the same cycle. The top-level testbench binds ``flt_read_not_written`` to ``sq_hbuf`` to check
+this. The unit itself allows such reads.
 
 Landing queues
 --------------
@@ -203,9 +207,17 @@ Assertions
    * - ``queue_word_returned`` (read port)
      - A read served from a landing queue returns the queued word ``HBUF_RD_LAT`` cycles after the
        request.
+   * - ``enable_stays_known``, ``access_known`` (``sq_hbuf_bank``)
+     - A bank enable stays known once it is known, and every access has a known write enable and
+       row. The bank has no reset, so an enable that is unknown before the first reset edge is
+       not flagged.
+   * - ``read_data_held`` (``sq_hbuf_bank``)
+     - The read data of a bank change only after a read, so a write in the cycle after a read
+       leaves the word that the read port takes.
 
 An elaboration check of ``sq_hbuf_read`` stops the build when ``HBUF_RD_LAT`` differs from the two
-register stages of the port.
+register stages of the port, and one in ``sq_hbuf_bank`` when the macro width does not divide the
+512-bit word.
 
 Verification
 ------------
