@@ -107,7 +107,6 @@ module sq_dma
 
   localparam int unsigned REF_W = 6;
   localparam int unsigned OUT_W = $clog2(SMP_RD_TAGS * MAX_BURST_BEATS + 1);
-  localparam int unsigned INFO_W = GROUP_W + 2;
 
   // running flag, low in reset so that no ready is driven
   logic run_r;
@@ -323,14 +322,14 @@ module sq_dma
   logic [1:0] piece_valid;
   logic [ADDR_W-1:0] piece_addr;
   logic [AXI_LEN_W-1:0] piece_len;
-  logic [INFO_W-1:0] piece_info;
+  wr_info_t piece_info;
   logic [1:0] piece_ready;
   logic [1:0][$clog2(SMP_WR_TAGS*MAX_BURST_BEATS+1)-1:0] wr_owed_beats;
   logic [1:0] beat_valid;
   logic beat_last;
   logic [1:0] beat_ready;
   logic [1:0] resp_valid;
-  logic [1:0][INFO_W-1:0] resp_info;
+  wr_info_t [1:0] resp_info;
   logic [1:0][1:0] resp_code;
   logic [1:0][ADDR_W-1:0] resp_addr;
   logic smp_err_valid;
@@ -375,9 +374,7 @@ module sq_dma
       .o_idle(wr_idle)
   );
 
-  sq_dma_wr_port #(
-      .INFO_W(INFO_W)
-  ) u_wr_m0 (
+  sq_dma_wr_port u_wr_m0 (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_run(run_r),
@@ -417,9 +414,7 @@ module sq_dma
       .o_idle(port_idle[0])
   );
 
-  sq_dma_wr_port #(
-      .INFO_W(INFO_W)
-  ) u_wr_m1 (
+  sq_dma_wr_port u_wr_m1 (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_run(run_r),

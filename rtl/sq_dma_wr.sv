@@ -21,7 +21,7 @@ module sq_dma_wr
     output logic [1:0] o_piece_valid,
     output logic [ADDR_W-1:0] o_piece_addr,
     output logic [AXI_LEN_W-1:0] o_piece_len,
-    output logic [GROUP_W+1:0] o_piece_info,
+    output wr_info_t o_piece_info,
     input logic [1:0] i_piece_ready,
     input logic [1:0][$clog2(SMP_WR_TAGS*MAX_BURST_BEATS+1)-1:0] i_owed_beats,
 
@@ -32,7 +32,7 @@ module sq_dma_wr
 
     // responses from the managers
     input logic [1:0] i_resp_valid,
-    input logic [1:0][GROUP_W+1:0] i_resp_info,
+    input wr_info_t [1:0] i_resp_info,
     input logic [1:0][1:0] i_resp_code,
     input logic [1:0][ADDR_W-1:0] i_resp_addr,
 
@@ -49,21 +49,25 @@ module sq_dma_wr
   localparam int unsigned ENTRY_W = $clog2(GROUP_ENTRIES);
   localparam int unsigned ROUTE_W = $clog2(ROUTE_DEPTH);
   localparam int unsigned LEFT_W = AXI_LEN_W + 1;
-  localparam int unsigned CNT_W = 6;
+  // an entry counts at most one burst per write tag of the two managers
+  localparam int unsigned CNT_W = $clog2(2 * SMP_WR_TAGS + 1);
+  localparam int unsigned BEAT_IDX_W = $clog2(MAX_BURST_BEATS);
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int unsigned PAGE_SHIFT = $clog2(PAGE_BYTES);
   localparam int unsigned PAGE_BEATS = PAGE_BYTES / BEAT_BYTES;
 
-  // piece info
-  typedef struct packed {
-    wr_kind_e kind;
-    logic group_end;
-    logic [GROUP_W-1:0] group;
-  } piece_info_t;
+  // pointers wrap at a power of two
+  if (GROUP_ENTRIES < 2 || GROUP_ENTRIES != 2 ** ENTRY_W || ENTRY_W > GROUP_W) begin : g_ring_check
+    $error("sq_dma_wr needs a power-of-two ring of 2 to 2^GROUP_W entries");
+  end
+
+  if (ROUTE_DEPTH < 2 || ROUTE_DEPTH != 2 ** ROUTE_W) begin : g_route_check
+    $error("sq_dma_wr needs a power-of-two route depth of at least 2");
+  end
 
   typedef struct packed {
     logic manager;
-    logic [3:0] last_beat;
+    logic [BEAT_IDX_W-1:0] last_beat;
     logic request_end;
   } route_t;
 
@@ -103,9 +107,9 @@ module sq_dma_wr
   // piece split at 16 beats and 4 KB
   logic [LEFT_W-1:0] to_page;
   logic [LEFT_W-1:0] piece_beats;
+  logic piece_group_end;
   logic piece_manager;
   logic route_full;
-  piece_info_t piece_info;
 
   assign to_page = LEFT_W'(PAGE_BEATS) - LEFT_W'(cur_addr_r[PAGE_SHIFT-1:BEAT_SHIFT]);
 
@@ -120,16 +124,16 @@ module sq_dma_wr
   end
 
   assign piece_end = piece_beats == cur_left_r;
-  assign piece_info.kind = cur_kind_r;
-  assign piece_info.group_end = piece_end && (cur_group_last_r || cur_kind_r == WR_RECORD || i_term);
-  assign piece_info.group = GROUP_W'(cur_entry_r);
+  assign piece_group_end = piece_end && (cur_group_last_r || cur_kind_r == WR_RECORD || i_term);
+
   // each sample piece goes to the manager with fewer beats owed, records to manager 1
   assign piece_manager = cur_kind_r == WR_RECORD || i_owed_beats[1] < i_owed_beats[0];
   assign o_piece_valid[0] = cur_valid_r && !route_full && !piece_manager;
   assign o_piece_valid[1] = cur_valid_r && !route_full && piece_manager;
   assign o_piece_addr = cur_addr_r;
   assign o_piece_len = AXI_LEN_W'(piece_beats - 1'b1);
-  assign o_piece_info = piece_info;
+  assign o_piece_info.kind = cur_kind_r;
+  assign o_piece_info.entry = GROUP_W'(cur_entry_r);
   assign piece_take = |(o_piece_valid & i_piece_ready);
 
   always_ff @(posedge i_clk) begin
@@ -160,7 +164,7 @@ module sq_dma_wr
   logic [ROUTE_W-1:0] route_head_r;
   logic [ROUTE_W-1:0] route_tail_r;
   logic [ROUTE_W:0] route_count_r;
-  logic [3:0] beat_idx_r;
+  logic [BEAT_IDX_W-1:0] beat_idx_r;
   route_t route_head;
   logic route_any;
   logic beat_take;
@@ -196,21 +200,19 @@ module sq_dma_wr
   always_ff @(posedge i_clk) begin
     if (piece_take) begin
       route_r[route_tail_r].manager <= piece_manager;
-      route_r[route_tail_r].last_beat <= 4'(piece_beats - 1'b1);
+      route_r[route_tail_r].last_beat <= BEAT_IDX_W'(piece_beats - 1'b1);
       route_r[route_tail_r].request_end <= piece_end;
     end
   end
 
   // responses
-  piece_info_t [1:0] resp_info;
   logic [1:0] resp_smp;
   logic rec_resp;
   logic [1:0] resp_err;
 
   for (genvar m = 0; m < 2; m++) begin : g_resp
-    assign resp_info[m] = i_resp_info[m];
-    assign resp_smp[m]  = i_resp_valid[m] && resp_info[m].kind == WR_SAMPLES;
-    assign resp_err[m]  = i_resp_code[m][1];
+    assign resp_smp[m] = i_resp_valid[m] && i_resp_info[m].kind == WR_SAMPLES;
+    assign resp_err[m] = i_resp_code[m][1];
   end
 
   // acknowledgement in request order
@@ -253,7 +255,7 @@ module sq_dma_wr
       if (new_group) begin
         grp_closed_r[grp_tail_r] <= 1'b0;
       end
-      if (piece_take && piece_info.group_end) begin
+      if (piece_take && piece_group_end) begin
         grp_closed_r[cur_entry_r] <= 1'b1;
       end
       if (term_close) begin
@@ -275,10 +277,10 @@ module sq_dma_wr
       end else begin
         grp_cnt_r[i] <= grp_cnt_r[i]
             + CNT_W'(piece_take && cur_entry_r == ENTRY_W'(i))
-            - CNT_W'(i_resp_valid[0] && resp_info[0].group == GROUP_W'(i))
-            - CNT_W'(i_resp_valid[1] && resp_info[1].group == GROUP_W'(i));
+            - CNT_W'(i_resp_valid[0] && i_resp_info[0].entry == GROUP_W'(i))
+            - CNT_W'(i_resp_valid[1] && i_resp_info[1].entry == GROUP_W'(i));
         for (int m = 0; m < 2; m++) begin
-          if (i_resp_valid[m] && resp_info[m].group == GROUP_W'(i) && resp_err[m]
+          if (i_resp_valid[m] && i_resp_info[m].entry == GROUP_W'(i) && resp_err[m]
               && !grp_resp_r[i][1]) begin
             grp_resp_r[i] <= i_resp_code[m];
           end
@@ -309,7 +311,7 @@ module sq_dma_wr
     end
   end
 
-  assign rec_resp = i_resp_valid[1] && resp_info[1].kind == WR_RECORD;
+  assign rec_resp = i_resp_valid[1] && i_resp_info[1].kind == WR_RECORD;
   assign o_rec_err_valid = rec_resp && resp_err[1];
   assign o_rec_err_resp = i_resp_code[1];
   assign o_rec_err_addr = i_resp_addr[1];

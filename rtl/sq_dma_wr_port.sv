@@ -2,7 +2,7 @@ module sq_dma_wr_port
   import sq_pkg::*;
 #(
     parameter int unsigned TAGS    = SMP_WR_TAGS,
-    parameter int unsigned INFO_W  = 12,
+    parameter int unsigned INFO_W  = $bits(wr_info_t),
     parameter int unsigned W_DEPTH = SMP_W_DEPTH
 ) (
     input logic i_clk,
@@ -27,7 +27,7 @@ module sq_dma_wr_port
     // write channels
     output logic [SMP_ID_W-1:0] o_awid,
     output logic [ADDR_W-1:0] o_awaddr,
-    output logic [7:0] o_awlen,
+    output logic [AXI_LEN_W-1:0] o_awlen,
     output logic [2:0] o_awsize,
     output logic [1:0] o_awburst,
     output logic [3:0] o_awcache,
@@ -57,6 +57,8 @@ module sq_dma_wr_port
   localparam int unsigned OWED_W = $clog2(TAGS * MAX_BURST_BEATS + 1);
   localparam int unsigned W_ENTRY_W = SMP_DATA_W + SMP_STRB_W + 1;
   localparam int unsigned W_COUNT_W = $clog2(W_DEPTH + 2);
+  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int unsigned PAGE_SHIFT = $clog2(PAGE_BYTES);
 
   logic [TAGS-1:0] busy_r;
   logic [TAGS-1:0][INFO_W-1:0] info_r;
@@ -106,7 +108,7 @@ module sq_dma_wr_port
   assign o_awid = SMP_ID_W'(aw_id_r);
   assign o_awaddr = aw_addr_r;
   assign o_awlen = aw_len_r;
-  assign o_awsize = 3'($clog2(BEAT_BYTES));
+  assign o_awsize = 3'(BEAT_SHIFT);
   assign o_awburst = AXI_BURST_INCR;
   assign o_awcache = 4'b0011;
   assign o_awprot = 3'b000;
@@ -209,14 +211,53 @@ module sq_dma_wr_port
   // assertions
 `ifndef SYNTHESIS
   logic [BUSY_W:0] w_owed_r;
+  logic w_take_last;
+
+  assign w_take_last = o_wvalid && i_wready && o_wlast;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_owed_r <= '0;
     end else begin
-      w_owed_r <= w_owed_r + (BUSY_W + 1)'(aw_take)
-          - (BUSY_W + 1)'(o_wvalid && i_wready && o_wlast);
+      w_owed_r <= w_owed_r + (BUSY_W + 1)'(aw_take) - (BUSY_W + 1)'(w_take_last);
     end
+  end
+
+  // burst lengths in AW order, against which WLAST is checked
+  logic [TAGS-1:0][AXI_LEN_W-1:0] len_q;
+  logic [TAG_IDX_W-1:0] len_head_r;
+  logic [TAG_IDX_W-1:0] len_tail_r;
+  logic [AXI_LEN_W-1:0] w_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      len_head_r <= '0;
+      len_tail_r <= '0;
+      w_beat_r   <= '0;
+    end else begin
+      if (aw_take) begin
+        len_tail_r <= 32'(len_tail_r) == TAGS - 1 ? '0 : len_tail_r + 1'b1;
+      end
+      if (w_take_last) begin
+        len_head_r <= 32'(len_head_r) == TAGS - 1 ? '0 : len_head_r + 1'b1;
+      end
+      if (w_take) begin
+        w_beat_r <= o_wlast ? '0 : w_beat_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_take) begin
+      len_q[len_tail_r] <= i_piece_len;
+    end
+  end
+
+  // BREADY waits for i_run, which rises in the second cycle after reset
+  logic reset_q;
+
+  always_ff @(posedge i_clk) begin
+    reset_q <= !i_rst_n;
   end
 
   aw_stable :
@@ -243,13 +284,19 @@ module sq_dma_wr_port
 
   aw_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_awvalid |-> (13'(o_awaddr[11:0]) + 13'(({5'd0, o_awlen} + 13'd1) << 6)) <= 13'(PAGE_BYTES))
+      o_awvalid
+      |-> 32'(o_awaddr[PAGE_SHIFT-1:0]) + ((32'(o_awlen) + 1) << BEAT_SHIFT) <= PAGE_BYTES)
   else $error("write burst crosses 4 KB");
 
   aw_short :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_awvalid |-> 32'(o_awlen) < MAX_BURST_BEATS && o_awaddr[5:0] == '0)
+      o_awvalid |-> 32'(o_awlen) < MAX_BURST_BEATS && o_awaddr[BEAT_SHIFT-1:0] == '0)
   else $error("write burst too long or misaligned");
+
+  wlast_matches_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_take |-> o_wlast == (w_beat_r == len_q[len_head_r]))
+  else $error("WLAST does not match AWLEN");
 
   w_after_aw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wvalid |-> w_owed_r != '0)
@@ -279,8 +326,8 @@ module sq_dma_wr_port
   else $error("BID matches no outstanding write");
 
   no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_run |-> !o_bready)
-  else $error("BREADY while not running");
+  assert property (@(posedge i_clk) !i_rst_n || reset_q |-> !o_bready && !o_awvalid && !o_wvalid)
+  else $error("BREADY or a valid in reset or in the first cycle after it");
 `endif
 
 endmodule

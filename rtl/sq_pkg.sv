@@ -367,6 +367,12 @@ package sq_pkg;
     logic last;
   } wr_beat_t;
 
+  // tag payload of a write burst in a sample manager, returned with its response
+  typedef struct packed {
+    wr_kind_e kind;
+    logic [GROUP_W-1:0] entry;
+  } wr_info_t;
+
   // write acknowledgements from the DMA to the packer
   typedef struct packed {
     logic valid;

@@ -261,9 +261,10 @@ write request or beat route is pending, no acknowledgement or error report is pe
 Reset
 -----
 
-Every control register is reset. RREADY and BREADY are low in reset and in the first cycle after
-it, because they are gated by a flag that sets one cycle after reset ends. A fetch or write
-request presented in the first cycle after reset is accepted in that cycle.
+Every control register is reset. RREADY and BREADY are low in reset and in the first cycle after it,
+because they are gated by a flag that sets one cycle after reset ends. No AW or W valid is driven in
+those cycles either. A fetch or write request presented in the first cycle after reset is accepted
+in that cycle.
 
 Assertions
 ----------
@@ -282,9 +283,13 @@ Assertions
      - No burst crosses 4 KB, is longer than 16 beats or is misaligned.
    * - ``w_after_aw``
      - No W beat before the AW of its burst.
+   * - ``wlast_matches_len``
+     - WLAST is sent exactly on the last beat of the burst, counted from its AWLEN.
    * - ``queued_beats_owed``, ``beats_owed_bounded``
      - The W queue holds no beat of a burst not taken, and the beats owed stay within the
        outstanding bursts.
+   * - ``no_ready_in_reset``
+     - No BREADY, AWVALID or WVALID in reset or in the first cycle after it.
    * - ``rlast_matches``
      - RLAST arrives exactly on the last beat of the burst.
    * - ``records_on_m1``, ``beat_last_matches``, ``group_continues``
