@@ -95,6 +95,7 @@ module sq_dma_wr
   logic [ENTRY_W-1:0] cur_entry_r;
   logic req_take;
   logic new_group;
+  logic join_open;
   logic piece_end;
   logic piece_take;
 
@@ -103,6 +104,7 @@ module sq_dma_wr
       && ((i_wr_req.kind == WR_SAMPLES && grp_open_r) || !grp_full);
   assign req_take = i_wr_req_valid && o_wr_req_ready;
   assign new_group = req_take && (i_wr_req.kind == WR_RECORD || !grp_open_r);
+  assign join_open = req_take && i_wr_req.kind == WR_SAMPLES && grp_open_r;
 
   // piece split at 16 beats and 4 KB
   logic [LEFT_W-1:0] to_page;
@@ -224,12 +226,16 @@ module sq_dma_wr
 
   assign grp_retire = grp_count_r != '0 && grp_closed_r[grp_head_r] && grp_cnt_r[grp_head_r] == '0;
 
-  // a terminated group may never see its group_last, so termination closes the open entry once
-  // no request of it is being split, and closes every sample request at its own end
+  // A terminated group may never see its group_last, so termination closes the open entry once no
+  // request of it is being split, and closes every sample request at its own end. A request that
+  // joins the open entry keeps it open in the cycle it is taken, and closes it with its last piece.
+  logic cur_in_open;
+  logic piece_close;
   logic term_close;
 
-  assign term_close = i_term && grp_open_r
-      && !(cur_valid_r && cur_kind_r == WR_SAMPLES && cur_entry_r == grp_open_idx_r);
+  assign cur_in_open = cur_valid_r && cur_kind_r == WR_SAMPLES && cur_entry_r == grp_open_idx_r;
+  assign piece_close = piece_take && piece_group_end && !(join_open && cur_in_open);
+  assign term_close  = i_term && grp_open_r && !cur_in_open && !join_open;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -255,7 +261,7 @@ module sq_dma_wr
       if (new_group) begin
         grp_closed_r[grp_tail_r] <= 1'b0;
       end
-      if (piece_take && piece_group_end) begin
+      if (piece_close) begin
         grp_closed_r[cur_entry_r] <= 1'b1;
       end
       if (term_close) begin
@@ -319,6 +325,17 @@ module sq_dma_wr
 
   // assertions
 `ifndef SYNTHESIS
+  // entries from the head up to the tail
+  logic [GROUP_ENTRIES-1:0] entry_live;
+
+  always_comb begin
+    for (int i = 0; i < GROUP_ENTRIES; i++) begin
+      logic [ENTRY_W-1:0] offset;
+      offset = ENTRY_W'(i) - grp_head_r;
+      entry_live[i] = {1'b0, offset} < grp_count_r;
+    end
+  end
+
   // the packer may withdraw a request once termination starts, never a beat
   req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -359,6 +376,27 @@ module sq_dma_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       piece_take |-> grp_cnt_r[cur_entry_r] != '1)
   else $error("group piece count overflow");
+
+  piece_for_live_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) piece_take |-> entry_live[cur_entry_r])
+  else $error("write piece taken for a retired entry");
+
+  resp_for_live_entry_m0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_resp_valid[0] |-> 32'(i_resp_info[0].entry) < GROUP_ENTRIES
+      && entry_live[ENTRY_W'(i_resp_info[0].entry)])
+  else $error("m0 write response for a retired entry");
+
+  resp_for_live_entry_m1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_resp_valid[1] |-> 32'(i_resp_info[1].entry) < GROUP_ENTRIES
+      && entry_live[ENTRY_W'(i_resp_info[1].entry)])
+  else $error("m1 write response for a retired entry");
+
+  no_retire_while_split :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grp_retire |-> !(cur_valid_r && cur_entry_r == grp_head_r))
+  else $error("entry acknowledged while a request of it is being split");
 `endif
 
 endmodule

@@ -242,9 +242,12 @@ delivered. ``i_job_start`` clears the error state.
 
 The packer may stop a terminated group before its ``group_last`` request. While ``i_term`` is
 high the open sample entry is therefore closed as soon as none of its requests is being split,
-and every sample request closes its own entry with its last burst. A terminated group can then
-be acknowledged in more than one pulse, each after the B responses of the bursts it covers, and
-records behind it are never held up by a group that will not end.
+and every sample request closes its own entry with its last burst. A request that continues the
+open group is counted in the open entry, so in the cycle it is taken the entry stays open, both
+against the termination and against the last burst of the request before it, and the request
+closes the entry with its own last burst. A terminated group can then be acknowledged in more
+than one pulse, each after the B responses of the bursts it covers, and records behind it are
+never held up by a group that will not end.
 
 Counters and idle
 -----------------
@@ -294,6 +297,11 @@ Assertions
      - RLAST arrives exactly on the last beat of the burst.
    * - ``records_on_m1``, ``beat_last_matches``, ``group_continues``
      - Packer protocol.
+   * - ``piece_for_live_entry``, ``resp_for_live_entry_m0``, ``resp_for_live_entry_m1``
+     - A burst is taken and a write response arrives only for an entry of the ring that has not
+       been acknowledged.
+   * - ``no_retire_while_split``
+     - No entry is acknowledged while a request of it is being split.
    * - ``err_once``, ``no_issue_after_error``
      - One terminating error per job, no read issued after it or during termination.
 
@@ -319,7 +327,9 @@ The checks cover every landed word and its address, landing after completion, co
 per kind, every written byte against its strobe, acknowledgement order and timing against the B
 responses, error channels and addresses, the outstanding limits, ID reuse, 4 KB crossings,
 reads on both managers in every case of 32 read bursts or more, reads during termination (at
-most the AR held in each manager) and ready or valid in reset.
+most the AR held in each manager) and ready or valid in reset. A terminated group may be
+acknowledged in parts, and its last acknowledgement must follow the B responses of every request
+of the group taken before it.
 
 .. list-table::
    :header-rows: 1
@@ -372,10 +382,14 @@ most the AR held in each manager) and ready or valid in reset.
      - ``i_term`` raised while a symbol fetch of group 1 or later is partly landed.
    * - uplink after downlink
      - Uplink traffic started without reset after the downlink cases.
+   * - termination as a group continues
+     - N = 8, two requests per group. Once every burst of the first request of a random group
+       has its response and nothing is being split, the second request and ``i_term`` arrive in
+       the same cycle.
 
 ``bash dv/dma/run.sh`` builds into ``$BUILD/dma`` (``build/mem/dma`` when ``BUILD`` is not set)
 with ``JOBS`` compile jobs (all cores when not set) and runs the seeds listed in ``SEEDS``
-(default 1 to 5), printing the cases passed and failed. Each seed runs 45 cases, and a seed that
+(default 1 to 5), printing the cases passed and failed. Each seed runs 46 cases, and a seed that
 ends without its closing line counts as a failure.
 
 In the read bandwidth case the two managers together return 1.55 to 1.61 read beats per cycle over

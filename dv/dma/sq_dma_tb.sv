@@ -338,6 +338,7 @@ module sq_dma_tb;
   localparam int MODE_ABORT = 3;
   localparam int MODE_RESET = 4;
   localparam int MODE_ABORT_FETCH = 5;
+  localparam int MODE_TERM_JOIN = 6;
 
   cfg_t cfg;
   int groups;
@@ -806,6 +807,14 @@ module sq_dma_tb;
   int beat_idx;
   wreq_t beat_q[$];
   int req_first[int];
+  int unwritten_count[int];
+  addr_t unwritten_addr[int];
+
+  // a request that joins an open group in the first cycle of a termination
+  int join_pos;
+  bit join_fired;
+  logic join_go;
+  int join_quiet;
 
   function automatic void plan_writes();
     addr_t cursor = cfg.out;
@@ -815,6 +824,7 @@ module sq_dma_tb;
     strb_store = {};
     for (int g = 0; g < groups; g++) begin
       int count = short_writes ? 24 : int'($urandom_range(3, 1));
+      if (cfg.mode == MODE_TERM_JOIN) count = 2;
       for (int k = 0; k < count; k++) begin
         wreq_t r;
         r.kind  = WR_SAMPLES;
@@ -873,6 +883,13 @@ module sq_dma_tb;
     end
   endfunction
 
+  function automatic bit request_written(wreq_t r);
+    for (int b = 0; b < r.beats; b++) begin
+      if (!wdone.exists(r.addr + addr_t'(64 * b))) return 0;
+    end
+    return 1;
+  endfunction
+
   function automatic bit request_failed(wreq_t r);
     for (int b = 0; b < r.beats; b++) begin
       if (resp_at(r.addr + addr_t'(64 * b)) != AXI_RESP_OKAY) return 1;
@@ -922,6 +939,7 @@ module sq_dma_tb;
       // remaining record without waiting for sample acknowledgements
       if (term) begin
         if (!term_seen && $urandom_range(1) == 0) plan_pos = plan.size();
+        if (cfg.mode == MODE_TERM_JOIN) plan_pos = plan.size();
         term_seen = 1;
         if ($urandom_range(99) < 5) plan_pos = plan.size();
         while (rec_next < groups) begin
@@ -931,7 +949,20 @@ module sq_dma_tb;
       end
       if (!wr_req_valid || wr_req_ready) begin
         wr_req_valid <= 1'b0;
-        if ($urandom_range(99) < busy_pct) begin
+        if (cfg.mode == MODE_TERM_JOIN && !join_fired && plan_pos == join_pos) begin
+          // the second request of the group, together with the termination
+          if (join_go) begin
+            wr_req.kind <= WR_SAMPLES;
+            wr_req.group <= GROUP_W'(plan[plan_pos].group);
+            wr_req.group_last <= plan[plan_pos].last;
+            wr_req.addr <= plan[plan_pos].addr;
+            wr_req.len <= 8'(plan[plan_pos].beats - 1);
+            req_first[sent.size()] = plan[plan_pos].first;
+            plan_pos++;
+            join_fired = 1;
+            wr_req_valid <= 1'b1;
+          end
+        end else if ($urandom_range(99) < busy_pct) begin
           if (rec_pending.size() != 0 && (plan_pos == plan.size() || $urandom_range(1) == 0)) begin
             int g;
             g = rec_pending.pop_front();
@@ -981,9 +1012,23 @@ module sq_dma_tb;
       // acknowledgements
       if (wr_ack.valid) begin
         if (wr_ack.kind == WR_SAMPLES && term_seen) begin
-          // terminated groups may be acknowledged in parts, only the group is checked
-          if (int'(wr_ack.group) >= groups)
+          // A terminated group may be acknowledged in parts. Its last part must follow the
+          // responses of every request of the group taken before it, checked at the case end.
+          if (int'(wr_ack.group) >= groups) begin
             fail($sformatf("sample ack for group %0d", wr_ack.group));
+          end else begin
+            int g;
+            g = int'(wr_ack.group);
+            unwritten_count[g] = 0;
+            foreach (sent[i]) begin
+              bit in_group;
+              in_group = sent[i].kind == WR_SAMPLES && sent[i].group == g;
+              if (in_group && !request_written(sent[i])) begin
+                if (unwritten_count[g] == 0) unwritten_addr[g] = sent[i].addr;
+                unwritten_count[g]++;
+              end
+            end
+          end
         end else if (wr_ack.kind == WR_SAMPLES) begin
           bit failed;
           failed = 0;
@@ -1021,6 +1066,21 @@ module sq_dma_tb;
           end
         end
       end
+    end
+  end
+
+  // the joining request waits until the bursts of the group's first request have their responses
+  always @(posedge clk) begin
+    bit quiet_now;
+    quiet_now = plan_pos == join_pos && !wr_req_valid && beat_q.size() == 0
+        && u_axi_m0.wr_out == 0 && u_axi_m1.wr_out == 0 && !m0_awvalid && !m1_awvalid
+        && !m0_wvalid && !m1_wvalid;
+    join_go <= 1'b0;
+    if (!rst_n || !active || cfg.mode != MODE_TERM_JOIN || join_fired || !quiet_now) begin
+      join_quiet = 0;
+    end else begin
+      join_quiet++;
+      if (join_quiet == 8) join_go <= 1'b1;
     end
   end
 
@@ -1066,6 +1126,7 @@ module sq_dma_tb;
             term_at = now;
         end
       end
+      if (cfg.mode == MODE_TERM_JOIN && join_go) term_at = now;
       if (term_at != 0 && now >= term_at && !term) begin
         term <= 1'b1;
       end
@@ -1122,6 +1183,9 @@ module sq_dma_tb;
     late_landings = '{0, 0};
     term_at = 0;
     ar_in_term = '{0, 0};
+    unwritten_count.delete();
+    unwritten_addr.delete();
+    join_fired = 0;
     clear_shared();
   endfunction
 
@@ -1243,6 +1307,17 @@ module sq_dma_tb;
            groups
            ));
     repeat (4) @(posedge clk);
+    foreach (unwritten_count[g]) begin
+      if (unwritten_count[g] != 0)
+        fail($sformatf(
+             "%s: group %0d acknowledged before the response of its request at %h",
+             name,
+             g,
+             unwritten_addr[g]
+             ));
+    end
+    if (cfg.mode == MODE_TERM_JOIN && !join_fired)
+      fail($sformatf("%s: the joining request was never sent", name));
     if ((read_err_beats != 0 || write_err_bursts[0] != 0) != (term_errs == 1))
       fail($sformatf(
            "%s: %0d terminating errors reported for %0d read and %0d write error responses",
@@ -1693,6 +1768,16 @@ module sq_dma_tb;
     keep_reset_high = 1;
     run_case("uplink after downlink without reset");
     keep_reset_high = 0;
+
+    // termination in the cycle that the second request of a group is taken, after the bursts of
+    // its first request have their responses and while nothing is being split
+    random_cfg(8, MODE_TERM_JOIN);
+    cfg.g = 1;
+    cfg.s = 1;
+    cfg.last = cfg.first + 5;
+    knobs(100, 70);
+    join_pos = 2 * int'($urandom_range(5)) + 1;
+    run_case($sformatf("termination as group %0d continues", join_pos / 2));
 
     $display("max outstanding per manager: %0d reads, %0d writes", max_rd, max_wr);
     if (max_rd > 32 || max_wr > 16) begin
