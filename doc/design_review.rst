@@ -604,3 +604,28 @@ finding.
        converter of two stages or more, and ``diag_busy_in_step`` checks that the tracker runs
        in step with the converter's output.
      - Conversion unit suite, ``make lint`` on both builds, top-level tests.
+   * - V22
+     - medium
+     - A termination that began in the cycle a request continuing an open sample group was taken,
+       with no request of the group being split, closed the group's entry of the write
+       acknowledgement ring in ``sq_dma``. The request's bursts were counted in that entry, which
+       was acknowledged at count 0 before their B responses, and their responses were later
+       counted against a retired entry. The top-level test ``d4_dl_fold_abort`` reaches this twice
+       per seed at seeds 1 to 3, with no visible effect because ``sq_post`` clears its group table
+       during a termination. The last burst of a request closed the entry the same way under
+       termination when a continuing request was taken in its cycle. Reuse of the entry before the
+       late response would have acknowledged another group early or made its count underflow and
+       hang. The write path is also free of deadlock only while the ring has an entry for every
+       entry of the record table of ``sq_post``, which nothing checked.
+     - A request that continues the open entry keeps it open in the cycle it is taken, against
+       the termination and against the last burst of the request before it, and closes it with
+       its own last burst. ``WR_ACK_ENTRIES`` and ``REC_TABLE_ENTRIES`` in ``sq_pkg`` set the two
+       sizes, and ``sq_dma_wr`` fails elaboration when the ring is smaller than the table (sample
+       DMA chapter, Writes). ``piece_for_live_entry``, ``resp_for_live_entry_m0``,
+       ``resp_for_live_entry_m1`` and ``no_retire_while_split`` check that bursts and responses
+       belong to entries not yet acknowledged and that no entry is acknowledged while a request of
+       it is being split.
+     - Unit suite ``dma``, case termination as a group continues, which fails on the RTL before
+       the fix, with the assertions on in every case. Top-level tests ``d4_dl_fold_abort``,
+       ``dl_abort``, ``abort``, ``dl_err_read``, ``abort_last_record`` and ``abort_retry`` at
+       D = 4. ``make lint`` on both builds for the elaboration check.

@@ -1,7 +1,8 @@
 module sq_dma_wr
   import sq_pkg::*;
 #(
-    parameter int unsigned GROUP_ENTRIES = 16,
+    parameter int unsigned GROUP_ENTRIES = WR_ACK_ENTRIES,
+    parameter int unsigned TABLE_ENTRIES = REC_TABLE_ENTRIES,
     parameter int unsigned ROUTE_DEPTH   = 4
 ) (
     input logic i_clk,
@@ -63,6 +64,12 @@ module sq_dma_wr
 
   if (ROUTE_DEPTH < 2 || ROUTE_DEPTH != 2 ** ROUTE_W) begin : g_route_check
     $error("sq_dma_wr needs a power-of-two route depth of at least 2");
+  end
+
+  // A record that waits for ring space holds back the rest of the open sample group behind it, so
+  // the ring must take one entry for every group that the record table can hold.
+  if (GROUP_ENTRIES < TABLE_ENTRIES) begin : g_table_check
+    $error("sq_dma_wr ring smaller than the record table");
   end
 
   typedef struct packed {

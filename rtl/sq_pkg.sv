@@ -42,6 +42,9 @@ package sq_pkg;
   // write beats queued in each sample manager, so that one stalled W channel does not hold the
   // beat stream of the other
   localparam int unsigned SMP_W_DEPTH = 16;
+  // acknowledgement ring of sq_dma_wr and group table of sq_post
+  localparam int unsigned WR_ACK_ENTRIES = 16;
+  localparam int unsigned REC_TABLE_ENTRIES = 16;
   localparam int unsigned AXI_LEN_W = 8;
   localparam int unsigned BEAT_BYTES = SMP_DATA_W / 8;
   localparam int unsigned PAGE_BYTES = 4096;

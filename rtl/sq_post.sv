@@ -62,7 +62,7 @@ module sq_post
     output logic o_idle
 );
 
-  localparam int unsigned TABLE_ENTRIES = 16;
+  localparam int unsigned TABLE_ENTRIES = REC_TABLE_ENTRIES;
   localparam int unsigned TABLE_W = $clog2(TABLE_ENTRIES);
   localparam int unsigned LAYERS = MAX_UL_LAYERS;
   localparam int unsigned LAYER_SEL_W = $clog2(LAYERS);

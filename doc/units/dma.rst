@@ -185,6 +185,15 @@ every burst of it has its B response, so sample acknowledgements leave in group 
 record acknowledgement can wait behind a sample group requested before it. Every record gets
 exactly one acknowledgement, also when it was split at a 4 KB boundary.
 
+The ring must have at least as many entries as the record table of ``sq_post``
+(``WR_ACK_ENTRIES`` and ``REC_TABLE_ENTRIES`` of ``sq_pkg``, 16 each), and ``sq_dma_wr`` fails
+elaboration otherwise. The record sequencer of ``sq_post`` has one request register, so a record
+that waits there for ring space holds back the rest of the open sample group, whose entry cannot
+close without its ``group_last`` request. While a group is open, the only entries added behind it
+are records of earlier groups whose records had not been issued when it opened, and the table
+held at most 15 such groups beside the open one. With an entry for every table entry, the ring
+cannot fill with the open entry at its head while such a record is still owed.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 82

@@ -166,9 +166,11 @@ No response of a terminated group can therefore reach a later job, which
 Group table
 -----------
 
-The table has 16 entries, indexed by the group index modulo 16. An entry is claimed by the first
-element of a group's first read-out. The read-out of a group stalls while its entry is still held
-by the group 16 earlier, which has then not yet had its record issued.
+The table has 16 entries (``REC_TABLE_ENTRIES`` of ``sq_pkg``, never more than the write
+acknowledgement ring of ``sq_dma``, sample DMA chapter, Writes), indexed by the group index modulo
+16. An entry is claimed by the first element of a group's first read-out. The read-out of a group
+stalls while its entry is still held by the group 16 earlier, which has then not yet had its
+record issued.
 
 .. list-table::
    :header-rows: 1
