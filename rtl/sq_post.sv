@@ -51,7 +51,7 @@ module sq_post
     output logic o_wr_beat_valid,
     output wr_beat_t o_wr_beat,
     input logic i_wr_beat_ready,
-    // response codes are judged by the job queue
+    // only the error bit of a response and the entry bits of its group are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input wr_ack_t i_wr_ack,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -219,11 +219,13 @@ module sq_post
   logic [TABLE_W-1:0] record_index;
   logic [TABLE_W-1:0] rec_entry;
   logic samples_acked;
+  logic [TABLE_W-1:0] ack_index;
 
   assign fac_fire = o_fac_valid && i_fac_ready;
   assign fac_index = entry_of(dl_job, o_fac.group[TABLE_W-1:0]);
   assign scale_singular = table_flags_r[scale_index][RF_SINGULAR];
   assign samples_acked = i_wr_ack.valid && i_wr_ack.kind == WR_SAMPLES;
+  assign ack_index = entry_of(dl_job, i_wr_ack.group[TABLE_W-1:0]);
   assign rec_entry = entry_of(dl_job, record_index);
 
   always_comb begin
@@ -251,8 +253,10 @@ module sq_post
       if (fac_fire && o_fac.last) begin
         table_done_r[fac_index] <= 1'b1;
       end
-      if (samples_acked) begin
-        table_acked_r[entry_of(dl_job, i_wr_ack.group[TABLE_W-1:0])] <= 1'b1;
+      // A group whose sample write failed is left unacknowledged, so it never gets a DONE record.
+      // The error terminates the job, which writes the group's record with the termination status.
+      if (samples_acked && !i_wr_ack.resp[1]) begin
+        table_acked_r[ack_index] <= 1'b1;
       end
       if (record_issued) begin
         table_busy_r[rec_entry] <= 1'b0;
@@ -541,6 +545,25 @@ module sq_post
       && !round_valid && pack_idle && record_idle;
 
 `ifndef SYNTHESIS
+  // groups with a failed sample write since their entry was claimed
+  logic [TABLE_ENTRIES-1:0] table_failed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_job_start || i_term) begin
+      table_failed_r <= '0;
+    end else begin
+      if (group_start) begin
+        table_failed_r[group_start_index] <= 1'b0;
+      end
+      if (dl_claim) begin
+        table_failed_r[dl_claim_index] <= 1'b0;
+      end
+      if (samples_acked && i_wr_ack.resp[1]) begin
+        table_failed_r[ack_index] <= 1'b1;
+      end
+    end
+  end
+
   table_entry_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       group_start |-> !table_busy_r[group_start_index])
@@ -555,10 +578,12 @@ module sq_post
   else $error("sq_post: detection drain of a group without factors");
   ack_for_busy_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
-      samples_acked |-> table_busy_r[entry_of(
-      dl_job, i_wr_ack.group[TABLE_W-1:0]
-  )])
+      samples_acked |-> table_busy_r[ack_index])
   else $error("sq_post: sample acknowledgement of an unknown group");
+  no_done_after_write_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      record_issued |-> !table_failed_r[rec_entry])
+  else $error("sq_post: DONE record of a group whose sample write failed");
   dl_entry_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       dl_claim |-> !table_busy_r[dl_claim_index])

@@ -68,6 +68,7 @@ Ports
      - in
      - ``wr_ack_t``
      - One WR_SAMPLES acknowledgement per group and one WR_RECORD acknowledgement per record.
+       Only the error bit of ``resp`` of a WR_SAMPLES acknowledgement is used.
    * - ``o_out_backpressure``
      - out
      - 1
@@ -179,7 +180,7 @@ record issued.
    * - Field
      - Content
    * - busy, done, acked
-     - Entry claimed, all factors out, WR_SAMPLES acknowledgement seen
+     - Entry claimed, all factors out, WR_SAMPLES acknowledgement with OKAY seen
    * - ``r_k``
      - Eight signed bytes, read by the output path and the record
    * - ``sinr_k``
@@ -287,6 +288,10 @@ into two bursts with a single acknowledgement.
 
 Every other byte is 0. A termination record holds the group index, ``i_term_status`` and the tag.
 
+A WR_SAMPLES acknowledgement with SLVERR or DECERR leaves the group's entry unacknowledged, so the
+group never gets a DONE record. The error terminates the job, and the group's record is written
+after the flush with ``i_term_status`` (interface chapter, Job completion).
+
 When ``i_term`` rises, a DONE record that has not reached the request register is dropped, the
 output path empties, and sample bursts not yet requested are discarded. Bursts already requested
 still send every beat, after which the beat queue is cleared. After ``i_flush_done`` the sequencer
@@ -324,6 +329,9 @@ Assertions
    * - ``table_entry_free``, ``det_group_known``, ``ack_for_busy_group``
      - A table entry is never reused before its record, and drain beats and acknowledgements
        refer to groups present in the table.
+   * - ``no_done_after_write_error``
+     - No DONE record is issued for a group with a WR_SAMPLES acknowledgement carrying SLVERR or
+       DECERR.
    * - ``response_once``, ``response_expected``
      - Every operator response answers one outstanding request.
    * - ``responses_back_before_release``
