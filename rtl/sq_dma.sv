@@ -324,6 +324,7 @@ module sq_dma
   logic [AXI_LEN_W-1:0] piece_len;
   wr_info_t piece_info;
   logic [1:0] piece_ready;
+  logic [1:0] wr_tag_free;
   logic [1:0][$clog2(SMP_WR_TAGS*MAX_BURST_BEATS+1)-1:0] wr_owed_beats;
   logic [1:0] beat_valid;
   logic beat_last;
@@ -357,6 +358,7 @@ module sq_dma
       .o_piece_len(piece_len),
       .o_piece_info(piece_info),
       .i_piece_ready(piece_ready),
+      .i_tag_free(wr_tag_free),
       .i_owed_beats(wr_owed_beats),
       .o_beat_valid(beat_valid),
       .o_beat_last(beat_last),
@@ -383,6 +385,7 @@ module sq_dma
       .i_piece_len(piece_len),
       .i_piece_info(piece_info),
       .o_piece_ready(piece_ready[0]),
+      .o_tag_free(wr_tag_free[0]),
       .o_owed_beats(wr_owed_beats[0]),
       .i_beat_valid(beat_valid[0]),
       .i_beat_data(i_wr_beat.data),
@@ -423,6 +426,7 @@ module sq_dma
       .i_piece_len(piece_len),
       .i_piece_info(piece_info),
       .o_piece_ready(piece_ready[1]),
+      .o_tag_free(wr_tag_free[1]),
       .o_owed_beats(wr_owed_beats[1]),
       .i_beat_valid(beat_valid[1]),
       .i_beat_data(i_wr_beat.data),

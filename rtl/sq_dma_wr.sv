@@ -24,6 +24,7 @@ module sq_dma_wr
     output logic [AXI_LEN_W-1:0] o_piece_len,
     output wr_info_t o_piece_info,
     input logic [1:0] i_piece_ready,
+    input logic [1:0] i_tag_free,
     input logic [1:0][$clog2(SMP_WR_TAGS*MAX_BURST_BEATS+1)-1:0] i_owed_beats,
 
     // beats to the managers
@@ -135,8 +136,17 @@ module sq_dma_wr
   assign piece_end = piece_beats == cur_left_r;
   assign piece_group_end = piece_end && (cur_group_last_r || cur_kind_r == WR_RECORD || i_term);
 
-  // each sample piece goes to the manager with fewer beats owed, records to manager 1
-  assign piece_manager = cur_kind_r == WR_RECORD || i_owed_beats[1] < i_owed_beats[0];
+  // manager choice from registers of the ports: a free tag first, then fewer beats owed
+  always_comb begin
+    piece_manager = i_owed_beats[1] < i_owed_beats[0];
+    if (i_tag_free[0] != i_tag_free[1]) begin
+      piece_manager = i_tag_free[1];
+    end
+    if (cur_kind_r == WR_RECORD) begin
+      piece_manager = 1'b1;
+    end
+  end
+
   assign o_piece_valid[0] = cur_valid_r && !route_full && !piece_manager;
   assign o_piece_valid[1] = cur_valid_r && !route_full && piece_manager;
   assign o_piece_addr = cur_addr_r;

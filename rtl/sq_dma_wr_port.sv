@@ -15,6 +15,7 @@ module sq_dma_wr_port
     input logic [AXI_LEN_W-1:0] i_piece_len,
     input logic [INFO_W-1:0] i_piece_info,
     output logic o_piece_ready,
+    output logic o_tag_free,
     output logic [$clog2(TAGS*MAX_BURST_BEATS+1)-1:0] o_owed_beats,
 
     // beats
@@ -160,15 +161,19 @@ module sq_dma_wr_port
   logic b_take;
   logic [TAG_IDX_W-1:0] b_tag;
   logic resp_valid_r;
+  logic [BUSY_W-1:0] busy_count_nxt;
+  logic tag_free_r;
 
   assign o_bready = i_run && i_rst_n;
   assign b_take = i_bvalid && o_bready;
   assign b_tag = TAG_IDX_W'(i_bid);
+  assign busy_count_nxt = busy_count_r + BUSY_W'(aw_take) - BUSY_W'(b_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= '0;
       busy_count_r <= '0;
+      tag_free_r <= 1'b1;
       resp_valid_r <= 1'b0;
     end else begin
       if (aw_take) begin
@@ -177,7 +182,8 @@ module sq_dma_wr_port
       if (b_take) begin
         busy_r[b_tag] <= 1'b0;
       end
-      busy_count_r <= busy_count_r + BUSY_W'(aw_take) - BUSY_W'(b_take);
+      busy_count_r <= busy_count_nxt;
+      tag_free_r   <= 32'(busy_count_nxt) < TAGS;
       resp_valid_r <= b_take;
     end
   end
@@ -205,6 +211,7 @@ module sq_dma_wr_port
       .i_wdata(i_piece_addr)
   );
 
+  assign o_tag_free = tag_free_r;
   assign o_resp_valid = resp_valid_r;
   assign o_idle = busy_count_r == '0 && !aw_valid_r && w_count == '0 && !resp_valid_r;
 
@@ -297,6 +304,10 @@ module sq_dma_wr_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w_take |-> o_wlast == (w_beat_r == len_q[len_head_r]))
   else $error("WLAST does not match AWLEN");
+
+  tag_free_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_free_r == free_any)
+  else $error("tag-free flag differs from the tag table");
 
   w_after_aw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wvalid |-> w_owed_r != '0)

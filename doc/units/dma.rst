@@ -160,14 +160,14 @@ Writes
 ------
 
 A write request is split like a read run, into bursts of at most 16 beats that never cross 4 KB.
-Records (``WR_RECORD``) always use m1. Each sample burst goes to the manager with fewer beats
-owed, m0 on a tie, where a manager owes the beats of the bursts it has taken that have not yet
-been sent on W. The owed counts are registers of the two ports, so the choice adds one compare
-to the burst's valid and nothing that depends on the other manager's ready. The AWID is the
-write tag, 0 to 15 on each manager. Beats from the packer are routed in burst order through a
-four-entry queue into the W queue of the burst's manager, and WLAST is generated at every burst
-end. The packer's ``last`` flag must mark the last beat of the request, which an assertion
-checks.
+Records (``WR_RECORD``) always use m1. Each sample burst goes to a manager with a free write tag.
+When both managers or neither have one, it goes to the manager with fewer beats owed, m0 on a tie,
+where a manager owes the beats of the bursts it has taken that have not yet been sent on W. The
+tag-free flags and the owed counts are registers of the two ports, so the choice adds one compare
+and a select to the burst's valid and nothing that depends on either manager's ready. The AWID is
+the write tag, 0 to 15 on each manager. Beats from the packer are routed in burst order through a
+four-entry queue into the W queue of the burst's manager, and WLAST is generated at every burst end.
+The packer's ``last`` flag must mark the last beat of the request, which an assertion checks.
 
 The W queue holds 16 beats on each manager, and its head register drives W. The queues let one
 manager take beats while the other has WREADY low. The packer delivers one beat per cycle in burst
@@ -300,6 +300,8 @@ Assertions
    * - ``queued_beats_owed``, ``beats_owed_bounded``
      - The W queue holds no beat of a burst not taken, and the beats owed stay within the
        outstanding bursts.
+   * - ``tag_free_exact``
+     - The registered tag-free flag of a write port equals its tag table.
    * - ``no_ready_in_reset``
      - No BREADY, AWVALID or WVALID in reset or in the first cycle after it.
    * - ``rlast_matches``
@@ -395,10 +397,14 @@ of the group taken before it.
      - N = 8, two requests per group. Once every burst of the first request of a random group
        has its response and nothing is being split, the second request and ``i_term`` arrive in
        the same cycle.
+   * - asymmetric write buses
+     - 200 sample writes of four beats. m0 takes every W beat and sends each B response 400
+       cycles after the last beat, m1 takes 30 % of the W beats and responds after 20 cycles.
+       Fails below 0.3 beats per cycle, the rate of m1 alone.
 
 ``bash dv/dma/run.sh`` builds into ``$BUILD/dma`` (``build/mem/dma`` when ``BUILD`` is not set)
 with ``JOBS`` compile jobs (all cores when not set) and runs the seeds listed in ``SEEDS``
-(default 1 to 5), printing the cases passed and failed. Each seed runs 46 cases, and a seed that
+(default 1 to 5), printing the cases passed and failed. Each seed runs 47 cases, and a seed that
 ends without its closing line counts as a failure.
 
 In the read bandwidth case the two managers together return 1.55 to 1.61 read beats per cycle over
@@ -408,12 +414,17 @@ that job, because it holds only 16 sample fetches of 48 words while each waits u
 its slowest burst. Both managers reach 32 reads outstanding only while the buffer fills at the
 start.
 
-In the write bandwidth case the two managers together take 0.996 to 0.998 output beats per cycle
+In the write bandwidth case the two managers together take 0.995 to 0.997 output beats per cycle
 (seeds 1 to 5 of ``dv/dma/run.sh``), which is the rate at which the packer model offers them and
 the most the write path can take. Two buses at 70 % could take 1.4 beats per cycle, but the beats
 come from the packer in one stream. With a W register of one beat per manager in place of the
 queues the same case gives 0.70 beats per cycle, with queues of 8 beats 0.92 and with 4 beats
 0.75 (seed 1, ``SMP_W_DEPTH`` of ``sq_pkg`` changed).
+
+In the asymmetric write bus case the 200 bursts and the records (816 beats) take 1,840 to 2,240
+cycles, 0.36 to 0.44 beats per cycle (seeds 1 to 5 of ``dv/dma/run.sh``). With the choice by beats
+owed alone, which holds a burst for m0 while m0 has no free tag, the same case takes 3,365 to 3,708
+cycles (0.22 to 0.24 beats per cycle).
 
 Downlink
 --------

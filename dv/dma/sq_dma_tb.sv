@@ -348,6 +348,9 @@ module sq_dma_tb;
   longint unsigned now;
   int busy_pct;
   localparam real WR_RATE_FLOOR = 0.9;
+  // m1 alone takes 0.3 beats per cycle, and a choice that never waits on a manager without a free
+  // tag while the other has one keeps m1 busy
+  localparam real ASYM_RATE_FLOOR = 0.3;
 
   function automatic int group_rbs(int g);
     int rb0 = cfg.first + g * cfg.g;
@@ -824,7 +827,8 @@ module sq_dma_tb;
     strb_store = {};
     for (int g = 0; g < groups; g++) begin
       int count = short_writes ? 24 : int'($urandom_range(3, 1));
-      if (cfg.mode == MODE_TERM_JOIN) count = 2;
+      if (fixed_beats != 0) count = fixed_count;
+      else if (cfg.mode == MODE_TERM_JOIN) count = 2;
       for (int k = 0; k < count; k++) begin
         wreq_t r;
         r.kind  = WR_SAMPLES;
@@ -835,10 +839,14 @@ module sq_dma_tb;
           near = (((cursor >> 12) + 1) << 12) - addr_t'(64 * $urandom_range(8, 1));
           if (near > cursor) cursor = near;
         end
+        // bursts of a power-of-two length on their own alignment never cross 4 KB
+        if (fixed_beats != 0)
+          cursor = (cursor + addr_t'(64 * fixed_beats - 1)) & ~addr_t'(64 * fixed_beats - 1);
         r.addr = cursor;
         r.beats = ($urandom_range(3) == 0) ? int'($urandom_range(40, 17)) :
             int'($urandom_range(16, 1));
         if (short_writes) r.beats = 1;
+        if (fixed_beats != 0) r.beats = fixed_beats;
         r.first = beat_store.size();
         for (int b = 0; b < r.beats; b++) begin
           logic [SMP_STRB_W-1:0] st;
@@ -1257,6 +1265,8 @@ module sq_dma_tb;
   int failed;
   bit keep_reset_high;
   bit short_writes;
+  int fixed_beats;
+  int fixed_count;
   bit quiet;
   int lookahead;
   int starved_cycles;
@@ -1513,6 +1523,8 @@ module sq_dma_tb;
     busy_pct = 80;
     active = 0;
     short_writes = 0;
+    fixed_beats = 0;
+    fixed_count = 0;
     keep_reset_high = 0;
     quiet = 0;
     starved_cycles = 0;
@@ -1778,6 +1790,43 @@ module sq_dma_tb;
     knobs(100, 70);
     join_pos = 2 * int'($urandom_range(5)) + 1;
     run_case($sformatf("termination as group %0d continues", join_pos / 2));
+
+    // 200 four-beat bursts on asymmetric buses: m0 takes every W beat and answers after 400
+    // cycles, m1 takes 30 % of the W beats and answers after 20 cycles
+    random_cfg(8, MODE_NORMAL);
+    cfg.g = 1;
+    cfg.s = 1;
+    cfg.last = cfg.first + 7;
+    fixed_beats = 4;
+    fixed_count = 25;
+    busy_pct = 100;
+    knobs(20, 100);
+    u_axi_m0.b_lat = 400;
+    u_axi_m0.b_min = 400;
+    u_axi_m1.b_lat = 20;
+    u_axi_m1.b_min = 20;
+    u_axi_m1.r_pct = 100;
+    u_axi_m1.w_pct = 30;
+    wr_first = 0;
+    wr_last = 0;
+    run_case("asymmetric write buses");
+    begin
+      real rate;
+      rate = real'(u_axi_m0.w_beats + u_axi_m1.w_beats) / real'(wr_last - wr_first + 1);
+      $display(
+          "asymmetric write buses: %0d and %0d bursts, %0d beats in %0d cycles, %0.3f beats per cycle",
+          u_axi_m0.aw_count, u_axi_m1.aw_count, u_axi_m0.w_beats + u_axi_m1.w_beats,
+          wr_last - wr_first + 1, rate);
+      if (rate < ASYM_RATE_FLOOR) begin
+        $display("ERROR asymmetric write rate %0.3f beats per cycle, floor %0.2f", rate,
+                 ASYM_RATE_FLOOR);
+        failed++;
+      end
+    end
+    fixed_beats = 0;
+    busy_pct = 80;
+    u_axi_m0.b_min = 1;
+    u_axi_m1.b_min = 1;
 
     $display("max outstanding per manager: %0d reads, %0d writes", max_rd, max_wr);
     if (max_rd > 32 || max_wr > 16) begin

@@ -51,6 +51,7 @@ module sq_dma_tb_axi
   int unsigned max_lat = 200;
   int unsigned min_lat = 1;
   int unsigned b_lat = 100;
+  int unsigned b_min = 1;
 
   typedef struct {
     logic [SMP_ID_W-1:0] id;
@@ -226,7 +227,7 @@ module sq_dma_tb_axi
         if (aw_q[0].beat == aw_q[0].len) begin
           burst_t b;
           b = aw_q.pop_front();
-          b.due = cycle + longint'($urandom_range(b_lat, 1));
+          b.due = cycle + longint'($urandom_range(b_lat, b_min));
           b_q.push_back(b);
         end
       end
