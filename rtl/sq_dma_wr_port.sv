@@ -115,7 +115,7 @@ module sq_dma_wr_port
   assign o_awprot = 3'b000;
   assign o_awvalid = aw_valid_r && i_rst_n;
 
-  // data channel, the queue head register drives W
+  // data channel from the queue head
   logic beat_take;
   logic w_valid;
   logic w_take;

@@ -169,14 +169,16 @@ the write tag, 0 to 15 on each manager. Beats from the packer are routed in burs
 four-entry queue into the W queue of the burst's manager, and WLAST is generated at every burst end.
 The packer's ``last`` flag must mark the last beat of the request, which an assertion checks.
 
-The W queue holds 16 beats on each manager, and its head register drives W. The queues let one
-manager take beats while the other has WREADY low. The packer delivers one beat per cycle in burst
-order, so with a single W register per manager a stalled manager would hold the beats of the
-other, and the pair would take no more than one manager alone. A beat enters a queue while fewer
-than 16 beats are queued there. The first W beat of a burst is valid at the earliest three cycles
-after its AW register is loaded, so the AW of a burst is valid before its first W beat. The queue
-of each manager is a one-read one-write RAM of 16 words of 577 bits (data, strobes and last)
-behind the RAM wrapper.
+The W queue holds 16 beats on each manager, and W is driven by the read data of the queue's RAM. In
+the flop build this is the read register of the RAM wrapper. In the macro build it is the macro
+output in the cycle after a read and the wrapper's hold register after that, selected by the
+wrapper's hold multiplexer. The queues let one manager take beats while the other has WREADY low.
+The packer delivers one beat per cycle in burst order, so with a single W register per manager a
+stalled manager would hold the beats of the other, and the pair would take no more than one manager
+alone. A beat enters a queue while fewer than 16 beats are queued there. The first W beat of a burst
+is valid at the earliest three cycles after its AW register is loaded, so the AW of a burst is valid
+before its first W beat. The queue of each manager is a one-read one-write RAM of 16 words of 577
+bits (data, strobes and last) behind the RAM wrapper.
 
 Acknowledgements come from a 16-entry ring in request order. A sample group opens an entry with its
 first request, and the entry is closed once the last burst of the request marked ``group_last`` is
@@ -193,6 +195,16 @@ close without its ``group_last`` request. While a group is open, the only entrie
 are records of earlier groups whose records had not been issued when it opened, and the table
 held at most 15 such groups beside the open one. With an entry for every table entry, the ring
 cannot fill with the open entry at its head while such a record is still owed.
+
+The ring, not the 32 write tags, bounds the bursts in flight when groups are small. A group takes
+two entries, one for its samples from its first request until the response of its last burst and
+one for its record, which is requested after the samples are acknowledged. With one burst per group
+and 200 cycles of B latency, each entry lives about 205 cycles, so the 16 entries are all in use
+once groups end faster than one per 26 cycles, while most tags are still free. This does not bind
+for an admitted job. Admission charges every group at least its read-out ``R``, which is 94 cycles
+or more (uplink at L = 1, interface chapter, Admission), so a job whose groups end at the pace of
+the ring still ends within the inversion cycles charged for it. Groups of more bursts hold more
+tags per entry, and the tags bind first.
 
 .. list-table::
    :header-rows: 1
