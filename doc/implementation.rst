@@ -305,7 +305,7 @@ stands for several instances is made once.
    ``sq_fpu``     ``sq_fp_add`` 1,314 (2), ``sq_fp_mul`` 3,273 (3), ``sq_fp_recip`` 16,549, ``sq_fp_rsqrt`` 23,844
    ``sq_cvt``     ``sq_cvt_load`` 22,392, ``sq_cvt_coef`` 33,902
    ``sq_dma``     ``sq_dma_fetch_tab`` 2,631, ``sq_dma_gather`` 3,600, ``sq_dma_rd`` 14,515 (2), ``sq_dma_wr``
-                  2,738, ``sq_dma_wr_port`` 15,259 and 10 macros (flow, 2) at ``INFO_W = 11``
+                  2,738, ``sq_dma_wr_port`` 15,259 and 10 macros (flow, 2)
    ``sq_hbuf``    ``sq_hbuf_bank`` 2,058 and 2 macros (28, 16 channel and 12 sample), ``sq_hbuf_land`` 3,687 (2),
                   ``sq_hbuf_read_channel`` 15,821, ``sq_hbuf_read_sample`` 13,383 (2) at ``BANKS = 12``,
                   ``SEL = HBUF_SMP``, ``sq_hbuf_select_channel`` 17,222, ``sq_hbuf_select_sample``

@@ -1,7 +1,8 @@
 module sq_dma_wr
   import sq_pkg::*;
 #(
-    parameter int unsigned GROUP_ENTRIES = 16,
+    parameter int unsigned GROUP_ENTRIES = WR_ACK_ENTRIES,
+    parameter int unsigned TABLE_ENTRIES = REC_TABLE_ENTRIES,
     parameter int unsigned ROUTE_DEPTH   = 4
 ) (
     input logic i_clk,
@@ -21,8 +22,9 @@ module sq_dma_wr
     output logic [1:0] o_piece_valid,
     output logic [ADDR_W-1:0] o_piece_addr,
     output logic [AXI_LEN_W-1:0] o_piece_len,
-    output logic [GROUP_W+1:0] o_piece_info,
+    output wr_info_t o_piece_info,
     input logic [1:0] i_piece_ready,
+    input logic [1:0] i_tag_free,
     input logic [1:0][$clog2(SMP_WR_TAGS*MAX_BURST_BEATS+1)-1:0] i_owed_beats,
 
     // beats to the managers
@@ -32,7 +34,7 @@ module sq_dma_wr
 
     // responses from the managers
     input logic [1:0] i_resp_valid,
-    input logic [1:0][GROUP_W+1:0] i_resp_info,
+    input wr_info_t [1:0] i_resp_info,
     input logic [1:0][1:0] i_resp_code,
     input logic [1:0][ADDR_W-1:0] i_resp_addr,
 
@@ -49,21 +51,31 @@ module sq_dma_wr
   localparam int unsigned ENTRY_W = $clog2(GROUP_ENTRIES);
   localparam int unsigned ROUTE_W = $clog2(ROUTE_DEPTH);
   localparam int unsigned LEFT_W = AXI_LEN_W + 1;
-  localparam int unsigned CNT_W = 6;
+  // an entry counts at most one burst per write tag of the two managers
+  localparam int unsigned CNT_W = $clog2(2 * SMP_WR_TAGS + 1);
+  localparam int unsigned BEAT_IDX_W = $clog2(MAX_BURST_BEATS);
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int unsigned PAGE_SHIFT = $clog2(PAGE_BYTES);
   localparam int unsigned PAGE_BEATS = PAGE_BYTES / BEAT_BYTES;
 
-  // piece info
-  typedef struct packed {
-    wr_kind_e kind;
-    logic group_end;
-    logic [GROUP_W-1:0] group;
-  } piece_info_t;
+  // pointers wrap at a power of two
+  if (GROUP_ENTRIES < 2 || GROUP_ENTRIES != 2 ** ENTRY_W || ENTRY_W > GROUP_W) begin : g_ring_check
+    $error("sq_dma_wr needs a power-of-two ring of 2 to 2^GROUP_W entries");
+  end
+
+  if (ROUTE_DEPTH < 2 || ROUTE_DEPTH != 2 ** ROUTE_W) begin : g_route_check
+    $error("sq_dma_wr needs a power-of-two route depth of at least 2");
+  end
+
+  // A record that waits for ring space holds back the rest of the open sample group behind it, so
+  // the ring must take one entry for every group that the record table can hold.
+  if (GROUP_ENTRIES < TABLE_ENTRIES) begin : g_table_check
+    $error("sq_dma_wr ring smaller than the record table");
+  end
 
   typedef struct packed {
     logic manager;
-    logic [3:0] last_beat;
+    logic [BEAT_IDX_W-1:0] last_beat;
     logic request_end;
   } route_t;
 
@@ -91,6 +103,7 @@ module sq_dma_wr
   logic [ENTRY_W-1:0] cur_entry_r;
   logic req_take;
   logic new_group;
+  logic join_open;
   logic piece_end;
   logic piece_take;
 
@@ -99,13 +112,14 @@ module sq_dma_wr
       && ((i_wr_req.kind == WR_SAMPLES && grp_open_r) || !grp_full);
   assign req_take = i_wr_req_valid && o_wr_req_ready;
   assign new_group = req_take && (i_wr_req.kind == WR_RECORD || !grp_open_r);
+  assign join_open = req_take && i_wr_req.kind == WR_SAMPLES && grp_open_r;
 
   // piece split at 16 beats and 4 KB
   logic [LEFT_W-1:0] to_page;
   logic [LEFT_W-1:0] piece_beats;
+  logic piece_group_end;
   logic piece_manager;
   logic route_full;
-  piece_info_t piece_info;
 
   assign to_page = LEFT_W'(PAGE_BEATS) - LEFT_W'(cur_addr_r[PAGE_SHIFT-1:BEAT_SHIFT]);
 
@@ -120,16 +134,25 @@ module sq_dma_wr
   end
 
   assign piece_end = piece_beats == cur_left_r;
-  assign piece_info.kind = cur_kind_r;
-  assign piece_info.group_end = piece_end && (cur_group_last_r || cur_kind_r == WR_RECORD || i_term);
-  assign piece_info.group = GROUP_W'(cur_entry_r);
-  // each sample piece goes to the manager with fewer beats owed, records to manager 1
-  assign piece_manager = cur_kind_r == WR_RECORD || i_owed_beats[1] < i_owed_beats[0];
+  assign piece_group_end = piece_end && (cur_group_last_r || cur_kind_r == WR_RECORD || i_term);
+
+  // manager choice from registers of the ports: a free tag first, then fewer beats owed
+  always_comb begin
+    piece_manager = i_owed_beats[1] < i_owed_beats[0];
+    if (i_tag_free[0] != i_tag_free[1]) begin
+      piece_manager = i_tag_free[1];
+    end
+    if (cur_kind_r == WR_RECORD) begin
+      piece_manager = 1'b1;
+    end
+  end
+
   assign o_piece_valid[0] = cur_valid_r && !route_full && !piece_manager;
   assign o_piece_valid[1] = cur_valid_r && !route_full && piece_manager;
   assign o_piece_addr = cur_addr_r;
   assign o_piece_len = AXI_LEN_W'(piece_beats - 1'b1);
-  assign o_piece_info = piece_info;
+  assign o_piece_info.kind = cur_kind_r;
+  assign o_piece_info.entry = GROUP_W'(cur_entry_r);
   assign piece_take = |(o_piece_valid & i_piece_ready);
 
   always_ff @(posedge i_clk) begin
@@ -160,7 +183,7 @@ module sq_dma_wr
   logic [ROUTE_W-1:0] route_head_r;
   logic [ROUTE_W-1:0] route_tail_r;
   logic [ROUTE_W:0] route_count_r;
-  logic [3:0] beat_idx_r;
+  logic [BEAT_IDX_W-1:0] beat_idx_r;
   route_t route_head;
   logic route_any;
   logic beat_take;
@@ -196,21 +219,19 @@ module sq_dma_wr
   always_ff @(posedge i_clk) begin
     if (piece_take) begin
       route_r[route_tail_r].manager <= piece_manager;
-      route_r[route_tail_r].last_beat <= 4'(piece_beats - 1'b1);
+      route_r[route_tail_r].last_beat <= BEAT_IDX_W'(piece_beats - 1'b1);
       route_r[route_tail_r].request_end <= piece_end;
     end
   end
 
   // responses
-  piece_info_t [1:0] resp_info;
   logic [1:0] resp_smp;
   logic rec_resp;
   logic [1:0] resp_err;
 
   for (genvar m = 0; m < 2; m++) begin : g_resp
-    assign resp_info[m] = i_resp_info[m];
-    assign resp_smp[m]  = i_resp_valid[m] && resp_info[m].kind == WR_SAMPLES;
-    assign resp_err[m]  = i_resp_code[m][1];
+    assign resp_smp[m] = i_resp_valid[m] && i_resp_info[m].kind == WR_SAMPLES;
+    assign resp_err[m] = i_resp_code[m][1];
   end
 
   // acknowledgement in request order
@@ -222,12 +243,16 @@ module sq_dma_wr
 
   assign grp_retire = grp_count_r != '0 && grp_closed_r[grp_head_r] && grp_cnt_r[grp_head_r] == '0;
 
-  // a terminated group may never see its group_last, so termination closes the open entry once
-  // no request of it is being split, and closes every sample request at its own end
+  // A terminated group may never see its group_last, so termination closes the open entry once no
+  // request of it is being split, and closes every sample request at its own end. A request that
+  // joins the open entry keeps it open in the cycle it is taken, and closes it with its last piece.
+  logic cur_in_open;
+  logic piece_close;
   logic term_close;
 
-  assign term_close = i_term && grp_open_r
-      && !(cur_valid_r && cur_kind_r == WR_SAMPLES && cur_entry_r == grp_open_idx_r);
+  assign cur_in_open = cur_valid_r && cur_kind_r == WR_SAMPLES && cur_entry_r == grp_open_idx_r;
+  assign piece_close = piece_take && piece_group_end && !(join_open && cur_in_open);
+  assign term_close  = i_term && grp_open_r && !cur_in_open && !join_open;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -253,7 +278,7 @@ module sq_dma_wr
       if (new_group) begin
         grp_closed_r[grp_tail_r] <= 1'b0;
       end
-      if (piece_take && piece_info.group_end) begin
+      if (piece_close) begin
         grp_closed_r[cur_entry_r] <= 1'b1;
       end
       if (term_close) begin
@@ -275,10 +300,10 @@ module sq_dma_wr
       end else begin
         grp_cnt_r[i] <= grp_cnt_r[i]
             + CNT_W'(piece_take && cur_entry_r == ENTRY_W'(i))
-            - CNT_W'(i_resp_valid[0] && resp_info[0].group == GROUP_W'(i))
-            - CNT_W'(i_resp_valid[1] && resp_info[1].group == GROUP_W'(i));
+            - CNT_W'(i_resp_valid[0] && i_resp_info[0].entry == GROUP_W'(i))
+            - CNT_W'(i_resp_valid[1] && i_resp_info[1].entry == GROUP_W'(i));
         for (int m = 0; m < 2; m++) begin
-          if (i_resp_valid[m] && resp_info[m].group == GROUP_W'(i) && resp_err[m]
+          if (i_resp_valid[m] && i_resp_info[m].entry == GROUP_W'(i) && resp_err[m]
               && !grp_resp_r[i][1]) begin
             grp_resp_r[i] <= i_resp_code[m];
           end
@@ -309,7 +334,7 @@ module sq_dma_wr
     end
   end
 
-  assign rec_resp = i_resp_valid[1] && resp_info[1].kind == WR_RECORD;
+  assign rec_resp = i_resp_valid[1] && i_resp_info[1].kind == WR_RECORD;
   assign o_rec_err_valid = rec_resp && resp_err[1];
   assign o_rec_err_resp = i_resp_code[1];
   assign o_rec_err_addr = i_resp_addr[1];
@@ -317,6 +342,17 @@ module sq_dma_wr
 
   // assertions
 `ifndef SYNTHESIS
+  // entries from the head up to the tail
+  logic [GROUP_ENTRIES-1:0] entry_live;
+
+  always_comb begin
+    for (int i = 0; i < GROUP_ENTRIES; i++) begin
+      logic [ENTRY_W-1:0] offset;
+      offset = ENTRY_W'(i) - grp_head_r;
+      entry_live[i] = {1'b0, offset} < grp_count_r;
+    end
+  end
+
   // the packer may withdraw a request once termination starts, never a beat
   req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -357,6 +393,27 @@ module sq_dma_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       piece_take |-> grp_cnt_r[cur_entry_r] != '1)
   else $error("group piece count overflow");
+
+  piece_for_live_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) piece_take |-> entry_live[cur_entry_r])
+  else $error("write piece taken for a retired entry");
+
+  resp_for_live_entry_m0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_resp_valid[0] |-> 32'(i_resp_info[0].entry) < GROUP_ENTRIES
+      && entry_live[ENTRY_W'(i_resp_info[0].entry)])
+  else $error("m0 write response for a retired entry");
+
+  resp_for_live_entry_m1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_resp_valid[1] |-> 32'(i_resp_info[1].entry) < GROUP_ENTRIES
+      && entry_live[ENTRY_W'(i_resp_info[1].entry)])
+  else $error("m1 write response for a retired entry");
+
+  no_retire_while_split :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grp_retire |-> !(cur_valid_r && cur_entry_r == grp_head_r))
+  else $error("entry acknowledged while a request of it is being split");
 `endif
 
 endmodule

@@ -176,7 +176,6 @@ $(foreach buffer,channel sample,$(eval PNR_UNIT_sq_hbuf_read_$(buffer) = sq_hbuf
 $(foreach buffer,channel sample,$(eval PNR_UNIT_sq_hbuf_select_$(buffer) = sq_hbuf_select))
 PNR_PARAMS_sq_hbuf_read_sample = BANKS 12 SEL HBUF_SMP
 PNR_PARAMS_sq_hbuf_select_sample = BANKS 12 READS 2
-PNR_PARAMS_sq_dma_wr_port = INFO_W 11
 PNR_PARAMS_sq_gj_mag2 = SIDE_W 7
 # reduced size, half the layers of the instance in sq_post
 PNR_PARAMS_sq_post_round = LAYERS 4

@@ -160,23 +160,25 @@ Writes
 ------
 
 A write request is split like a read run, into bursts of at most 16 beats that never cross 4 KB.
-Records (``WR_RECORD``) always use m1. Each sample burst goes to the manager with fewer beats
-owed, m0 on a tie, where a manager owes the beats of the bursts it has taken that have not yet
-been sent on W. The owed counts are registers of the two ports, so the choice adds one compare
-to the burst's valid and nothing that depends on the other manager's ready. The AWID is the
-write tag, 0 to 15 on each manager. Beats from the packer are routed in burst order through a
-four-entry queue into the W queue of the burst's manager, and WLAST is generated at every burst
-end. The packer's ``last`` flag must mark the last beat of the request, which an assertion
-checks.
+Records (``WR_RECORD``) always use m1. Each sample burst goes to a manager with a free write tag.
+When both managers or neither have one, it goes to the manager with fewer beats owed, m0 on a tie,
+where a manager owes the beats of the bursts it has taken that have not yet been sent on W. The
+tag-free flags and the owed counts are registers of the two ports, so the choice adds one compare
+and a select to the burst's valid and nothing that depends on either manager's ready. The AWID is
+the write tag, 0 to 15 on each manager. Beats from the packer are routed in burst order through a
+four-entry queue into the W queue of the burst's manager, and WLAST is generated at every burst end.
+The packer's ``last`` flag must mark the last beat of the request, which an assertion checks.
 
-The W queue holds 16 beats on each manager, and its head register drives W. The queues let one
-manager take beats while the other has WREADY low. The packer delivers one beat per cycle in burst
-order, so with a single W register per manager a stalled manager would hold the beats of the
-other, and the pair would take no more than one manager alone. A beat enters a queue while fewer
-than 16 beats are queued there. The first W beat of a burst is valid at the earliest three cycles
-after its AW register is loaded, so the AW of a burst is valid before its first W beat. The queue
-of each manager is an ``sq_fifo`` of 16 words of 577 bits (data, strobes and last), a one-read
-one-write RAM behind the RAM wrapper.
+The W queue holds 16 beats on each manager, and W is driven by the read data of the queue's RAM. In
+the flop build this is the read register of the RAM wrapper. In the macro build it is the macro
+output in the cycle after a read and the wrapper's hold register after that, selected by the
+wrapper's hold multiplexer. The queues let one manager take beats while the other has WREADY low.
+The packer delivers one beat per cycle in burst order, so with a single W register per manager a
+stalled manager would hold the beats of the other, and the pair would take no more than one manager
+alone. A beat enters a queue while fewer than 16 beats are queued there. The first W beat of a burst
+is valid at the earliest three cycles after its AW register is loaded, so the AW of a burst is valid
+before its first W beat. The queue of each manager is an ``sq_fifo`` of 16 words of 577 bits (data,
+strobes and last), a one-read one-write RAM behind the RAM wrapper.
 
 Acknowledgements come from a 16-entry ring in request order. A sample group opens an entry with its
 first request, and the entry is closed once the last burst of the request marked ``group_last`` is
@@ -184,6 +186,25 @@ issued. A record takes an entry of its own. The head entry is acknowledged when 
 every burst of it has its B response, so sample acknowledgements leave in group order, and a
 record acknowledgement can wait behind a sample group requested before it. Every record gets
 exactly one acknowledgement, also when it was split at a 4 KB boundary.
+
+The ring must have at least as many entries as the record table of ``sq_post``
+(``WR_ACK_ENTRIES`` and ``REC_TABLE_ENTRIES`` of ``sq_pkg``, 16 each), and ``sq_dma_wr`` fails
+elaboration otherwise. The record sequencer of ``sq_post`` has one request register, so a record
+that waits there for ring space holds back the rest of the open sample group, whose entry cannot
+close without its ``group_last`` request. While a group is open, the only entries added behind it
+are records of earlier groups whose records had not been issued when it opened, and the table
+held at most 15 such groups beside the open one. With an entry for every table entry, the ring
+cannot fill with the open entry at its head while such a record is still owed.
+
+The ring, not the 32 write tags, bounds the bursts in flight when groups are small. A group takes
+two entries, one for its samples from its first request until the response of its last burst and
+one for its record, which is requested after the samples are acknowledged. With one burst per group
+and 200 cycles of B latency, each entry lives about 205 cycles, so the 16 entries are all in use
+once groups end faster than one per 26 cycles, while most tags are still free. This does not bind
+for an admitted job. Admission charges every group at least its read-out ``R``, which is 94 cycles
+or more (uplink at L = 1, interface chapter, Admission), so a job whose groups end at the pace of
+the ring still ends within the inversion cycles charged for it. Groups of more bursts hold more
+tags per entry, and the tags bind first.
 
 .. list-table::
    :header-rows: 1
@@ -242,9 +263,12 @@ delivered. ``i_job_start`` clears the error state.
 
 The packer may stop a terminated group before its ``group_last`` request. While ``i_term`` is
 high the open sample entry is therefore closed as soon as none of its requests is being split,
-and every sample request closes its own entry with its last burst. A terminated group can then
-be acknowledged in more than one pulse, each after the B responses of the bursts it covers, and
-records behind it are never held up by a group that will not end.
+and every sample request closes its own entry with its last burst. A request that continues the
+open group is counted in the open entry, so in the cycle it is taken the entry stays open, both
+against the termination and against the last burst of the request before it, and the request
+closes the entry with its own last burst. A terminated group can then be acknowledged in more
+than one pulse, each after the B responses of the bursts it covers, and records behind it are
+never held up by a group that will not end.
 
 Counters and idle
 -----------------
@@ -261,9 +285,10 @@ write request or beat route is pending, no acknowledgement or error report is pe
 Reset
 -----
 
-Every control register is reset. RREADY and BREADY are low in reset and in the first cycle after
-it, because they are gated by a flag that sets one cycle after reset ends. A fetch or write
-request presented in the first cycle after reset is accepted in that cycle.
+Every control register is reset. RREADY and BREADY are low in reset and in the first cycle after it,
+because they are gated by a flag that sets one cycle after reset ends. No AW or W valid is driven in
+those cycles either. A fetch or write request presented in the first cycle after reset is accepted
+in that cycle.
 
 Assertions
 ----------
@@ -282,13 +307,24 @@ Assertions
      - No burst crosses 4 KB, is longer than 16 beats or is misaligned.
    * - ``w_after_aw``
      - No W beat before the AW of its burst.
+   * - ``wlast_matches_len``
+     - WLAST is sent exactly on the last beat of the burst, counted from its AWLEN.
    * - ``queued_beats_owed``, ``beats_owed_bounded``
      - The W queue holds no beat of a burst not taken, and the beats owed stay within the
        outstanding bursts.
+   * - ``tag_free_exact``
+     - The registered tag-free flag of a write port equals its tag table.
+   * - ``no_ready_in_reset``
+     - No BREADY, AWVALID or WVALID in reset or in the first cycle after it.
    * - ``rlast_matches``
      - RLAST arrives exactly on the last beat of the burst.
    * - ``records_on_m1``, ``beat_last_matches``, ``group_continues``
      - Packer protocol.
+   * - ``piece_for_live_entry``, ``resp_for_live_entry_m0``, ``resp_for_live_entry_m1``
+     - A burst is taken and a write response arrives only for an entry of the ring that has not
+       been acknowledged.
+   * - ``no_retire_while_split``
+     - No entry is acknowledged while a request of it is being split.
    * - ``err_once``, ``no_issue_after_error``
      - One terminating error per job, no read issued after it or during termination.
 
@@ -314,7 +350,9 @@ The checks cover every landed word and its address, landing after completion, co
 per kind, every written byte against its strobe, acknowledgement order and timing against the B
 responses, error channels and addresses, the outstanding limits, ID reuse, 4 KB crossings,
 reads on both managers in every case of 32 read bursts or more, reads during termination (at
-most the AR held in each manager) and ready or valid in reset.
+most the AR held in each manager) and ready or valid in reset. A terminated group may be
+acknowledged in parts, and its last acknowledgement must follow the B responses of every request
+of the group taken before it.
 
 .. list-table::
    :header-rows: 1
@@ -367,10 +405,18 @@ most the AR held in each manager) and ready or valid in reset.
      - ``i_term`` raised while a symbol fetch of group 1 or later is partly landed.
    * - uplink after downlink
      - Uplink traffic started without reset after the downlink cases.
+   * - termination as a group continues
+     - N = 8, two requests per group. Once every burst of the first request of a random group
+       has its response and nothing is being split, the second request and ``i_term`` arrive in
+       the same cycle.
+   * - asymmetric write buses
+     - 200 sample writes of four beats. m0 takes every W beat and sends each B response 400
+       cycles after the last beat, m1 takes 30 % of the W beats and responds after 20 cycles.
+       Fails below 0.3 beats per cycle, the rate of m1 alone.
 
 ``bash dv/dma/run.sh`` builds into ``$BUILD/dma`` (``build/mem/dma`` when ``BUILD`` is not set)
 with ``JOBS`` compile jobs (all cores when not set) and runs the seeds listed in ``SEEDS``
-(default 1 to 5), printing the cases passed and failed. Each seed runs 45 cases, and a seed that
+(default 1 to 5), printing the cases passed and failed. Each seed runs 47 cases, and a seed that
 ends without its closing line counts as a failure.
 
 In the read bandwidth case the two managers together return 1.55 to 1.61 read beats per cycle over
@@ -380,12 +426,17 @@ that job, because it holds only 16 sample fetches of 48 words while each waits u
 its slowest burst. Both managers reach 32 reads outstanding only while the buffer fills at the
 start.
 
-In the write bandwidth case the two managers together take 0.996 to 0.998 output beats per cycle
+In the write bandwidth case the two managers together take 0.995 to 0.997 output beats per cycle
 (seeds 1 to 5 of ``dv/dma/run.sh``), which is the rate at which the packer model offers them and
 the most the write path can take. Two buses at 70 % could take 1.4 beats per cycle, but the beats
 come from the packer in one stream. With a W register of one beat per manager in place of the
 queues the same case gives 0.70 beats per cycle, with queues of 8 beats 0.92 and with 4 beats
 0.75 (seed 1, ``SMP_W_DEPTH`` of ``sq_pkg`` changed).
+
+In the asymmetric write bus case the 200 bursts and the records (816 beats) take 1,840 to 2,240
+cycles, 0.36 to 0.44 beats per cycle (seeds 1 to 5 of ``dv/dma/run.sh``). With the choice by beats
+owed alone, which holds a burst for m0 while m0 has no free tag, the same case takes 3,365 to 3,708
+cycles (0.22 to 0.24 beats per cycle).
 
 Downlink
 --------

@@ -338,6 +338,7 @@ module sq_dma_tb;
   localparam int MODE_ABORT = 3;
   localparam int MODE_RESET = 4;
   localparam int MODE_ABORT_FETCH = 5;
+  localparam int MODE_TERM_JOIN = 6;
 
   cfg_t cfg;
   int groups;
@@ -347,6 +348,9 @@ module sq_dma_tb;
   longint unsigned now;
   int busy_pct;
   localparam real WR_RATE_FLOOR = 0.9;
+  // m1 alone takes 0.3 beats per cycle, and a choice that never waits on a manager without a free
+  // tag while the other has one keeps m1 busy
+  localparam real ASYM_RATE_FLOOR = 0.3;
 
   function automatic int group_rbs(int g);
     int rb0 = cfg.first + g * cfg.g;
@@ -806,6 +810,14 @@ module sq_dma_tb;
   int beat_idx;
   wreq_t beat_q[$];
   int req_first[int];
+  int unwritten_count[int];
+  addr_t unwritten_addr[int];
+
+  // a request that joins an open group in the first cycle of a termination
+  int join_pos;
+  bit join_fired;
+  logic join_go;
+  int join_quiet;
 
   function automatic void plan_writes();
     addr_t cursor = cfg.out;
@@ -815,6 +827,8 @@ module sq_dma_tb;
     strb_store = {};
     for (int g = 0; g < groups; g++) begin
       int count = short_writes ? 24 : int'($urandom_range(3, 1));
+      if (fixed_beats != 0) count = fixed_count;
+      else if (cfg.mode == MODE_TERM_JOIN) count = 2;
       for (int k = 0; k < count; k++) begin
         wreq_t r;
         r.kind  = WR_SAMPLES;
@@ -825,10 +839,14 @@ module sq_dma_tb;
           near = (((cursor >> 12) + 1) << 12) - addr_t'(64 * $urandom_range(8, 1));
           if (near > cursor) cursor = near;
         end
+        // bursts of a power-of-two length on their own alignment never cross 4 KB
+        if (fixed_beats != 0)
+          cursor = (cursor + addr_t'(64 * fixed_beats - 1)) & ~addr_t'(64 * fixed_beats - 1);
         r.addr = cursor;
         r.beats = ($urandom_range(3) == 0) ? int'($urandom_range(40, 17)) :
             int'($urandom_range(16, 1));
         if (short_writes) r.beats = 1;
+        if (fixed_beats != 0) r.beats = fixed_beats;
         r.first = beat_store.size();
         for (int b = 0; b < r.beats; b++) begin
           logic [SMP_STRB_W-1:0] st;
@@ -871,6 +889,13 @@ module sq_dma_tb;
         end
       end
     end
+  endfunction
+
+  function automatic bit request_written(wreq_t r);
+    for (int b = 0; b < r.beats; b++) begin
+      if (!wdone.exists(r.addr + addr_t'(64 * b))) return 0;
+    end
+    return 1;
   endfunction
 
   function automatic bit request_failed(wreq_t r);
@@ -922,6 +947,7 @@ module sq_dma_tb;
       // remaining record without waiting for sample acknowledgements
       if (term) begin
         if (!term_seen && $urandom_range(1) == 0) plan_pos = plan.size();
+        if (cfg.mode == MODE_TERM_JOIN) plan_pos = plan.size();
         term_seen = 1;
         if ($urandom_range(99) < 5) plan_pos = plan.size();
         while (rec_next < groups) begin
@@ -931,7 +957,20 @@ module sq_dma_tb;
       end
       if (!wr_req_valid || wr_req_ready) begin
         wr_req_valid <= 1'b0;
-        if ($urandom_range(99) < busy_pct) begin
+        if (cfg.mode == MODE_TERM_JOIN && !join_fired && plan_pos == join_pos) begin
+          // the second request of the group, together with the termination
+          if (join_go) begin
+            wr_req.kind <= WR_SAMPLES;
+            wr_req.group <= GROUP_W'(plan[plan_pos].group);
+            wr_req.group_last <= plan[plan_pos].last;
+            wr_req.addr <= plan[plan_pos].addr;
+            wr_req.len <= 8'(plan[plan_pos].beats - 1);
+            req_first[sent.size()] = plan[plan_pos].first;
+            plan_pos++;
+            join_fired = 1;
+            wr_req_valid <= 1'b1;
+          end
+        end else if ($urandom_range(99) < busy_pct) begin
           if (rec_pending.size() != 0 && (plan_pos == plan.size() || $urandom_range(1) == 0)) begin
             int g;
             g = rec_pending.pop_front();
@@ -981,9 +1020,23 @@ module sq_dma_tb;
       // acknowledgements
       if (wr_ack.valid) begin
         if (wr_ack.kind == WR_SAMPLES && term_seen) begin
-          // terminated groups may be acknowledged in parts, only the group is checked
-          if (int'(wr_ack.group) >= groups)
+          // A terminated group may be acknowledged in parts. Its last part must follow the
+          // responses of every request of the group taken before it, checked at the case end.
+          if (int'(wr_ack.group) >= groups) begin
             fail($sformatf("sample ack for group %0d", wr_ack.group));
+          end else begin
+            int g;
+            g = int'(wr_ack.group);
+            unwritten_count[g] = 0;
+            foreach (sent[i]) begin
+              bit in_group;
+              in_group = sent[i].kind == WR_SAMPLES && sent[i].group == g;
+              if (in_group && !request_written(sent[i])) begin
+                if (unwritten_count[g] == 0) unwritten_addr[g] = sent[i].addr;
+                unwritten_count[g]++;
+              end
+            end
+          end
         end else if (wr_ack.kind == WR_SAMPLES) begin
           bit failed;
           failed = 0;
@@ -1021,6 +1074,21 @@ module sq_dma_tb;
           end
         end
       end
+    end
+  end
+
+  // the joining request waits until the bursts of the group's first request have their responses
+  always @(posedge clk) begin
+    bit quiet_now;
+    quiet_now = plan_pos == join_pos && !wr_req_valid && beat_q.size() == 0
+        && u_axi_m0.wr_out == 0 && u_axi_m1.wr_out == 0 && !m0_awvalid && !m1_awvalid
+        && !m0_wvalid && !m1_wvalid;
+    join_go <= 1'b0;
+    if (!rst_n || !active || cfg.mode != MODE_TERM_JOIN || join_fired || !quiet_now) begin
+      join_quiet = 0;
+    end else begin
+      join_quiet++;
+      if (join_quiet == 8) join_go <= 1'b1;
     end
   end
 
@@ -1066,6 +1134,7 @@ module sq_dma_tb;
             term_at = now;
         end
       end
+      if (cfg.mode == MODE_TERM_JOIN && join_go) term_at = now;
       if (term_at != 0 && now >= term_at && !term) begin
         term <= 1'b1;
       end
@@ -1122,6 +1191,9 @@ module sq_dma_tb;
     late_landings = '{0, 0};
     term_at = 0;
     ar_in_term = '{0, 0};
+    unwritten_count.delete();
+    unwritten_addr.delete();
+    join_fired = 0;
     clear_shared();
   endfunction
 
@@ -1193,6 +1265,8 @@ module sq_dma_tb;
   int failed;
   bit keep_reset_high;
   bit short_writes;
+  int fixed_beats;
+  int fixed_count;
   bit quiet;
   int lookahead;
   int starved_cycles;
@@ -1243,6 +1317,17 @@ module sq_dma_tb;
            groups
            ));
     repeat (4) @(posedge clk);
+    foreach (unwritten_count[g]) begin
+      if (unwritten_count[g] != 0)
+        fail($sformatf(
+             "%s: group %0d acknowledged before the response of its request at %h",
+             name,
+             g,
+             unwritten_addr[g]
+             ));
+    end
+    if (cfg.mode == MODE_TERM_JOIN && !join_fired)
+      fail($sformatf("%s: the joining request was never sent", name));
     if ((read_err_beats != 0 || write_err_bursts[0] != 0) != (term_errs == 1))
       fail($sformatf(
            "%s: %0d terminating errors reported for %0d read and %0d write error responses",
@@ -1438,6 +1523,8 @@ module sq_dma_tb;
     busy_pct = 80;
     active = 0;
     short_writes = 0;
+    fixed_beats = 0;
+    fixed_count = 0;
     keep_reset_high = 0;
     quiet = 0;
     starved_cycles = 0;
@@ -1693,6 +1780,53 @@ module sq_dma_tb;
     keep_reset_high = 1;
     run_case("uplink after downlink without reset");
     keep_reset_high = 0;
+
+    // termination in the cycle that the second request of a group is taken, after the bursts of
+    // its first request have their responses and while nothing is being split
+    random_cfg(8, MODE_TERM_JOIN);
+    cfg.g = 1;
+    cfg.s = 1;
+    cfg.last = cfg.first + 5;
+    knobs(100, 70);
+    join_pos = 2 * int'($urandom_range(5)) + 1;
+    run_case($sformatf("termination as group %0d continues", join_pos / 2));
+
+    // 200 four-beat bursts on asymmetric buses: m0 takes every W beat and answers after 400
+    // cycles, m1 takes 30 % of the W beats and answers after 20 cycles
+    random_cfg(8, MODE_NORMAL);
+    cfg.g = 1;
+    cfg.s = 1;
+    cfg.last = cfg.first + 7;
+    fixed_beats = 4;
+    fixed_count = 25;
+    busy_pct = 100;
+    knobs(20, 100);
+    u_axi_m0.b_lat = 400;
+    u_axi_m0.b_min = 400;
+    u_axi_m1.b_lat = 20;
+    u_axi_m1.b_min = 20;
+    u_axi_m1.r_pct = 100;
+    u_axi_m1.w_pct = 30;
+    wr_first = 0;
+    wr_last = 0;
+    run_case("asymmetric write buses");
+    begin
+      real rate;
+      rate = real'(u_axi_m0.w_beats + u_axi_m1.w_beats) / real'(wr_last - wr_first + 1);
+      $display(
+          "asymmetric write buses: %0d and %0d bursts, %0d beats in %0d cycles, %0.3f beats per cycle",
+          u_axi_m0.aw_count, u_axi_m1.aw_count, u_axi_m0.w_beats + u_axi_m1.w_beats,
+          wr_last - wr_first + 1, rate);
+      if (rate < ASYM_RATE_FLOOR) begin
+        $display("ERROR asymmetric write rate %0.3f beats per cycle, floor %0.2f", rate,
+                 ASYM_RATE_FLOOR);
+        failed++;
+      end
+    end
+    fixed_beats = 0;
+    busy_pct = 80;
+    u_axi_m0.b_min = 1;
+    u_axi_m1.b_min = 1;
 
     $display("max outstanding per manager: %0d reads, %0d writes", max_rd, max_wr);
     if (max_rd > 32 || max_wr > 16) begin

@@ -103,7 +103,7 @@ Working and tested at the top level:
 | reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,365 cycles (JOB_CYCLES, seed 1), with CNT_STARVED at 311 cycles and the array idle waiting for samples for 126 cycles | `make test` (suite tb, test `ul_full`) |
 | largest accepted downlink job (64 x 16, 273 RB, G = 4, S = 11, AXI latency up to 200) | within SLOT_LEN, 184,320 cycles | 164,956 cycles (JOB_CYCLES, seed 1) and 4.001 array cycles of precoding per resource element, with CNT_STARVED at 463 cycles and the array never idle waiting for symbols | `make test` (suite tb, test `dl_budget`) |
 | the same downlink job with every ready and valid line of both sample managers high 70 % of the cycles | within SLOT_LEN, 184,320 cycles | 165,057 cycles (JOB_CYCLES, seed 1), with CNT_BACKPRESSURE at 265 cycles and 73,824 write beats on m0 and 70,458 on m1 | `make test` (suite tb, test `dl_budget_backpressure`) |
-| output writes offered at one beat per cycle, every ready and valid line of both sample managers high 70 % of the cycles | one beat per cycle, the rate of downlink precoding | 0.996 to 0.998 beats per cycle (seeds 1 to 5) | `make test` (suite dma, case write bandwidth) |
+| output writes offered at one beat per cycle, every ready and valid line of both sample managers high 70 % of the cycles | one beat per cycle, the rate of downlink precoding | 0.995 to 0.997 beats per cycle (seeds 1 to 5) | `make test` (suite dma, case write bandwidth) |
 | downlink 8 x 4, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 50,595 cycles (JOB_CYCLES, seed 1) against 53,508 array and 82,992 inversion cycles admitted (44,772 and 61,152 without the retry allowance), with CNT_STARVED at 0 and the array never idle waiting for symbols | `make test` (suite tb, test `dl_fetch_n8_l4`) |
 | downlink 8 x 8, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 79,144 cycles (JOB_CYCLES, seed 1) against 53,508 array and 139,776 inversion cycles admitted (44,772 and 96,096 without the retry allowance), with CNT_STARVED at 0 and the array never idle waiting for symbols | `make test` (suite tb, test `dl_fetch_n8_l8`) |
 | 8 x 8 inverse, batch | 1 per 160 cycles | 1 per 143.1 cycles | `make -C dv/gj test` |
@@ -188,7 +188,7 @@ V19).
 | `sq_dma_gather` | `sq_dma_gather` of `sq_dma` | 3,600 | 1 | passes (`make pnr-units`): setup +746.0 / +919.1 ps, hold +28.8 / +30.8 ps at WC / BC, no DRC, 5,833 cells |
 | `sq_dma_rd` | `sq_dma_rd` of `sq_dma` | 14,515 | 2 | not run |
 | `sq_dma_wr` | `sq_dma_wr` of `sq_dma` | 2,738 | 1 | passes (`make pnr-units`): setup +640.1 / +867.2 ps, hold +22.1 / +28.3 ps at WC / BC, no DRC, 4,220 cells |
-| `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma`, `INFO_W = 11` | 15,259 and 10 macros (flow) | 2 | passes (`make pnr-units`): setup +552.2 / +840.6 ps, hold +51.6 / +7.9 ps at WC / BC, no DRC, 15,259 cells and 10 macros |
+| `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma` | 15,259 and 10 macros (flow) | 2 | passes (`make pnr-units`): setup +552.2 / +840.6 ps, hold +51.6 / +7.9 ps at WC / BC, no DRC, 15,259 cells and 10 macros |
 | `sq_hbuf_bank` | `sq_hbuf_bank` of `sq_hbuf` | 2,058 and 2 macros | 28 (16 channel, 12 sample) | fails hold in clock-tree synthesis (`make pnr-units`, -128.0 ps), not routed (known issues) |
 | `sq_hbuf_land` | `sq_hbuf_land` of `sq_hbuf` | 3,687 | 2 | passes (`make pnr-units`): setup +1,257.9 / +1,601.0 ps, hold +69.7 / +50.7 ps at WC / BC, no DRC, 6,896 cells |
 | `sq_hbuf_read_channel` | `sq_hbuf_read` of `sq_hbuf`, channel port | 15,821 | 1 | not run |
@@ -224,6 +224,6 @@ and the gate-level test of the synthesized netlist, and neither is complete (row
 | `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is, so `make pnr` takes it as eleven runs. The cell macro, the sequencer and the coefficient bank pass. The quad stops at the flow's limit of hold buffers (20 % of a run's instances) in clock-tree synthesis after four attempts (best: hold WNS -108.1 ps, TNS -5,281.8 ps after 812 buffers, `make pnr`, with the library's hold buffers allowed), at the operand registers that its input ports feed, which its own clock tree reaches about 370 ps after the clock port against the 40 ps minimum input delay of the SDC. The delay line of the staging meets hold after its repair (+19.1 ps) but with more buffers than the limit, after one attempt. The plane word builder (7,942 port bits) was stopped in detailed route to free memory for other jobs, so it has no result. Not run: the drain, the sample transpose, the two filter transpose halves and the Gram staging, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. A minimum input delay referenced to the clock of the register that a port feeds would let the quad pass, but it would take the run's own clock tree out of the check and assume that the staging driving the quad is clocked within 40 ps of it, which no run checks, so the SDC is unchanged (implementation chapter, Layout). |
 | `make pnr-units` incomplete | `sq_csr`, `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_fp_add`, `sq_fp_mul`, `sq_gj_rdout`, `sq_gj_mag2`, `sq_post_scale` and `sq_jobq` pass at their first attempt, and `sq_hbuf_land`, `sq_gj_slot` and `sq_post_record` at their second, which allowed the library's hold buffers. `sq_hbuf_bank` stopped at the hold-buffer limit in clock-tree synthesis after one attempt, made before the hold buffers were allowed (hold WNS -128.0 ps, TNS -53,814 ps). `sq_dma_wr_port` passes at its second attempt, with the W queue of design review row V19 (ten register-file macros). Not run: `sq_fp_recip`, `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_dma_rd`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_fp_cmsub`, `sq_post_factor`, `sq_post_round` and `sq_post_pack`. The read ports and bank selects of `sq_hbuf` have 7,348 to 10,817 port bits each (a 512-bit word per bank) and are set to 3 or 4 % utilization so that the die edge takes them. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
-| Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to the manager with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.996 to 0.998 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (165,057 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
+| Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to a manager with a free write tag and, where both or neither have one, to the one with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.995 to 0.997 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (165,057 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 read beats per cycle against the 1.73 of the budget (`make test`, suite dma, case read bandwidth). The reference uplink job meets its target all the same (`make test`, test `ul_full`). |
 | Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved for its array, `sq_gj` and `sq_cvt` shares and for `sq_post` but its packer and record writer, for the outstanding reads of a read manager of `sq_dma` (at 4 tags and under the slave bounds of the proof, 3,085 cycles at the product's 32 tags by the same count but not proved at that size), and the fetch register of `sq_sched` is shown to wait only for `sq_dma`. The outstanding write bursts of `sq_dma` are proved to complete only at 2 tags per port, 2 group entries and route depth 2, and that proof is not in `make formal` or CI because of its run time. It was made on the RTL before the W queues of design review row V19 and no longer elaborates, so on this tree the flush of the write path is unproved. Not proved: the fetch table and splitter of `sq_dma` and so the time it takes to accept the held fetch, the idle output of `sq_dma` as a whole, and the packer and record writer of `sq_post`, whose writes wait for `sq_dma`. These are bounded only by the testbench watchdog. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached at the top level: a read served from a landing queue of `sq_hbuf`. A queued word reaches its bank after at most three write slots, and the array first reads a newly landed sample word eight cycles after the write that completes its fetch, in a read pattern that leaves the bank free in at least four of eight cycles (a written argument and an enumeration of models of the sequencer's read streams, checked against top-level traces, not a proof). The queue read stays, because it keeps a landed word visible from the next cycle whatever the read pattern, which the DMA testbench checks with reads that find their word in a queue. It is kept although no top-level test can reach it, rather than shown unreachable by an assertion and removed. |
