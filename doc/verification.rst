@@ -157,11 +157,12 @@ All tests use fixed seeds, draw their inputs from the seed at run time, and plac
 at random 64-byte offsets within a page, so that bursts cross pages. Uplink jobs are MMSE unless
 stated otherwise, and every test runs with the scoreboard, the monitors and all assertions. The last
 column names the design-review row (design review chapter) or the cover group served. Every
-top-level test passed at seed 1 in the CI run (Running), and the JOB_CYCLES figures at seed 1 are
-from ``make test`` (suite ``tb``), where SLOT_LEN is 184,320. Suite ``tb`` runs the ``all`` list at
-D = 16 and suite ``tb4`` the ``d4`` list at D = 4 (Running). Tests named ``d4_*`` need D = 4, and
-``dl_budget``, ``dl_budget_backpressure``, ``dl_fetch_n8_l4``, ``dl_fetch_n8_l8``,
-``dl_n8_slot_shared`` and ``dl_small_l_budget`` need D = 16.
+top-level test of the CI run (Running) passed at seed 1, and the JOB_CYCLES figures at seed 1 are
+from ``make test`` (suite ``tb``), where SLOT_LEN is 184,320. The tests of the last rubric were not
+in that run and were run with ``dv/tb/run.sh`` at the seeds of their results table. Suite ``tb``
+runs the ``all`` list at D = 16 and suite ``tb4`` the ``d4`` list at D = 4 (Running). Tests named
+``d4_*`` need D = 4, and ``dl_budget``, ``dl_budget_backpressure``, ``dl_fetch_n8_l4``,
+``dl_fetch_n8_l8``, ``dl_n8_slot_shared`` and ``dl_small_l_budget`` need D = 16.
 
 .. rubric:: Uplink
 
@@ -333,6 +334,91 @@ Test                          What it checks                                    
 ``d4_fold_shrink``            64 x 2 alone and after 64 x 6. JOB_CYCLES within half a detection fold (32  V4
                               cycles) of each other.
 ============================  ==========================================================================  ==============
+
+.. rubric:: Random runs, ring and field corners
+
+============================  ==========================================================================  ==============
+``mix_random``                Forty random UL and DL jobs, partial last groups, one in eight failing a    ``cg_job``,
+                              field check, three slot numbers at a SLOT_LEN of 2.5 mean jobs, through a   ``cg_bus``, S3,
+                              ring of eight that is refilled while it runs. Bus settings are redrawn      S4
+                              while jobs run, and random APB accesses poll STATUS, clear IRQ_STATUS,
+                              change IRQ_ENABLE, read counters (never going back), clear and set
+                              ENABLE, rewrite RING_HEAD and read LAST_STATUS, LAST_TAG and JOB_CYCLES
+                              (0 after INVALID and REFUSED). Each status word is in memory when
+                              RING_TAIL passes it, every job ended after the last clear shows its
+                              interrupt bit, ``o_irq`` follows the enabled bits, every byte as the
+                              model.
+``term_random``               Twenty rounds alternating UL and DL, each an abort at a random cycle,       R6, R7,
+                              SLVERR or DECERR on a random line of a channel block, input, output or      ``cg_outcome``
+                              record, or both. The first cause decides the status (either within 16
+                              cycles), ERR_CODE and ERR_ADDR hold the first bus error of the job and
+                              ERR_CODE is 0 after an ABORTED job without one, status flags are the OR
+                              of the records written, an abort before the job starts only discards the
+                              descriptor, then an exact job of the other direction. A third of the
+                              rounds hold AW, W and B at 10 to 30 %. Forty jobs take the job epoch
+                              round twice.
+``reset_random``              Ten rounds, a reset of 1 to 6 cycles at a random point of a UL or DL job,   R8, S4
+                              an APB write driven into it in half of them, a random access in its first
+                              cycle, every register and counter at reset (after a failed job in odd
+                              rounds), then a job of the same slot number that fits only if the reset
+                              cleared the slot sums.
+``reset_one_cycle``           One-cycle resets after a job and in mid-job, an ID read and a CTRL          R8
+                              write in the first cycle, registers at reset, exact jobs after.
+``ring_corners``              A ring of two entries wrapped three times, a ring of one entry that never   ``cg_outcome``
+                              fetches, 255 entries at once in a ring of 256 from below to above 4 GB
+                              (DONE, REFUSED and INVALID jobs), then 40 entries in batches across the
+                              wrap. RING_TAIL, descriptor reads inside the ring, every byte.
+``desc_fields``               Each field check with several values in both directions: N from 0 to        ``cg_outcome``
+                              127, L = 0, 9, 17, 31 and L > N, ranges up to 511, G = 0, 3 and 5 to 7, S
+                              = 0 and 15, each address and stride misaligned, bits 3 and 19 of ctrl
+                              and the bits of range outside its fields, infinities, NaNs, negative
+                              normals. Accepted edges run: subnormal noise of either sign, negative
+                              zero, block 272 at G = 4, 8 x 8 at S = 14, DL 16 x 16, the largest finite
+                              noise. Status against the causes of the interface chapter and the model,
+                              JOB_CYCLES and ERR_CODE 0 after an INVALID job that follows a bus error.
+``admission_edge``            UL and DL jobs, array- and inversion-bound, refused at one below            R9, S4
+                              ``ceil(10 * cost / 9)`` and accepted at it. A UL and a DL job of one slot
+                              at and one over their summed limit. A refused and an INVALID job of other
+                              slots between two jobs of one slot, whose sum is then refused. SLOT_LEN
+                              0x1c71c71d (9 SLOT_LEN above 2^32), 0xffffffff, 0x80000000, 0 and 1. The
+                              largest shapes refused at the reset SLOT_LEN.
+``irq_clear_race``            27 clears of IRQ_STATUS.DONE aimed from 4 cycles before to 4 after the      concurrent
+                              cycle in which the next job sets it, stall-free bus, the set cycle found    events
+                              from the job's status write response. The bit stays set when the clear
+                              falls in or before that cycle, and at least one clear falls in it.
+``halt_rerun``                A status write error halts the ring on the job, ENABLE runs the entry       ``cg_outcome``,
+                              again, costed again in its own slot: DONE with room for both runs,          S4
+                              REFUSED with room for one. ERR_CODE keeps channel 6 after the DONE run
+                              and reads 0 after the REFUSED one.
+``addr_carry``                Every region of a UL and a DL job across a 4 GB boundary, strides of        sample DMA
+                              0x8000_0000 to 0xffff_ffc0 that put symbols and planes up to 4 GB apart,
+                              bases with bit 63 set. Every byte as the model.
+============================  ==========================================================================  ==============
+
+Each of these tests was run with ``SEEDS=... bash dv/tb/run.sh <tests>`` on the simulators built by
+``make -C dv/tb`` at D = 4 and D = 16, two simulations at a time. The times are the wall time of
+one simulation at seed 1. Every failure is the assertion ``tail_moves_on_completion`` of
+``sq_jobq``, which stops the simulation in the first cycle after a reset of one cycle while
+RING_TAIL is not 0 (known issues). With the assertion counted instead of stopping
+(``+verilator+error+limit+50``), ``reset_one_cycle`` passes at seed 1: RING_TAIL reads 0 and the jobs
+after the resets are exact.
+
+=====================  =================================  =========================  ============
+Test                   D = 4, seeds                       D = 16, seeds              Time (s),
+                                                                                     D = 4 / 16
+=====================  =================================  =========================  ============
+``mix_random``         1 to 12 pass                       1 to 5 pass                9 / 10
+``term_random``        1 to 12 pass                       1 to 5 pass                11 / 11
+``reset_random``       1, 5, 6, 8 pass, 2, 3, 4, 7, 9     5 passes, 1 to 4 fail      6 / 6
+                       fail
+``reset_one_cycle``    1 to 9 fail                        1 fails                    0 / 0
+``ring_corners``       1 to 9 pass                        1 to 5 pass                6 / 6
+``desc_fields``        1 to 9 pass                        1 to 5 pass                4 / 3
+``admission_edge``     1 to 9 pass                        1 to 5 pass                4 / 4
+``irq_clear_race``     1 to 9 pass                        1 to 5 pass                3 / 3
+``halt_rerun``         1 to 9 pass                        1 to 5 pass                1 / 1
+``addr_carry``         1 to 9 pass                        1 to 5 pass                2 / 1
+=====================  =================================  =========================  ============
 
 Unit suites
 ~~~~~~~~~~~
@@ -850,3 +936,7 @@ Not checked
   and ``sq_array`` has not been simulated as a netlist with stimulus. ``make gate-x`` passes on the
   whole netlist, of the RTL before the rows V8 and later and the split (Gate level).
 * Coverage exclusions are given by line and must be checked by hand when a listed file changes.
+* At the top level ``irq_clear_race`` aims clears at the DONE bit only, on the stall-free bus. Clears
+  of every bit in the cycle of its set and ENABLE written around a halt are in the ``jobq`` suite. No
+  test aims a RING_HEAD write at the cycle of the pointer comparison. ``mix_random`` neither aborts
+  nor injects bus errors, which ``term_random`` does one job at a time.

@@ -24,12 +24,13 @@ ci_tests="ul_full ul_full_backpressure sinr_rtl smoke regs ul_antennas ul_layers
   abort_last_record err_chan_read_late err_desc_prefetch err_status_write_invalid err_record_last
   err_desc_discarded dl_coef_single_slot dl_record_wait dl_odd_first dl_single_symbol
   dl_identical_power dl_unequal_layers dl_phase_counters reset_first_cycle dl_fetch_n8_l4 dl_fetch_n8_l8 abort_record_read ul_heavy_rready ul_retry_negative_load
-  dl_n8_slot_shared dl_small_l_budget dl_budget_backpressure"
+  dl_n8_slot_shared dl_small_l_budget dl_budget_backpressure mix_random term_random ring_corners desc_fields
+  admission_edge irq_clear_race halt_rerun addr_carry"
 long_tests="ul_full ul_full_backpressure"
 
 # tests listed in the known issues run in the full list only, so that the mutant runs, which use
 # the ci list, never count a known failure as a kill
-known_tests=""
+known_tests="reset_random reset_one_cycle"
 
 # the layout size folds every shape onto its 4 by 4 array
 d4_tests="smoke regs ul_symbols desc_invalid admission admission_slot reset_mid_job abort abort_prefetch disable_prefetch
@@ -39,7 +40,8 @@ d4_tests="smoke regs ul_symbols desc_invalid admission admission_slot reset_mid_
   ul_dl_switch dl_abort dl_err_read dl_reset_mid_job ul_retry_allowance retry_max_zero dl_coef_single_slot
   dl_record_wait dl_odd_first dl_single_symbol dl_identical_power dl_phase_counters reset_first_cycle
   gate_smoke d4_dl_fold_abort d4_dl_fold_reset d4_dl_fold_retry abort_record_read ul_heavy_rready d4_switch_fold_tail
-  d4_fold_credit d4_fold_invalid d4_fold_shrink ul_retry_negative_load dl_unequal_layers"
+  d4_fold_credit d4_fold_invalid d4_fold_shrink ul_retry_negative_load dl_unequal_layers mix_random term_random
+  reset_random reset_one_cycle ring_corners desc_fields admission_edge irq_clear_race halt_rerun addr_carry"
 
 case_dir=$root/dv/tests/cases/top
 for file in "$case_dir"/*.txt; do

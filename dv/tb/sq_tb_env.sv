@@ -55,11 +55,15 @@ package sq_tb_env_pkg;
       waited = sys.irq ? longint'(count) : -1;
     endtask
 
+    // cycle in which the last reset ended, where the bus models start counting
+    longint unsigned reset_release;
+
     task automatic hold_reset(input int cycles);
       sys.rst_n = 1'b0;
       apb.idle();
       repeat (cycles) @(negedge sys.i_clk);
       sys.rst_n = 1'b1;
+      reset_release = cycle;
     endtask
 
     task automatic reset_then_write(input int cycles, input bit [11:0] addr, input bit [31:0] data,

@@ -1349,6 +1349,8 @@
     `include "sq_tb_reach.svh"
     `include "sq_tb_switch.svh"
     `include "sq_tb_fold.svh"
+    `include "sq_tb_stress.svh"
+    `include "sq_tb_ring.svh"
 
     function automatic void list_tests();
       $display("smoke regs ul_full ul_full_backpressure ul_antennas ul_layers ul_groups ul_symbols ul_ring");
@@ -1364,6 +1366,8 @@
       list_reach_tests();
       list_switch_tests();
       list_fold_tests();
+      list_stress_tests();
+      list_ring_tests();
     endfunction
 
     task automatic run_test(input string name, output bit found);
@@ -1410,6 +1414,8 @@
           if (!found) run_reach_test(name, found);
           if (!found) run_switch_test(name, found);
           if (!found) run_fold_test(name, found);
+          if (!found) run_stress_test(name, found);
+          if (!found) run_ring_test(name, found);
         end
       endcase
     endtask
