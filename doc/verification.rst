@@ -362,8 +362,9 @@ Test                          What it checks                                    
                               cycle, every register and counter at reset (after a failed job in odd
                               rounds), then a job of the same slot number that fits only if the reset
                               cleared the slot sums.
-``reset_one_cycle``           One-cycle resets after a job and in mid-job, an ID read and a CTRL          R8
-                              write in the first cycle, registers at reset, exact jobs after.
+``reset_one_cycle``           One-cycle resets every 7 cycles from 100 to 600 cycles into a UL job on     R8
+                              the stall-free bus, after a job and in mid-job, an ID read or a CTRL write
+                              in the first cycle, registers at reset, exact jobs after.
 ``ring_corners``              A ring of two entries wrapped three times, a ring of one entry that never   ``cg_outcome``
                               fetches, 255 entries at once in a ring of 256 from below to above 4 GB
                               (DONE, REFUSED and INVALID jobs), then 40 entries in batches across the
@@ -397,11 +398,12 @@ Test                          What it checks                                    
 
 Each of these tests was run with ``SEEDS=... bash dv/tb/run.sh <tests>`` on the simulators built by
 ``make -C dv/tb`` at D = 4 and D = 16, two simulations at a time. The times are the wall time of
-one simulation at seed 1. Every failure is the assertion ``tail_moves_on_completion`` of
-``sq_jobq``, which stops the simulation in the first cycle after a reset of one cycle while
-RING_TAIL is not 0 (known issues). With the assertion counted instead of stopping
-(``+verilator+error+limit+50``), ``reset_one_cycle`` passes at seed 1: RING_TAIL reads 0 and the jobs
-after the resets are exact.
+one simulation at seed 1. Every failure is a design assertion that stops the simulation in the
+first cycle after a reset of one cycle (known issues): ``tail_moves_on_completion`` of ``sq_jobq``
+when RING_TAIL was not 0, and ``diag_busy_in_step`` of ``sq_cvt_load`` when the reset meets the
+diagonal converter. Resets of two cycles at the same points pass. With the assertions counted
+instead of stopping (``+verilator+error+limit+100``), ``reset_one_cycle`` passes at seed 1 and
+``reset_random`` at seeds 1 to 60 at D = 4, with no other failure.
 
 =====================  =================================  =========================  ============
 Test                   D = 4, seeds                       D = 16, seeds              Time (s),
@@ -411,7 +413,7 @@ Test                   D = 4, seeds                       D = 16, seeds         
 ``term_random``        1 to 12 pass                       1 to 5 pass                11 / 11
 ``reset_random``       1, 5, 6, 8 pass, 2, 3, 4, 7, 9     5 passes, 1 to 4 fail      6 / 6
                        fail
-``reset_one_cycle``    1 to 9 fail                        1 fails                    0 / 0
+``reset_one_cycle``    1 to 9 fail                        1 fails                    0 / 1
 ``ring_corners``       1 to 9 pass                        1 to 5 pass                6 / 6
 ``desc_fields``        1 to 9 pass                        1 to 5 pass                4 / 3
 ``admission_edge``     1 to 9 pass                        1 to 5 pass                4 / 4

@@ -674,7 +674,7 @@
       end
     endtask
 
-    // resets of one cycle, after a job and in one
+    // one-cycle resets in the first groups of a job, after a job and in mid-job
     task automatic test_reset_one_cycle();
       sq_tb_job jobs[$];
       sq_tb_job next[$];
@@ -682,8 +682,32 @@
       first_access_t first = '{REG_ID, ID_VALUE, 1'b0};
       bit [31:0] value;
       bit err, found;
-      set_watchdog(1000000);
+      set_watchdog(2000000);
       bring_up(RING_LOG2);
+
+      // every 7 cycles from 100 to 600 after the ring head of a UL job, RING_TAIL still 0
+      use_bus(BUS_STALL_FREE, 3);
+      for (int delay = 100; delay <= 600; delay += 7) begin
+        sq_tb_job one[$];
+        one.push_back(ul_job(MODE_MMSE, 16, 7, 92, 102, 2, 3));
+        one[0].layout();
+        sb_clear();
+        post(one[0]);
+        kick();
+        wait_cycles(delay);
+        hold_reset(1);
+        apb_read(REG_ID, value, err);
+        if (err || value != ID_VALUE)
+          fail($sformatf("ID read in the first cycle after a one-cycle reset: 0x%08h", value));
+        sb_check_writes_inside(one);
+        check_reset_values(first, $sformatf("one-cycle reset %0d cycles into a job", delay));
+        regs = REGS_RESET;
+        sb_reset();
+        write_reg(REG_IRQ_ENABLE, IRQ_ALL);
+        ring_setup(alloc(64 << RING_LOG2), RING_LOG2);
+        enable(1'b1);
+      end
+      use_bus(BUS_DEFAULT, 0);
       jobs.push_back(tiny_job(DIR_UL));
       jobs[0].layout();
       run_batch(jobs, "job before a one-cycle reset");

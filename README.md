@@ -224,5 +224,5 @@ top level, and no known issue below is data corruption or a hang, but a release 
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to the manager with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.996 to 0.998 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (165,057 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 beats per cycle against the 1.73 of the budget; the reference job still meets its target. |
-| One-cycle reset stops on an assertion | A reset of one cycle while RING_TAIL is not 0 stops the simulation on the assertion `tail_moves_on_completion` of `sq_jobq` in the first cycle after the reset (tests `reset_one_cycle` and `reset_random`, `dv/tb/run.sh`, both sizes). Counted instead of stopping, the test passes: RING_TAIL reads 0 and the jobs after the reset are exact, so the property compares the tail across the reset. Resets of two cycles or more pass. |
+| One-cycle reset stops on an assertion | A reset of one cycle stops the simulation in the first cycle after it on a design assertion whose past value spans the reset: `tail_moves_on_completion` of `sq_jobq` when RING_TAIL was not 0, and `diag_busy_in_step` of `sq_cvt_load` when the reset meets the diagonal converter (tests `reset_one_cycle` and `reset_random`, `dv/tb/run.sh`, both sizes). With the assertions counted instead of stopping, the tests pass: every register reads its reset value and the jobs after the reset are exact. Resets of two cycles or more pass. |
 | Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved for its array, `sq_gj` and `sq_cvt` shares and for `sq_post` but its packer and record writer, for the outstanding reads of a read manager of `sq_dma` (at 4 tags and under the slave bounds of the proof, 3,085 cycles at the product's 32 tags by the same count but not proved at that size), and the fetch register of `sq_sched` is shown to wait only for `sq_dma`. The outstanding write bursts of `sq_dma` are proved to complete only at 2 tags per port, 2 group entries and route depth 2, and that proof is not in `make formal` or CI because of its run time. It was made on the RTL before the W queues of design review row V19 and no longer elaborates, so on this tree the flush of the write path is unproved. Not proved: the fetch table and splitter of `sq_dma` and so the time it takes to accept the held fetch, the idle output of `sq_dma` as a whole, and the packer and record writer of `sq_post`, whose writes wait for `sq_dma`. These are bounded only by the testbench watchdog. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached at the top level: a read served from a landing queue of `sq_hbuf`. A queued word reaches its bank after at most three write slots, and the array first reads a newly landed sample word eight cycles after the write that completes its fetch, in a read pattern that leaves the bank free in at least four of eight cycles (a written argument and an enumeration of models of the sequencer's read streams, checked against top-level traces, not a proof). The queue read stays, because it keeps a landed word visible from the next cycle whatever the read pattern, which the DMA testbench checks with reads that find their word in a queue. It is kept although no top-level test can reach it, rather than shown unreachable by an assertion and removed. |
