@@ -696,7 +696,9 @@ module sq_cvt_load
       && (i_gram.last == (32'(i_gram.row) + 1 == 32'(i_job.layers))))
   else $error("sq_cvt_load: gram row outside the matrix");
   diag_busy_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) diag_valid == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> diag_valid == $past(
       diag_busy_r[DIAG_AHEAD-1]
   ))
   else $error("sq_cvt_load: idle tracker out of step with the diagonal converter");

@@ -510,7 +510,9 @@ module sq_jobq
 
   // ring order
   tail_moves_on_completion :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && tail_r != $past(
       tail_r
   ) |-> report_r.valid && !report_r.halt)
   else $error("sq_jobq: ring tail moved without a completion");
