@@ -33,24 +33,53 @@ module sq_hbuf
     output logic [1:0][SMP_DATA_W-1:0] o_flt_rd_data
 );
 
+  // sample banks, one per lane of every segment of SMP_LANES * SMP_BANK_WORDS words
   localparam int unsigned SMP_LANES = 4;
-  localparam int unsigned SMP_THIRDS = 3;
-  localparam int unsigned SMP_BANKS = SMP_LANES * SMP_THIRDS;
+  localparam int unsigned SMP_BANKS = 12;
+  localparam int unsigned SMP_SEGMENTS = SMP_BANKS / SMP_LANES;
+  localparam int unsigned SMP_BANK_WORDS = SMP_WORDS / SMP_BANKS;
   localparam int unsigned SMP_BANK_W = $clog2(SMP_BANKS);
-  localparam int unsigned SMP_ROW_W = 6;
+  localparam int unsigned SMP_LANE_W = $clog2(SMP_LANES);
+  localparam int unsigned SMP_ROW_W = $clog2(SMP_BANK_WORDS);
+  localparam int unsigned SMP_SEGMENT_W = $clog2(SMP_SEGMENTS);
+  localparam int unsigned SMP_SEGMENT_LSB = SMP_LANE_W + SMP_ROW_W;
+  localparam int unsigned HEAD_BANK_W = CH_SLOT_W > SMP_BANK_W ? CH_SLOT_W : SMP_BANK_W;
   localparam int unsigned ENTRIES = 2 * LAND_DEPTH;
 
-  // the lane adds bits 3:2 to bits 1:0 so that words 1, 2 or 4 apart never share a bank
-  // bank and row each take some bits of the word address, hence the waiver
+  if (SMP_WORDS % SMP_BANKS != 0 || SMP_BANKS % SMP_LANES != 0 || SMP_LANES != 1 << SMP_LANE_W
+      || SMP_BANK_WORDS != 1 << SMP_ROW_W) begin : g_smp_bank_check
+    $error("sq_hbuf: the sample buffer does not split into lanes and banks of powers of two");
+  end
+
+  if (SMP_LANES < 2 || SMP_SEGMENTS < 2 || SMP_LANE_W > SMP_ROW_W
+      || SMP_SEGMENT_LSB + SMP_SEGMENT_W != SMP_ADDR_W) begin : g_smp_addr_check
+    $error("sq_hbuf: the sample address is not a segment, a row and a lane field");
+  end
+
+  if (CH_SLOT_W != $clog2(CH_SLOTS) || CH_WORD_W != $clog2(CH_SLOT_WORDS)) begin : g_ch_bank_check
+    $error("sq_hbuf: the channel slot or word field does not match the slot geometry");
+  end
+
+  // the read ports compare the whole landing address, so a channel address must fill it
+  if (CH_SLOT_W + CH_WORD_W != SMP_ADDR_W) begin : g_ch_addr_check
+    $error("sq_hbuf: a channel address is not exactly a slot and a word of the landing address");
+  end
+
+  // The lane adds the next SMP_LANE_W address bits to the low ones, so that at four lanes words
+  // 1, 2 or 4 apart never share a bank. Each function takes only some bits, hence the waiver.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SMP_BANK_W-1:0] smp_bank(input logic [SMP_ADDR_W-1:0] addr);
-    logic [1:0] lane;
-    lane = addr[1:0] + addr[3:2];
-    return SMP_BANK_W'({addr[SMP_ADDR_W-1:SMP_ADDR_W-2], lane});
+    logic [SMP_LANE_W-1:0] lane;
+    lane = addr[SMP_LANE_W-1:0] + addr[2*SMP_LANE_W-1:SMP_LANE_W];
+    return SMP_BANK_W'({addr[SMP_SEGMENT_LSB+:SMP_SEGMENT_W], lane});
   endfunction
 
   function automatic logic [SMP_ROW_W-1:0] smp_row(input logic [SMP_ADDR_W-1:0] addr);
-    return addr[SMP_ROW_W+1:2];
+    return addr[SMP_SEGMENT_LSB-1:SMP_LANE_W];
+  endfunction
+
+  function automatic logic [CH_SLOT_W-1:0] ch_slot(input logic [SMP_ADDR_W-1:0] addr);
+    return addr[CH_WORD_W+:CH_SLOT_W];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -96,7 +125,7 @@ module sq_hbuf
 
   // drain of the queue heads into free banks
   hbuf_wr_t [1:0] head;
-  logic [1:0][CH_SLOT_W-1:0] head_bank;
+  logic [1:0][HEAD_BANK_W-1:0] head_bank;
   logic [1:0] head_blocked;
   logic [1:0] head_want;
   logic same_bank;
@@ -108,11 +137,11 @@ module sq_hbuf
     for (int q = 0; q < 2; q++) begin
       head[q] = land_entry[q][0];
       if (head[q].sel == HBUF_CHAN) begin
-        head_bank[q] = head[q].addr[SMP_ADDR_W-1:CH_WORD_W];
-        head_blocked[q] = ch_use[head_bank[q]];
+        head_bank[q] = HEAD_BANK_W'(ch_slot(head[q].addr));
+        head_blocked[q] = ch_use[ch_slot(head[q].addr)];
       end else begin
-        head_bank[q] = CH_SLOT_W'(smp_bank(head[q].addr));
-        head_blocked[q] = smp_use[head_bank[q]];
+        head_bank[q] = HEAD_BANK_W'(smp_bank(head[q].addr));
+        head_blocked[q] = smp_use[smp_bank(head[q].addr)];
       end
       head_want[q] = land_valid[q][0] && !head_blocked[q];
     end
@@ -135,7 +164,7 @@ module sq_hbuf
     smp_write = '0;
     for (int q = 0; q < 2; q++) begin
       if (land_pop[q] && head[q].sel == HBUF_CHAN) begin
-        ch_write[q][head[q].addr[SMP_ADDR_W-1:CH_WORD_W]] = 1'b1;
+        ch_write[q][ch_slot(head[q].addr)] = 1'b1;
       end
       if (land_pop[q] && head[q].sel == HBUF_SMP) begin
         smp_write[q][smp_bank(head[q].addr)] = 1'b1;
@@ -180,7 +209,7 @@ module sq_hbuf
     );
   end
 
-  // sample buffer, banks by word modulo 4 and by 256-word third
+  // sample buffer, banks by lane and segment
   logic [SMP_BANKS-1:0] smp_en;
   logic [SMP_BANKS-1:0] smp_we;
   logic [SMP_BANKS-1:0][SMP_ROW_W-1:0] smp_addr;
@@ -206,7 +235,7 @@ module sq_hbuf
 
   for (genvar b = 0; b < SMP_BANKS; b++) begin : g_smp
     sq_hbuf_bank #(
-        .WORDS(1 << SMP_ROW_W)
+        .WORDS(SMP_BANK_WORDS)
     ) u_bank (
         .i_clk(i_clk),
         .i_en(smp_en[b]),

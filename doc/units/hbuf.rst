@@ -205,7 +205,12 @@ Assertions
        request.
 
 An elaboration check of ``sq_hbuf_read`` stops the build when ``HBUF_RD_LAT`` differs from the two
-register stages of the port.
+register stages of the port. ``sq_hbuf`` derives the bank depth of the sample buffer from
+``SMP_WORDS`` and its 12 banks, which form segments of four lanes. Its elaboration checks stop the
+build unless the bank depth and the lane count are powers of two and the sample address consists of
+exactly the segment (``w div 256``), row and lane fields of the bank mapping. They also require the
+slot and word fields of a channel address to match the slot geometry and to fill the landing
+address together, because the read ports compare that address whole.
 
 Verification
 ------------
