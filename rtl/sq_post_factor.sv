@@ -48,43 +48,45 @@ module sq_post_factor
   localparam int unsigned CONTEXTS = 4;
   localparam int unsigned CTX_W = $clog2(CONTEXTS);
   localparam int unsigned PARTIALS = 4;
+  localparam int unsigned PARTIAL_W = $clog2(PARTIALS);
   localparam int unsigned OPS = 19;
-  localparam int unsigned OP_W = 5;
+  localparam int unsigned OP_W = $clog2(OPS);
   localparam int unsigned REGS = 8 + OPS;
-  localparam int unsigned REG_W = 5;
+  localparam int unsigned REG_W = $clog2(REGS);
   localparam int unsigned TABLE_W = $clog2(TABLE_ENTRIES);
   localparam int unsigned MAG2_LAT = FP_MUL_LAT + FP_ADD_LAT;
   localparam logic [FP_W-1:0] SINR_MAX = 32'h4980_0000;
   localparam int signed OUT_SHIFT_BASE = 18;
+  localparam logic signed [FP_EXP_W:0] FILTER_EXP_OFFSET = 1;
 
   // register file of a row context: inputs, constants, then one result per operation
-  localparam logic [REG_W-1:0] R_P0 = 5'd0;
-  localparam logic [REG_W-1:0] R_P1 = 5'd1;
-  localparam logic [REG_W-1:0] R_P2 = 5'd2;
-  localparam logic [REG_W-1:0] R_P3 = 5'd3;
-  localparam logic [REG_W-1:0] R_BKK = 5'd4;
-  localparam logic [REG_W-1:0] R_LAMBDA = 5'd5;
-  localparam logic [REG_W-1:0] R_SIGMA2 = 5'd6;
-  localparam logic [REG_W-1:0] R_ONE = 5'd7;
-  localparam logic [REG_W-1:0] R_HALF01 = 5'd8;
-  localparam logic [REG_W-1:0] R_HALF23 = 5'd9;
-  localparam logic [REG_W-1:0] R_S = 5'd10;
-  localparam logic [REG_W-1:0] R_A = 5'd11;
-  localparam logic [REG_W-1:0] R_C = 5'd12;
-  localparam logic [REG_W-1:0] R_E = 5'd13;
-  localparam logic [REG_W-1:0] R_MU = 5'd14;
-  localparam logic [REG_W-1:0] R_B = 5'd15;
-  localparam logic [REG_W-1:0] R_T1 = 5'd16;
-  localparam logic [REG_W-1:0] R_F = 5'd17;
-  localparam logic [REG_W-1:0] R_H = 5'd18;
-  localparam logic [REG_W-1:0] R_I = 5'd19;
-  localparam logic [REG_W-1:0] R_DEN = 5'd20;
-  localparam logic [REG_W-1:0] R_D = 5'd21;
-  localparam logic [REG_W-1:0] R_MU2 = 5'd22;
-  localparam logic [REG_W-1:0] R_RD = 5'd23;
-  localparam logic [REG_W-1:0] R_Q = 5'd24;
-  localparam logic [REG_W-1:0] R_DD = 5'd25;
-  localparam logic [REG_W-1:0] R_V = 5'd26;
+  localparam logic [REG_W-1:0] R_P0 = REG_W'(0);
+  localparam logic [REG_W-1:0] R_P1 = REG_W'(1);
+  localparam logic [REG_W-1:0] R_P2 = REG_W'(2);
+  localparam logic [REG_W-1:0] R_P3 = REG_W'(3);
+  localparam logic [REG_W-1:0] R_BKK = REG_W'(4);
+  localparam logic [REG_W-1:0] R_LAMBDA = REG_W'(5);
+  localparam logic [REG_W-1:0] R_SIGMA2 = REG_W'(6);
+  localparam logic [REG_W-1:0] R_ONE = REG_W'(7);
+  localparam logic [REG_W-1:0] R_HALF01 = REG_W'(8);
+  localparam logic [REG_W-1:0] R_HALF23 = REG_W'(9);
+  localparam logic [REG_W-1:0] R_S = REG_W'(10);
+  localparam logic [REG_W-1:0] R_A = REG_W'(11);
+  localparam logic [REG_W-1:0] R_C = REG_W'(12);
+  localparam logic [REG_W-1:0] R_E = REG_W'(13);
+  localparam logic [REG_W-1:0] R_MU = REG_W'(14);
+  localparam logic [REG_W-1:0] R_B = REG_W'(15);
+  localparam logic [REG_W-1:0] R_T1 = REG_W'(16);
+  localparam logic [REG_W-1:0] R_F = REG_W'(17);
+  localparam logic [REG_W-1:0] R_H = REG_W'(18);
+  localparam logic [REG_W-1:0] R_I = REG_W'(19);
+  localparam logic [REG_W-1:0] R_DEN = REG_W'(20);
+  localparam logic [REG_W-1:0] R_D = REG_W'(21);
+  localparam logic [REG_W-1:0] R_MU2 = REG_W'(22);
+  localparam logic [REG_W-1:0] R_RD = REG_W'(23);
+  localparam logic [REG_W-1:0] R_Q = REG_W'(24);
+  localparam logic [REG_W-1:0] R_DD = REG_W'(25);
+  localparam logic [REG_W-1:0] R_V = REG_W'(26);
 
   typedef struct packed {
     fop_e op;
@@ -117,14 +119,14 @@ module sq_post_factor
 
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
-    logic [1:0] partial;
+    logic [PARTIAL_W-1:0] partial;
     logic first_pass;
     logic row_last;
   } acc_meta_t;
 
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
-    logic [1:0] partial;
+    logic [PARTIAL_W-1:0] partial;
     logic row_last;
   } sum_meta_t;
 
@@ -174,7 +176,7 @@ module sq_post_factor
 
   assign intake_meta = '{
           ctx: row_ctx,
-          partial: i_rd.col[1:0],
+          partial: i_rd.col[PARTIAL_W-1:0],
           first_pass: i_rd.col < MAT_IDX_W'(PARTIALS),
           row_last: i_rd.row_last
       };
@@ -217,29 +219,20 @@ module sq_post_factor
     end
   end
 
-  // four interleaved partial sums per row, so an element never waits on the adder latency
+  // Four interleaved partial sums per row. The elements of one partial sum are at least
+  // PARTIALS cycles apart, longer than the adder takes, so an element always finds its partial
+  // sum written back and needs no forwarding.
   acc_meta_t mag2_meta;
   sum_meta_t acc_meta_r[FP_ADD_LAT];
   sum_meta_t acc_meta;
   logic acc_valid;
   logic [FP_W-1:0] acc_sum;
   logic [FP_W-1:0] acc_addend;
-  logic acc_forward;
 
   assign mag2_meta = mag2_meta_r[MAG2_LAT-1];
   assign acc_meta = acc_meta_r[FP_ADD_LAT-1];
-  assign acc_forward = acc_valid && acc_meta.ctx == mag2_meta.ctx
-      && acc_meta.partial == mag2_meta.partial;
-
-  always_comb begin
-    if (mag2_meta.first_pass) begin
-      acc_addend = FP_ZERO;
-    end else if (acc_forward) begin
-      acc_addend = acc_sum;
-    end else begin
-      acc_addend = ctx_reg_r[mag2_meta.ctx][{3'b000, mag2_meta.partial}];
-    end
-  end
+  assign acc_addend = mag2_meta.first_pass ? FP_ZERO
+      : ctx_reg_r[mag2_meta.ctx][R_P0+REG_W'(mag2_meta.partial)];
 
   sq_fp_add u_accumulate (
       .i_clk(i_clk),
@@ -523,7 +516,7 @@ module sq_post_factor
     if (fin_singular || fin_floored || fin_v[FP_W-1] || v_exp == '0 || v_exp == FP_EXP_MAX) begin
       fin_filter_exp = '0;
     end else begin
-      fin_filter_exp = -SHIFT_W'((v_unbiased >>> 1) + 9'sd1);
+      fin_filter_exp = -SHIFT_W'((v_unbiased >>> 1) + FILTER_EXP_OFFSET);
     end
   end
 
@@ -603,7 +596,7 @@ module sq_post_factor
       ctx_reg_r[row_ctx][R_BKK] <= i_rd.value[FP_W-1:0];
     end
     if (acc_valid) begin
-      ctx_reg_r[acc_meta.ctx][{3'b000, acc_meta.partial}] <= acc_sum;
+      ctx_reg_r[acc_meta.ctx][R_P0+REG_W'(acc_meta.partial)] <= acc_sum;
       if (acc_meta.row_last) begin
         ctx_ready_r[acc_meta.ctx][R_ONE:R_P0] <= '1;
       end
@@ -654,11 +647,28 @@ module sq_post_factor
       && outstanding_r == '0 && !mul_valid_r && !add_valid_r && mul_busy_r == '0
       && add_busy_r == '0;
 
-  if (FP_ADD_LAT > PARTIALS) begin : g_latency_check
-    $error("sq_post_factor: the adder latency exceeds the interleave of the partial sums");
+  if (FP_ADD_LAT >= PARTIALS) begin : g_latency_check
+    $error("sq_post_factor: a partial sum does not leave the adder before its next element");
+  end
+
+  if (PARTIALS != 1 << PARTIAL_W) begin : g_partials_check
+    $error("sq_post_factor: the partial sums are not selected by low column bits");
+  end
+
+  if (CTX_W + OP_W > FPU_TAG_W) begin : g_tag_check
+    $error("sq_post_factor: the operator tag does not hold a context and an operation");
   end
 
 `ifndef SYNTHESIS
+  logic [FP_ADD_LAT-1:0] partial_in_adder;
+
+  always_comb begin
+    for (int stage = 0; stage < FP_ADD_LAT; stage++) begin
+      partial_in_adder[stage] = pipe_valid_r[MAG2_LAT+stage]
+          && acc_meta_r[stage].ctx == mag2_meta.ctx && acc_meta_r[stage].partial == mag2_meta.partial;
+    end
+  end
+
   fac_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       o_fac_valid && !i_fac_ready |=> o_fac_valid && $stable(
@@ -693,6 +703,14 @@ module sq_post_factor
   squares_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sq_re_valid == sq_im_valid)
   else $error("sq_post_factor: square multipliers out of step");
+  accumulate_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      acc_valid == pipe_valid_r[MAG2_LAT+FP_ADD_LAT-1])
+  else $error("sq_post_factor: idle tracker out of step with the accumulating adder");
+  partial_written_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mag2_valid && !mag2_meta.first_pass |-> partial_in_adder == '0)
+  else $error("sq_post_factor: an element reached the adder before its partial sum left it");
 `endif
 
 endmodule

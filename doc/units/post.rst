@@ -91,10 +91,12 @@ Each row of the inverse gets one of four row contexts. A context is claimed by t
 element, so the read-out stalls while all four are busy. Every element goes through
 ``mag2`` (two ``sq_fp_mul`` and one ``sq_fp_add``) and then into an accumulating ``sq_fp_add``.
 Element ``j`` adds into partial sum ``p[j mod 4]`` of its context, and the first four elements add
-to +0. The partial sum that element ``j`` needs was started four elements earlier, which is more
-than the adder latency, so one element per cycle never waits. This is the interleaved
-accumulation of the conjugate-gradient thesis (section The Accumulator), with the final reduction
-done as two more additions per row. An elaboration check fails if ``FP_ADD_LAT`` exceeds four.
+to +0. Element ``j`` reaches the adder at least four cycles after element ``j - 4``, and the
+adder latency ``FP_ADD_LAT`` is three, so the partial sum it needs has already been written back
+to the context and one element per cycle never waits. This is the interleaved accumulation of the
+conjugate-gradient thesis (section The Accumulator), with the final reduction done as two more
+additions per row. An elaboration check fails unless ``FP_ADD_LAT`` is below four, and the
+engine has no forwarding path from the adder output.
 The real part of element ``(k, k)`` is kept as ``Bkk``.
 
 When the last element of a row has left the adder, the context runs a fixed program of 19
@@ -325,6 +327,9 @@ Assertions
        refer to groups present in the table.
    * - ``response_once``, ``response_expected``
      - Every operator response answers one outstanding request.
+   * - ``partial_written_back``, ``accumulate_in_step``
+     - No element of a row reaches the accumulating adder while its partial sum is still in the
+       adder, and the tracker of the factor engine's pipeline runs in step with that adder.
    * - ``outstanding_bounded``
      - No more than the port operations of the four contexts are in flight.
    * - ``responses_back_before_release``

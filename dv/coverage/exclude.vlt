@@ -14,13 +14,13 @@ coverage_off -file "rtl/sq_ram_sp.sv" -lines 16-73
 // cost tables and the port operation count of the factor program, computed at elaboration into
 // localparams and never run in simulation
 coverage_off -file "rtl/sq_jobq_cost.sv" -lines 49-230
-coverage_off -file "rtl/sq_post_factor.sv" -lines 290-298
+coverage_off -file "rtl/sq_post_factor.sv" -lines 283-291
 
 // Functions whose branches end in a return. Verilator 5.052 does not count a point whose block
 // leaves the function through a return (a small example with every branch taken read 0 on each),
 // so these points would read 0 whatever the tests do.
 coverage_off -file "rtl/sq_fpu.sv" -lines 38-56
-coverage_off -file "rtl/sq_post_factor.sv" -lines 281-287
+coverage_off -file "rtl/sq_post_factor.sv" -lines 274-280
 coverage_off -file "rtl/sq_post_scale.sv" -lines 70-95
 coverage_off -file "rtl/sq_array_drain.sv" -lines 191-225
 
