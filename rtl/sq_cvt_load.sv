@@ -39,7 +39,10 @@ module sq_cvt_load
   localparam int unsigned FOLD_W = $clog2(FOLD_WORDS);
   localparam int unsigned STORE_WORDS = MAT_SLOTS * FOLD_WORDS;
   localparam int unsigned STORE_ADDR_W = MAT_SLOT_W + FOLD_W;
+  localparam int unsigned MAT_COUNT_W = $clog2(MAT_SLOTS + 2);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 2);
+  // gram entries are sums of products of two Q1.15 parts
+  localparam int unsigned GRAM_FRAC = 2 * (SAMPLE_W - 1);
   localparam int unsigned DIAG_AHEAD = CVT_FIX2F_LAT - 1;
   // the diagonal pass of one matrix has the most operator requests in flight
   localparam int unsigned OUTSTANDING_MAX = MAX_LAYERS;
@@ -190,7 +193,7 @@ module sq_cvt_load
 
   sq_cvt_fix2f #(
       .IN_W  (ACC_W),
-      .FRAC  (30),
+      .FRAC  (GRAM_FRAC),
       .META_W($bits(diag_meta_t))
   ) u_diag_fix2f (
       .i_clk(i_clk),
@@ -239,7 +242,7 @@ module sq_cvt_load
   logic mat_pop;
   logic mat_head_valid;
   mat_entry_t mat_head;
-  logic [$clog2(MAT_SLOTS+2)-1:0] mat_count;
+  logic [MAT_COUNT_W-1:0] mat_count;
 
   assign mat_push = diag_valid && diag_meta_out.last && !i_term;
   assign mat_push_entry = '{
@@ -573,7 +576,7 @@ module sq_cvt_load
 
   sq_cvt_fix2f #(
       .IN_W  (ACC_W),
-      .FRAC  (30),
+      .FRAC  (GRAM_FRAC),
       .META_W($bits(elem_meta_t))
   ) u_real_fix2f (
       .i_clk(i_clk),
@@ -588,7 +591,7 @@ module sq_cvt_load
 
   sq_cvt_fix2f #(
       .IN_W  (ACC_W),
-      .FRAC  (30),
+      .FRAC  (GRAM_FRAC),
       .META_W(1)
   ) u_imag_fix2f (
       .i_clk(i_clk),
@@ -700,6 +703,9 @@ module sq_cvt_load
       diag_busy_r[DIAG_AHEAD-1]
   ))
   else $error("sq_cvt_load: idle tracker out of step with the diagonal converter");
+  response_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fpu_rsp.valid |-> outstanding_r != '0)
+  else $error("sq_cvt_load: operator response without a request");
   outstanding_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       outstanding_r <= OUTSTANDING_W'(OUTSTANDING_MAX))

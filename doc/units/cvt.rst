@@ -249,6 +249,8 @@ Assertions
      - A Gram row lies inside the job's matrix and ``last`` marks row ``L - 1``.
    * - ``mat_queue_space``
      - No more matrices wait than there are slots.
+   * - ``response_expected``
+     - An operator response arrives only while a request is outstanding.
    * - ``responses_back_before_release``
      - ``i_term`` never falls while an operator request is outstanding.
    * - ``outstanding_bounded``
