@@ -63,6 +63,11 @@ module sq_fifo #(
   assign o_valid = head_valid_r;
   assign o_count = ram_count_r + COUNT_W'(head_valid_r);
 
+  // the pointers wrap at 2^PTR_W
+  if (DEPTH < 2 || DEPTH != 1 << PTR_W) begin : g_depth_check
+    $error("sq_fifo: DEPTH is not a power of two of at least 2");
+  end
+
 `ifndef SYNTHESIS
   no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

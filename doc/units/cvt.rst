@@ -10,7 +10,8 @@ Conversions) bit for bit.
 
 ``sq_cvt`` contains ``sq_cvt_load`` and ``sq_cvt_coef``. The converters ``sq_cvt_fix2f`` and
 ``sq_cvt_f2fix`` and the queue ``sq_fifo`` are its building blocks. ``sq_post`` and the W queues of
-``sq_dma`` use the same queue.
+``sq_dma`` use the same queue. Its pointers wrap at a power of two, so an elaboration check stops
+the build unless ``DEPTH`` is a power of two of at least 2.
 
 Ports
 -----
