@@ -97,8 +97,14 @@ FOCUS_SECONDS = 75
 BUILD_FAILED = re.compile(r"^build failed", re.M)
 
 
+# the shared queue counts under sq_cvt, whose testbench runs six of its ten instances
+SHARED = {"sq_fifo": "sq_cvt"}
+
+
 def unit_of(path):
     base = os.path.basename(path)[:-3]
+    if base in SHARED:
+        return SHARED[base]
     for unit in sorted(UNITS, key=len, reverse=True):
         if base == unit or base.startswith(unit + "_"):
             return unit
