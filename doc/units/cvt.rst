@@ -10,7 +10,8 @@ Conversions) bit for bit.
 
 ``sq_cvt`` contains ``sq_cvt_load`` and ``sq_cvt_coef``. The converters ``sq_cvt_fix2f`` and
 ``sq_cvt_f2fix`` and the queue ``sq_fifo`` are its building blocks. ``sq_post`` and the W queues of
-``sq_dma`` use the same queue.
+``sq_dma`` use the same queue. Its pointers wrap at a power of two, so an elaboration check stops
+the build unless ``DEPTH`` is a power of two of at least 2.
 
 Ports
 -----
@@ -249,6 +250,8 @@ Assertions
      - A Gram row lies inside the job's matrix and ``last`` marks row ``L - 1``.
    * - ``mat_queue_space``
      - No more matrices wait than there are slots.
+   * - ``response_expected``
+     - An operator response arrives only while a request is outstanding.
    * - ``responses_back_before_release``
      - ``i_term`` never falls while an operator request is outstanding.
    * - ``outstanding_bounded``
