@@ -398,12 +398,7 @@ Test                          What it checks                                    
 
 Each of these tests was run with ``SEEDS=... bash dv/tb/run.sh <tests>`` on the simulators built by
 ``make -C dv/tb`` at D = 4 and D = 16, two simulations at a time. The times are the wall time of
-one simulation at seed 1. Every failure is a design assertion that stops the simulation in the
-first cycle after a reset of one cycle (known issues): ``tail_moves_on_completion`` of ``sq_jobq``
-when RING_TAIL was not 0, and ``diag_busy_in_step`` of ``sq_cvt_load`` when the reset meets the
-diagonal converter. Resets of two cycles at the same points pass. With the assertions counted
-instead of stopping (``+verilator+error+limit+100``), ``reset_one_cycle`` passes at seed 1 and
-``reset_random`` at seeds 1 to 60 at D = 4, with no other failure.
+one simulation at seed 1.
 
 =====================  =================================  =========================  ============
 Test                   D = 4, seeds                       D = 16, seeds              Time (s),
@@ -411,9 +406,8 @@ Test                   D = 4, seeds                       D = 16, seeds         
 =====================  =================================  =========================  ============
 ``mix_random``         1 to 12 pass                       1 to 5 pass                9 / 10
 ``term_random``        1 to 12 pass                       1 to 5 pass                11 / 11
-``reset_random``       1, 5, 6, 8 pass, 2, 3, 4, 7, 9     5 passes, 1 to 4 fail      6 / 6
-                       fail
-``reset_one_cycle``    1 to 9 fail                        1 fails                    0 / 1
+``reset_random``       1 to 9 pass                        1 to 5 pass                6 / 6
+``reset_one_cycle``    1 to 9 pass                        1 to 5 pass                5 / 6
 ``ring_corners``       1 to 9 pass                        1 to 5 pass                6 / 6
 ``desc_fields``        1 to 9 pass                        1 to 5 pass                4 / 3
 ``admission_edge``     1 to 9 pass                        1 to 5 pass                4 / 4

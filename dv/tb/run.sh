@@ -25,12 +25,12 @@ ci_tests="ul_full ul_full_backpressure sinr_rtl smoke regs ul_antennas ul_layers
   err_desc_discarded dl_coef_single_slot dl_record_wait dl_odd_first dl_single_symbol
   dl_identical_power dl_unequal_layers dl_phase_counters reset_first_cycle dl_fetch_n8_l4 dl_fetch_n8_l8 abort_record_read ul_heavy_rready ul_retry_negative_load
   dl_n8_slot_shared dl_small_l_budget dl_budget_backpressure mix_random term_random ring_corners desc_fields
-  admission_edge irq_clear_race halt_rerun addr_carry"
+  admission_edge irq_clear_race halt_rerun addr_carry reset_random reset_one_cycle"
 long_tests="ul_full ul_full_backpressure"
 
 # tests listed in the known issues run in the full list only, so that the mutant runs, which use
 # the ci list, never count a known failure as a kill
-known_tests="reset_random reset_one_cycle"
+known_tests=""
 
 # the layout size folds every shape onto its 4 by 4 array
 d4_tests="smoke regs ul_symbols desc_invalid admission admission_slot reset_mid_job abort abort_prefetch disable_prefetch
