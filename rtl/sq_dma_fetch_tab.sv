@@ -121,30 +121,35 @@ module sq_dma_fetch_tab
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < CHAN_ENTRIES; i++) begin
-      if (chan_alloc && chan_tail_r == CHAN_W'(i)) begin
-        chan_cnt_r[i] <= '0;
-      end else begin
-        chan_cnt_r[i] <= chan_cnt_r[i]
-            + CNT_W'(i_ev_valid && i_ev_issue && !i_ev_ref[KIND_BIT]
-                     && i_ev_ref[CHAN_W-1:0] == CHAN_W'(i))
-            - CNT_W'(i_done_valid[0] && !i_done_ref[0][KIND_BIT]
-                     && i_done_ref[0][CHAN_W-1:0] == CHAN_W'(i))
-            - CNT_W'(i_done_valid[1] && !i_done_ref[1][KIND_BIT]
-                     && i_done_ref[1][CHAN_W-1:0] == CHAN_W'(i));
+    if (!i_rst_n) begin
+      chan_cnt_r <= '0;
+      smp_cnt_r  <= '0;
+    end else begin
+      for (int i = 0; i < CHAN_ENTRIES; i++) begin
+        if (chan_alloc && chan_tail_r == CHAN_W'(i)) begin
+          chan_cnt_r[i] <= '0;
+        end else begin
+          chan_cnt_r[i] <= chan_cnt_r[i]
+              + CNT_W'(i_ev_valid && i_ev_issue && !i_ev_ref[KIND_BIT]
+                       && i_ev_ref[CHAN_W-1:0] == CHAN_W'(i))
+              - CNT_W'(i_done_valid[0] && !i_done_ref[0][KIND_BIT]
+                       && i_done_ref[0][CHAN_W-1:0] == CHAN_W'(i))
+              - CNT_W'(i_done_valid[1] && !i_done_ref[1][KIND_BIT]
+                       && i_done_ref[1][CHAN_W-1:0] == CHAN_W'(i));
+        end
       end
-    end
-    for (int i = 0; i < SMP_ENTRIES; i++) begin
-      if (smp_alloc && smp_tail_r == SMP_W'(i)) begin
-        smp_cnt_r[i] <= '0;
-      end else begin
-        smp_cnt_r[i] <= smp_cnt_r[i]
-            + CNT_W'(i_ev_valid && i_ev_issue && i_ev_ref[KIND_BIT]
-                     && i_ev_ref[SMP_W-1:0] == SMP_W'(i))
-            - CNT_W'(i_done_valid[0] && i_done_ref[0][KIND_BIT]
-                     && i_done_ref[0][SMP_W-1:0] == SMP_W'(i))
-            - CNT_W'(i_done_valid[1] && i_done_ref[1][KIND_BIT]
-                     && i_done_ref[1][SMP_W-1:0] == SMP_W'(i));
+      for (int i = 0; i < SMP_ENTRIES; i++) begin
+        if (smp_alloc && smp_tail_r == SMP_W'(i)) begin
+          smp_cnt_r[i] <= '0;
+        end else begin
+          smp_cnt_r[i] <= smp_cnt_r[i]
+              + CNT_W'(i_ev_valid && i_ev_issue && i_ev_ref[KIND_BIT]
+                       && i_ev_ref[SMP_W-1:0] == SMP_W'(i))
+              - CNT_W'(i_done_valid[0] && i_done_ref[0][KIND_BIT]
+                       && i_done_ref[0][SMP_W-1:0] == SMP_W'(i))
+              - CNT_W'(i_done_valid[1] && i_done_ref[1][KIND_BIT]
+                       && i_done_ref[1][SMP_W-1:0] == SMP_W'(i));
+        end
       end
     end
   end

@@ -67,16 +67,24 @@ module sq_dma_gather
   // a sample run is 3 * 2^run_shift beats per resource block in both directions, 12 or 6 for
   // 16 or 8 antennas, and 3 * Ls / 4 for the layer symbols
   always_ff @(posedge i_clk) begin
-    chan_beats_r <= RUN_W'((chan_words + (ANT_W + LAYER_W)'(15)) >> 4);
-    if (downlink) begin
-      run_shift_r  <= slot_shift;
-      plane_log2_r <= 2'd0;
-      sym_stride_r <= i_job.lay_sym_stride;
+    if (!i_rst_n) begin
+      chan_beats_r <= '0;
+      run_shift_r  <= '0;
+      plane_log2_r <= '0;
     end else begin
-      run_shift_r  <= (i_job.antennas >= ANT_W'(PLANE_ANT)) ? 2'd2 : 2'd1;
-      plane_log2_r <= i_job.antennas[6] ? 2'd2 : (i_job.antennas[5] ? 2'd1 : 2'd0);
-      sym_stride_r <= i_job.ant_sym_stride;
+      chan_beats_r <= RUN_W'((chan_words + (ANT_W + LAYER_W)'(15)) >> 4);
+      if (downlink) begin
+        run_shift_r  <= slot_shift;
+        plane_log2_r <= 2'd0;
+      end else begin
+        run_shift_r  <= (i_job.antennas >= ANT_W'(PLANE_ANT)) ? 2'd2 : 2'd1;
+        plane_log2_r <= i_job.antennas[6] ? 2'd2 : (i_job.antennas[5] ? 2'd1 : 2'd0);
+      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sym_stride_r <= downlink ? i_job.lay_sym_stride : i_job.ant_sym_stride;
   end
 
   // stage 1: products

@@ -442,7 +442,22 @@ module sq_jobq
 
   // job record, held for the whole job
   always_ff @(posedge i_clk) begin
-    if (consume && !pend_error_r) begin
+    if (!i_rst_n) begin
+      job_r.epoch <= '0;
+      job_r.dir <= DIR_UL;
+      job_r.mode <= MODE_MMSE;
+      job_r.antennas <= '0;
+      job_r.planes <= '0;
+      job_r.layers <= '0;
+      job_r.layers_pad <= '0;
+      job_r.prb_first <= '0;
+      job_r.prb_last <= '0;
+      job_r.group_prb <= '0;
+      job_r.groups <= '0;
+      job_r.symbols <= '0;
+      job_r.slot <= '0;
+      job_r.retry_max <= '0;
+    end else if (consume && !pend_error_r) begin
       job_r <= check_job;
       job_r.epoch <= epoch_r + EPOCH_W'(accept);
     end

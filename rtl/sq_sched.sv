@@ -183,14 +183,14 @@ module sq_sched
   logic [ELEM_W-1:0] s2_next_elems_r;
   logic [ELEM_W-1:0] s2_next_count_r;
   logic s2_landed_r;
-  logic [ELEM_W-1:0] det_rest;
-  logic [ELEM_W-1:0] det_count;
-  logic [ELEM_W-1:0] next_elems;
-  logic [ELEM_W-1:0] next_count;
-  logic next_ok;
-  logic next_late;
-  logic det_landed;
-  logic [SMP_ADDR_W-1:0] det_ptr_mid;
+  logic [ELEM_W-1:0] det_rest_r;
+  logic [ELEM_W-1:0] det_count_r;
+  logic [ELEM_W-1:0] next_elems_r;
+  logic [ELEM_W-1:0] next_count_r;
+  logic next_ok_r;
+  logic next_late_r;
+  logic det_landed_r;
+  logic [SMP_ADDR_W-1:0] det_ptr_mid_r;
   logic [SMP_ADDR_W-1:0] det_ptr_end;
   logic [1:0] det_ends;
   logic [$clog2(SHAPE_STAGES+1)-1:0] shape_wait_r;
@@ -203,40 +203,60 @@ module sq_sched
     logic [ELEM_W-1:0] room;
     logic [ELEM_W-1:0] quads;
 
-    // stage 1: what is left of the group
-    rest = group_elems(det_g_r) - det_e_r;
-    s1_rest_r <= rest;
-    s1_count_r <= (rest > win_elems) ? win_elems : rest;
-    s1_next_elems_r <= group_elems(next_g);
-    s1_next_exists_r <= next_g < groups_r && flt_g_r > next_g;
+    if (!i_rst_n) begin
+      s1_rest_r <= '0;
+      s1_count_r <= '0;
+      s1_next_elems_r <= '0;
+      s1_next_exists_r <= '0;
+      s2_rest_r <= '0;
+      s2_count_r <= '0;
+      s2_next_elems_r <= '0;
+      s2_next_count_r <= '0;
+      s2_landed_r <= '0;
+      next_ok_r <= '0;
+      next_late_r <= '0;
+      next_count_r <= '0;
+      det_rest_r <= '0;
+      det_count_r <= '0;
+      next_elems_r <= '0;
+      det_landed_r <= '0;
+      det_ptr_mid_r <= '0;
+    end else begin
+      // stage 1: what is left of the group
+      rest = group_elems(det_g_r) - det_e_r;
+      s1_rest_r <= rest;
+      s1_count_r <= (rest > win_elems) ? win_elems : rest;
+      s1_next_elems_r <= group_elems(next_g);
+      s1_next_exists_r <= next_g < groups_r && flt_g_r > next_g;
 
-    // stage 2: quadrants left for the next group
-    quads = (s1_count_r + ELEM_W'(Q - 1)) >> $clog2(Q);
-    room  = win_elems - quads * ELEM_W'(Q);
-    s2_rest_r <= s1_rest_r;
-    s2_count_r <= s1_count_r;
-    s2_next_elems_r <= s1_next_elems_r;
-    s2_next_count_r <= '0;
-    if (s1_next_exists_r && s1_count_r == s1_rest_r && room != '0) begin
-      s2_next_count_r <= (s1_next_elems_r > room) ? room : s1_next_elems_r;
+      // stage 2: quadrants left for the next group
+      quads = (s1_count_r + ELEM_W'(Q - 1)) >> $clog2(Q);
+      room  = win_elems - quads * ELEM_W'(Q);
+      s2_rest_r <= s1_rest_r;
+      s2_count_r <= s1_count_r;
+      s2_next_elems_r <= s1_next_elems_r;
+      s2_next_count_r <= '0;
+      if (s1_next_exists_r && s1_count_r == s1_rest_r && room != '0) begin
+        s2_next_count_r <= (s1_next_elems_r > room) ? room : s1_next_elems_r;
+      end
+      s2_landed_r <= samples_landed(det_g_r, det_e_r + s1_count_r);
+
+      // stage 3: sample readiness and ring pointers
+      next_ok_r <= s2_next_count_r != '0 && samples_landed(next_g, s2_next_count_r);
+      next_late_r <= s2_next_count_r != '0 && !samples_landed(next_g, s2_next_count_r);
+      next_count_r <= (s2_next_count_r != '0 && samples_landed(
+          next_g, s2_next_count_r
+      )) ? s2_next_count_r : '0;
+      det_rest_r <= s2_rest_r;
+      det_count_r <= s2_count_r;
+      next_elems_r <= s2_next_elems_r;
+      det_landed_r <= s2_landed_r;
+      det_ptr_mid_r <= ring(WORDS_W'(det_ptr_r) + elem_words(s2_count_r));
     end
-    s2_landed_r <= samples_landed(det_g_r, det_e_r + s1_count_r);
-
-    // stage 3: sample readiness and ring pointers
-    next_ok <= s2_next_count_r != '0 && samples_landed(next_g, s2_next_count_r);
-    next_late <= s2_next_count_r != '0 && !samples_landed(next_g, s2_next_count_r);
-    next_count <= (s2_next_count_r != '0 && samples_landed(
-        next_g, s2_next_count_r
-    )) ? s2_next_count_r : '0;
-    det_rest <= s2_rest_r;
-    det_count <= s2_count_r;
-    next_elems <= s2_next_elems_r;
-    det_landed <= s2_landed_r;
-    det_ptr_mid <= ring(WORDS_W'(det_ptr_r) + elem_words(s2_count_r));
   end
 
-  assign det_ptr_end = ring(WORDS_W'(det_ptr_mid) + elem_words(next_count));
-  assign det_ends = 2'(det_count == det_rest) + 2'(next_ok && next_count == next_elems);
+  assign det_ptr_end = ring(WORDS_W'(det_ptr_mid_r) + elem_words(next_count_r));
+  assign det_ends = 2'(det_count_r == det_rest_r) + 2'(next_ok_r && next_count_r == next_elems_r);
 
   // issue conditions
   logic can_retry;
@@ -280,9 +300,9 @@ module sq_sched
   assign can_flt = running && flt_g_r < coef_g_r && flt_slot_free && (!dl_r || pass_room);
   // hold a pass that would end its group short of the next group's samples while the array has
   // queued work, because the samples usually land before the queue drains
-  assign hold_short = next_late && (cmd_v_r || !i_cmd_ready);
+  assign hold_short = next_late_r && (cmd_v_r || !i_cmd_ready);
   assign can_det_first = det_g_r < groups_r && flt_g_r > det_g_r && shape_wait_r == '0 &&
-      det_landed && !hold_short && out_cred_r != '0 && pass_room;
+      det_landed_r && !hold_short && out_cred_r != '0 && pass_room;
   // a window's later planes only wait for the credit and the queue
   assign can_det = running && (win_plane_r != '0 ? out_cred_r != '0 && pass_room : can_det_first);
   assign cmd_load = !cmd_v_r || i_cmd_ready;
@@ -307,10 +327,10 @@ module sq_sched
     det_cmd.group = det_g_r;
     det_cmd.group_next = next_g;
     det_cmd.elem_first = det_e_r;
-    det_cmd.elem_count = det_count;
-    det_cmd.elem_count_next = next_count;
+    det_cmd.elem_count = det_count_r;
+    det_cmd.elem_count_next = next_count_r;
     det_cmd.smp_base = det_ptr_r;
-    det_cmd.smp_base_next = det_ptr_mid;
+    det_cmd.smp_base_next = det_ptr_mid_r;
   end
 
   // array commands
@@ -371,7 +391,7 @@ module sq_sched
     end else if (pick_det && win_plane_r == '0 && !det_last_plane) begin
       win_plane_r <= PLANE_W'(1);
       win_cmd_r   <= det_cmd;
-      win_words_r <= elem_words(det_count) + elem_words(next_count);
+      win_words_r <= elem_words(det_count_r) + elem_words(next_count_r);
       win_ends_r  <= det_ends;
     end else if (pick_det && win_plane_r != '0) begin
       win_plane_r <= det_last_plane ? '0 : win_plane_r + 1'b1;
@@ -564,19 +584,19 @@ module sq_sched
           record.write_pass = pick_flt;
           if (pick_det && det_last_plane) begin
             record.words = (win_plane_r != '0) ? win_words_r :
-                elem_words(det_count) + elem_words(next_count);
+                elem_words(det_count_r) + elem_words(next_count_r);
             record.groups_ended = (win_plane_r != '0) ? win_ends_r : det_ends;
           end
           pass_q_r[pass_wr_r[PASS_PTR_W-1:0]] <= record;
           pass_wr_r <= pass_wr_r + 1;
         end
         if (pick_det && win_plane_r == '0) begin
-          if (det_count != det_rest) begin
-            det_e_r   <= det_e_r + det_count;
-            det_ptr_r <= det_ptr_mid;
-          end else if (next_ok && next_count != next_elems) begin
+          if (det_count_r != det_rest_r) begin
+            det_e_r   <= det_e_r + det_count_r;
+            det_ptr_r <= det_ptr_mid_r;
+          end else if (next_ok_r && next_count_r != next_elems_r) begin
             det_g_r   <= next_g;
-            det_e_r   <= next_count;
+            det_e_r   <= next_count_r;
             det_ptr_r <= det_ptr_end;
           end else begin
             det_g_r   <= det_g_r + GROUP_W'(det_ends);

@@ -284,7 +284,7 @@ bind sq_sched sq_sched_mon u_sched_mon (
     .i_smp_free(smp_free_r),
     .i_smp_fetch_words(smp_fetch_words),
     .i_flt_slot_free(flt_slot_free),
-    .i_det_landed(det_landed),
+    .i_det_landed(det_landed_r),
     .i_out_cred(out_cred_r),
     .i_pass_count(pass_count),
     .i_shape_wait(shape_wait_r),
@@ -295,9 +295,9 @@ bind sq_sched sq_sched_mon u_sched_mon (
     .i_fetch_done_valid,
     .i_fetch_done_kind,
     .i_pick_det(pick_det),
-    .i_det_count(det_count),
-    .i_det_rest(det_rest),
-    .i_next_count(next_count)
+    .i_det_count(det_count_r),
+    .i_det_rest(det_rest_r),
+    .i_next_count(next_count_r)
 );
 
 bind sq_array_seq sq_seq_mon u_seq_mon (

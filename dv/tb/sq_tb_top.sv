@@ -217,7 +217,7 @@ module sq_tb_top #(
       .i_groups(u_dut.u_sched.groups_r),
       .i_det_group(u_dut.u_sched.det_g_r),
       .i_flt_group(u_dut.u_sched.flt_g_r),
-      .i_det_landed(u_dut.u_sched.det_landed),
+      .i_det_landed(u_dut.u_sched.det_landed_r),
       .i_window_open(u_dut.u_sched.win_plane_r != '0),
       .i_gram_group(u_dut.u_sched.gram_g_r),
       .i_chan_landed(u_dut.u_sched.ch_landed_g_r),
