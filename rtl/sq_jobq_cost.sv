@@ -40,6 +40,18 @@ module sq_jobq_cost
   // a retry Gram pass can wait for the 16-beat drain of the pass before it
   localparam int unsigned RETRY_DRAIN = 16;
 
+  // batch interval, 20 L up to 8 layers, ceil(75 L^2 ceil(L / 4) / 64) above
+  localparam int unsigned GJ_LANES = 4;
+  localparam int unsigned BATCH_PER_LAYER = 20;
+  localparam int unsigned BATCH_LANE_NUM = 75;
+  localparam int unsigned BATCH_LANE_DEN = 64;
+
+  // read-out, 2 L^2 + 60 ceil(L / 4) + 32 (UL) and 2 L^2 + 8 L + 112 + k U + 2 K (DL)
+  localparam int unsigned UL_READOUT_PER_LANE_ROW = 60;
+  localparam int unsigned UL_READOUT_LATENCY = 32;
+  localparam int unsigned DL_READOUT_PER_LAYER = 8;
+  localparam int unsigned DL_READOUT_LATENCY = 112;
+
   typedef logic [NUM_L-1:0][INV_CYC_W-1:0] inv_table_t;
   typedef logic [SHAPES-1:0][INV_CYC_W-1:0] engine_table_t;
   typedef logic [SHAPES-1:0][GF_W-1:0] fixed_table_t;
@@ -90,144 +102,210 @@ module sq_jobq_cost
     return cycles;
   endfunction
 
-  // Gram, filter and gate cycles of one group, the same for every group of a job. Entry
-  // dir * 128 + log2(N / 8) * 32 + L, and the UL terms follow the pass lengths of the array.
-  function automatic fixed_table_t fixed_table();
-    fixed_table_t table_value;
-    for (int dir = 0; dir < 2; dir++) begin
-      for (int ant_class = 0; ant_class < 4; ant_class++) begin
-        for (int l = 0; l < int'(NUM_L); l++) begin
-          int n;
-          int ants;
-          int planes;
-          int row_tiles;
-          int flt_folds;
-          int layer_tiles;
-          int drain_left;
-          int flt_window;
-          int cycles;
-          n = 8 << ant_class;
-          ants = min2(n, int'(PLANE_ANT));
-          planes = n / ants;
-          cycles = gram_cycles(dir, n, l);
-          if (dir == 0) begin
-            row_tiles = max2((l + int'(Q) - 1) / int'(Q), 1);
-            flt_folds = (n > 8 && int'(PLANE_ANT) > 2 * int'(D)) ?
-                row_tiles * int'(PLANE_ANT) / (2 * int'(D)) : row_tiles;
-            layer_tiles = (l <= int'(Q)) ? 1 : (l <= 2 * int'(Q)) ? 2 : 4;
-            drain_left = max2(min2(l, int'(Q)) - 1, int'(D) / layer_tiles - 1 - (16 - ants));
-            flt_window = (planes - 1) * min2(flt_folds * l, 16);
-            cycles += flt_folds * planes * l + max2(0, drain_left + 1 - l);
-            cycles += 2 * max2(0, int'(ARRAY_FLT_TAIL) - flt_window);
-          end else if (!DL_FOLDED) begin
-            cycles += 2 * ((planes - 1) * l + 16);
-            cycles += int'(DL_GATE_CYCLES);
-          end else begin
-            // folded downlink filter: two column halves per row tile above N = 8
-            row_tiles = max2((l + 1) / 2, 1);
-            flt_folds = (n > 8) ? 2 * row_tiles : row_tiles;
-            cycles += 2 * (flt_folds * l * planes + 1);
-            cycles += int'(DL_GATE_CYCLES);
-          end
-          table_value[dir*4*NUM_L+ant_class*NUM_L+l] = GF_W'(min2(cycles, (1 << GF_W) - 1));
-        end
-      end
+  // Gram, filter and gate cycles of one group, the same for every group of a job. The UL terms
+  // follow the pass lengths of the array.
+  function automatic int fixed_cycles(input int dir, input int n, input int l);
+    int ants;
+    int planes;
+    int row_tiles;
+    int flt_folds;
+    int layer_tiles;
+    int drain_left;
+    int flt_window;
+    int cycles;
+    ants   = min2(n, int'(PLANE_ANT));
+    planes = n / ants;
+    cycles = gram_cycles(dir, n, l);
+    if (dir == 0) begin
+      row_tiles = max2((l + int'(Q) - 1) / int'(Q), 1);
+      flt_folds = (n > 8 && int'(PLANE_ANT) > 2 * int'(D)) ?
+          row_tiles * int'(PLANE_ANT) / (2 * int'(D)) : row_tiles;
+      layer_tiles = (l <= int'(Q)) ? 1 : (l <= 2 * int'(Q)) ? 2 : 4;
+      drain_left = max2(min2(l, int'(Q)) - 1, int'(D) / layer_tiles - 1 - (16 - ants));
+      flt_window = (planes - 1) * min2(flt_folds * l, 16);
+      cycles += flt_folds * planes * l + max2(0, drain_left + 1 - l);
+      cycles += 2 * max2(0, int'(ARRAY_FLT_TAIL) - flt_window);
+    end else if (!DL_FOLDED) begin
+      cycles += 2 * ((planes - 1) * l + 16);
+      cycles += int'(DL_GATE_CYCLES);
+    end else begin
+      // folded downlink filter: two column halves per row tile above N = 8
+      row_tiles = max2((l + 1) / 2, 1);
+      flt_folds = (n > 8) ? 2 * row_tiles : row_tiles;
+      cycles += 2 * (flt_folds * l * planes + 1);
+      cycles += int'(DL_GATE_CYCLES);
     end
-    return table_value;
+    return cycles;
   endfunction
 
   // cycles of one chunk of elements
-  function automatic chunk_table_t chunk_table();
-    chunk_table_t table_value;
-    for (int dir = 0; dir < 2; dir++) begin
-      for (int ant_class = 0; ant_class < 4; ant_class++) begin
-        for (int l = 0; l < int'(NUM_L); l++) begin
-          int n;
-          int planes;
-          int cycles;
-          n = 8 << ant_class;
-          planes = max2(n / int'(PLANE_ANT), 1);
-          if (dir == 0) begin
-            cycles = ((l <= int'(Q)) ? 1 : (l <= 2 * int'(Q)) ? 2 : 4) * 16 * planes;
-          end else if (!DL_FOLDED) begin
-            cycles = planes * 16;
-          end else begin
-            cycles = planes * max2(4 * l, 16);
-          end
-          table_value[dir*4*NUM_L+ant_class*NUM_L+l] =
-              CHUNK_CYC_W'(min2(cycles, (1 << CHUNK_CYC_W) - 1));
-        end
-      end
+  function automatic int chunk_cycles(input int dir, input int n, input int l);
+    int planes;
+    planes = max2(n / int'(PLANE_ANT), 1);
+    if (dir == 0) begin
+      return ((l <= int'(Q)) ? 1 : (l <= 2 * int'(Q)) ? 2 : 4) * 16 * planes;
+    end else if (!DL_FOLDED) begin
+      return planes * 16;
     end
-    return table_value;
+    return planes * max2(4 * l, 16);
   endfunction
 
-  // Inversion cycles per group, at least the batch interval of the engine for L layers. Up to
-  // eight layers the interleaved pipeline latency bounds it, above eight the lane beats per row.
-  function automatic inv_table_t inv_table();
-    inv_table_t table_value;
-    for (int l = 0; l < NUM_L; l++) begin
-      if (l <= int'(MAX_UL_LAYERS)) begin
-        table_value[l] = INV_CYC_W'(20 * l);
-      end else begin
-        table_value[l] = INV_CYC_W'((75 * l * l * ((l + 3) / 4) + 63) / 64);
-      end
+  // Batch interval, at least that of the engine for L layers. Up to eight layers the interleaved
+  // pipeline latency bounds it, above eight the lane beats per row.
+  function automatic int batch_cycles(input int l);
+    int lane_rows;
+    lane_rows = (l + int'(GJ_LANES) - 1) / int'(GJ_LANES);
+    if (l <= int'(MAX_UL_LAYERS)) begin
+      return int'(BATCH_PER_LAYER) * l;
     end
-    return table_value;
+    return (int'(BATCH_LANE_NUM) * l * l * lane_rows + int'(BATCH_LANE_DEN) - 1)
+        / int'(BATCH_LANE_DEN);
   endfunction
 
   // Inversion cycles per group, the batch interval or the read-out, whichever is longer. The
   // read-out port stays on a group through both passes and the wait for its factors, in the
   // downlink its norm pass with two commands ahead and, above 8 layers, the previous write pass.
-  function automatic engine_table_t engine_table();
-    engine_table_t table_value;
-    inv_table_t inv_value;
-    inv_value = inv_table();
+  function automatic int engine_cycles(input int dir, input int n, input int l);
+    int planes;
+    int lane_rows;
+    int norm;
+    int longest;
+    int readout;
+    planes = max2(n / int'(PLANE_ANT), 1);
+    lane_rows = (l + int'(GJ_LANES) - 1) / int'(GJ_LANES);
+    if (dir == 0) begin
+      readout = 2 * l * l + int'(UL_READOUT_PER_LANE_ROW) * lane_rows + int'(UL_READOUT_LATENCY);
+    end else begin
+      if (!DL_FOLDED) begin
+        norm = (planes - 1) * l + 16;
+        longest = max2(norm, 16);
+      end else begin
+        norm = ((n > 8) ? 2 : 1) * ((l + 1) / 2) * l * planes + 1;
+        longest = max2(norm, max2(4 * l, 16));
+      end
+      longest = max2(longest, gram_cycles(dir, n, l));
+      readout = 2 * l * l + int'(DL_READOUT_PER_LAYER) * l + int'(DL_READOUT_LATENCY)
+          + ((l > 8) ? 2 : 1) * norm + 2 * longest;
+    end
+    return max2(readout, batch_cycles(l));
+  endfunction
+
+  // array cycles of one retry
+  function automatic int retry_cycles(input int dir, input int n, input int l);
+    return gram_cycles(dir, n, l) + int'(RETRY_DRAIN);
+  endfunction
+
+  // Per-shape tables, entry dir * 128 + log2(N / 8) * 32 + L. Entries of shapes that fail the
+  // field checks are filled too but never admitted.
+  function automatic fixed_table_t fixed_table();
+    fixed_table_t table_value;
     for (int dir = 0; dir < 2; dir++) begin
       for (int ant_class = 0; ant_class < 4; ant_class++) begin
         for (int l = 0; l < int'(NUM_L); l++) begin
-          int n;
-          int planes;
-          int norm;
-          int longest;
-          int readout;
-          n = 8 << ant_class;
-          planes = max2(n / int'(PLANE_ANT), 1);
-          if (dir == 0) begin
-            readout = 2 * l * l + 60 * ((l + 3) / 4) + 32;
-          end else begin
-            if (!DL_FOLDED) begin
-              norm = (planes - 1) * l + 16;
-              longest = max2(norm, 16);
-            end else begin
-              norm = ((n > 8) ? 2 : 1) * ((l + 1) / 2) * l * planes + 1;
-              longest = max2(norm, max2(4 * l, 16));
-            end
-            longest = max2(longest, gram_cycles(dir, n, l));
-            readout = 2 * l * l + 8 * l + 112 + ((l > 8) ? 2 : 1) * norm + 2 * longest;
-          end
-          table_value[dir*4*NUM_L+ant_class*NUM_L+l] =
-              INV_CYC_W'(min2(max2(readout, int'(inv_value[l])), (1 << INV_CYC_W) - 1));
+          table_value[dir*4*NUM_L+ant_class*NUM_L+l] = GF_W'(fixed_cycles(dir, 8 << ant_class, l));
         end
       end
     end
     return table_value;
   endfunction
 
-  // array cycles of one retry
-  function automatic retry_table_t retry_table();
-    retry_table_t table_value;
+  function automatic chunk_table_t chunk_table();
+    chunk_table_t table_value;
     for (int dir = 0; dir < 2; dir++) begin
       for (int ant_class = 0; ant_class < 4; ant_class++) begin
         for (int l = 0; l < int'(NUM_L); l++) begin
-          int cycles;
-          cycles = gram_cycles(dir, 8 << ant_class, l) + int'(RETRY_DRAIN);
-          table_value[dir*4*NUM_L+ant_class*NUM_L+l] = GF_W'(min2(cycles, (1 << GF_W) - 1));
+          table_value[dir*4*NUM_L+ant_class*NUM_L+l] =
+              CHUNK_CYC_W'(chunk_cycles(dir, 8 << ant_class, l));
         end
       end
     end
     return table_value;
   endfunction
+
+  function automatic engine_table_t engine_table();
+    engine_table_t table_value;
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int ant_class = 0; ant_class < 4; ant_class++) begin
+        for (int l = 0; l < int'(NUM_L); l++) begin
+          table_value[dir*4*NUM_L+ant_class*NUM_L+l] =
+              INV_CYC_W'(engine_cycles(dir, 8 << ant_class, l));
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  function automatic retry_table_t retry_table();
+    retry_table_t table_value;
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int ant_class = 0; ant_class < 4; ant_class++) begin
+        for (int l = 0; l < int'(NUM_L); l++) begin
+          table_value[dir*4*NUM_L+ant_class*NUM_L+l] = GF_W'(retry_cycles(dir, 8 << ant_class, l));
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  function automatic inv_table_t inv_table();
+    inv_table_t table_value;
+    for (int l = 0; l < NUM_L; l++) begin
+      table_value[l] = INV_CYC_W'(batch_cycles(l));
+    end
+    return table_value;
+  endfunction
+
+  // largest entry over the shapes that pass the field checks
+  typedef enum int {
+    TABLE_FIXED,
+    TABLE_CHUNK,
+    TABLE_ENGINE,
+    TABLE_RETRY,
+    TABLE_BATCH
+  } table_e;
+
+  function automatic int largest_entry(input table_e table_id);
+    int largest;
+    int entry;
+    largest = 0;
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int ant_class = 0; ant_class < 4; ant_class++) begin
+        for (int l = 1; l <= ((dir == 0) ? int'(MAX_UL_LAYERS) : int'(MAX_DL_LAYERS)); l++) begin
+          int n;
+          n = 8 << ant_class;
+          if (l <= n) begin
+            unique case (table_id)
+              TABLE_FIXED: entry = fixed_cycles(dir, n, l);
+              TABLE_CHUNK: entry = chunk_cycles(dir, n, l);
+              TABLE_ENGINE: entry = engine_cycles(dir, n, l);
+              TABLE_RETRY: entry = retry_cycles(dir, n, l);
+              default: entry = batch_cycles(l);
+            endcase
+            largest = max2(largest, entry);
+          end
+        end
+      end
+    end
+    return largest;
+  endfunction
+
+  localparam int FIXED_LARGEST = largest_entry(TABLE_FIXED);
+  localparam int CHUNK_LARGEST = largest_entry(TABLE_CHUNK);
+  localparam int ENGINE_LARGEST = largest_entry(TABLE_ENGINE);
+  localparam int RETRY_LARGEST = largest_entry(TABLE_RETRY);
+  localparam int BATCH_LARGEST = largest_entry(TABLE_BATCH);
+
+  // A truncated entry would under-count a job and admit it over budget, so the build stops
+  // instead.
+  if (FIXED_LARGEST >= 1 << GF_W || RETRY_LARGEST >= 1 << GF_W) begin : g_fixed_width_check
+    $error("sq_jobq_cost: a Gram, filter or retry entry does not fit GF_W bits");
+  end
+  if (CHUNK_LARGEST >= 1 << CHUNK_CYC_W) begin : g_chunk_width_check
+    $error("sq_jobq_cost: a chunk entry does not fit CHUNK_CYC_W bits");
+  end
+  if (ENGINE_LARGEST >= 1 << INV_CYC_W || BATCH_LARGEST >= 1 << INV_CYC_W) begin : g_inv_width_check
+    $error("sq_jobq_cost: an inversion entry does not fit INV_CYC_W bits");
+  end
 
   localparam inv_table_t INV_CYCLES = inv_table();
   localparam engine_table_t ENGINE_CYCLES = engine_table();

@@ -217,6 +217,10 @@ pending descriptor is the next entry in ring order, and that every report has on
 only for an outstanding transaction with ID 0, RLAST on the second beat, and stable R data under
 backpressure. ``sq_jobq_cost`` checks that one descriptor is costed at a time with a stable input,
 that only an admitted decision is committed and that the retry count is ``min(RETRY_MAX, groups)``.
+Its tables are computed at elaboration from the formulas of the interface chapter, and the build
+stops when the largest entry of any shape that passes the field checks does not fit the width of
+its table, because a truncated entry would admit a job over budget. Entries of other shapes are
+never used.
 
 Unit testbench
 --------------

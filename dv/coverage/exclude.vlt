@@ -13,7 +13,7 @@ coverage_off -file "rtl/sq_ram_sp.sv" -lines 16-73
 
 // cost tables and the port operation count of the factor program, computed at elaboration into
 // localparams and never run in simulation
-coverage_off -file "rtl/sq_jobq_cost.sv" -lines 49-230
+coverage_off -file "rtl/sq_jobq_cost.sv" -lines 61-290
 coverage_off -file "rtl/sq_post_factor.sv" -lines 283-291
 
 // Functions whose branches end in a return. Verilator 5.052 does not count a point whose block
