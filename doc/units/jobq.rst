@@ -111,9 +111,10 @@ of a loop over groups. With ``G`` and ``P`` powers of two, the divisions reduce 
        16), and indexed by L the batch interval, which is the inversion cycles of one retry.
    * - 2
      - Element chunks ``ceil(3 G S / 2^k)``, with ``k = log2(D / 2)`` for the uplink (one
-       detection pass of 2D elements) and ``k = 1`` for the downlink (eight elements), the
-       inversion cycles times the group count, and ``M`` times the array and the inversion cycles
-       of one retry.
+       detection pass of 2D elements). A downlink chunk is one precoding window, 16 elements
+       (``k = 2``) at D = 16 and 4 elements (``k = 0``) at D = 4, twice that at N = 8. The stage
+       also forms the inversion cycles times the group count, and ``M`` times the array and the
+       inversion cycles of one retry.
    * - 3
      - Apply cycles of a full and of the last group, chunks times chunk cycles. Inversion cycles
        of the job including the retries.
