@@ -262,6 +262,11 @@ Error channels in ERR_CODE: 1 channel read, 2 sample read, 3 sample write, 4 rec
 address, and after a status write error the address of the write burst (descriptor address +
 0x20).
 
+LAST_TAG, LAST_STATUS, JOB_CYCLES, ERR_CODE and ERR_ADDR are updated together at the end of a job
+but are read one at a time, so two reads can return fields of different jobs while later jobs
+complete. Software must take the result of each job from the status word in its descriptor and
+use these registers for monitoring only.
+
 The running counters are 32 bits wide, count from reset and wrap. Writes have no effect, and each
 counter lags its event by two cycles.
 
