@@ -35,7 +35,6 @@ module sq_csr
 );
 
   localparam int unsigned WORD_W = APB_ADDR_W - 2;
-  localparam int unsigned RING_SIZE_MAX = 15;
   localparam int unsigned ERR_CODE_W = 6;
 
   // running counters, one word each from REG_CNT_BASE
@@ -77,8 +76,8 @@ module sq_csr
   logic [IRQ_W-1:0] irq_status_nxt;
   logic [IRQ_W-1:0] irq_enable_r;
   logic [ADDR_W-1:0] ring_base_r;
-  logic [4:0] ring_size_r;
-  logic [15:0] ring_head_r;
+  logic [RING_SIZE_W-1:0] ring_size_r;
+  logic [RING_INDEX_W-1:0] ring_head_r;
   word_t slot_len_r;
   word_t pivot_thresh_r;
   word_t retry_load_r;
@@ -127,9 +126,9 @@ module sq_csr
       REG_IRQ_ENABLE[APB_ADDR_W-1:2]: read_value[IRQ_W-1:0] = irq_enable_r;
       REG_RING_BASE_LO[APB_ADDR_W-1:2]: read_value = ring_base_r[31:0];
       REG_RING_BASE_HI[APB_ADDR_W-1:2]: read_value = ring_base_r[63:32];
-      REG_RING_SIZE[APB_ADDR_W-1:2]: read_value[4:0] = ring_size_r;
-      REG_RING_HEAD[APB_ADDR_W-1:2]: read_value[15:0] = ring_head_r;
-      REG_RING_TAIL[APB_ADDR_W-1:2]: read_value[15:0] = i_jobq_stat.ring_tail;
+      REG_RING_SIZE[APB_ADDR_W-1:2]: read_value[RING_SIZE_W-1:0] = ring_size_r;
+      REG_RING_HEAD[APB_ADDR_W-1:2]: read_value[RING_INDEX_W-1:0] = ring_head_r;
+      REG_RING_TAIL[APB_ADDR_W-1:2]: read_value[RING_INDEX_W-1:0] = i_jobq_stat.ring_tail;
       REG_SLOT_LEN[APB_ADDR_W-1:2]: read_value = slot_len_r;
       REG_PIVOT_THRESH[APB_ADDR_W-1:2]: read_value = pivot_thresh_r;
       REG_RETRY_LOAD[APB_ADDR_W-1:2]: read_value = retry_load_r;
@@ -180,11 +179,12 @@ module sq_csr
   assign irq_ones = i_pwdata[IRQ_W-1:0] & strobe_mask[IRQ_W-1:0];
 
   // ctrl and interrupt status
-  assign irq_set = {
-    i_report.valid && i_report.halt,
-    i_report.valid && i_report.fail,
-    i_report.valid && i_report.done
-  };
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_DONE_BIT] = i_report.valid && i_report.done;
+    irq_set[IRQ_FAIL_BIT] = i_report.valid && i_report.fail;
+    irq_set[IRQ_HALT_BIT] = i_report.valid && i_report.halt;
+  end
   assign irq_clear = (write_done && word_addr == REG_IRQ_STATUS[APB_ADDR_W-1:2]) ? irq_ones : '0;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
 
@@ -224,13 +224,13 @@ module sq_csr
       if (write_done) begin
         unique case (word_addr)
           REG_IRQ_ENABLE[APB_ADDR_W-1:2]: irq_enable_r <= write_value[IRQ_W-1:0];
-          REG_RING_BASE_LO[APB_ADDR_W-1:2]: ring_base_r[31:0] <= write_value & 32'hffff_ffc0;
+          REG_RING_BASE_LO[APB_ADDR_W-1:2]: ring_base_r[31:0] <= write_value & ~32'(DESC_BYTES - 1);
           REG_RING_BASE_HI[APB_ADDR_W-1:2]: ring_base_r[63:32] <= write_value;
           REG_RING_SIZE[APB_ADDR_W-1:2]: begin
-            ring_size_r <= (write_value[4:0] > 5'(RING_SIZE_MAX)) ?
-                5'(RING_SIZE_MAX) : write_value[4:0];
+            ring_size_r <= (write_value[RING_SIZE_W-1:0] > RING_SIZE_W'(RING_SIZE_MAX)) ?
+                RING_SIZE_W'(RING_SIZE_MAX) : write_value[RING_SIZE_W-1:0];
           end
-          REG_RING_HEAD[APB_ADDR_W-1:2]: ring_head_r <= write_value[15:0];
+          REG_RING_HEAD[APB_ADDR_W-1:2]: ring_head_r <= write_value[RING_INDEX_W-1:0];
           REG_SLOT_LEN[APB_ADDR_W-1:2]: slot_len_r <= write_value;
           REG_PIVOT_THRESH[APB_ADDR_W-1:2]: pivot_thresh_r <= write_value;
           REG_RETRY_LOAD[APB_ADDR_W-1:2]: retry_load_r <= write_value;

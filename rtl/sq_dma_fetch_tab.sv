@@ -1,9 +1,9 @@
 module sq_dma_fetch_tab
   import sq_pkg::*;
 #(
-    parameter int unsigned CHAN_ENTRIES = 16,
-    parameter int unsigned SMP_ENTRIES = 32,
-    parameter int unsigned REF_W = 6
+    parameter int unsigned CHAN_ENTRIES = FETCH_CHAN_ENTRIES,
+    parameter int unsigned SMP_ENTRIES = FETCH_SMP_ENTRIES,
+    parameter int unsigned REF_W = FETCH_REF_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -33,7 +33,8 @@ module sq_dma_fetch_tab
 
   localparam int unsigned CHAN_W = $clog2(CHAN_ENTRIES);
   localparam int unsigned SMP_W = $clog2(SMP_ENTRIES);
-  localparam int unsigned CNT_W = 6;
+  // bursts of one fetch in flight, at most every read tag of both managers
+  localparam int unsigned CNT_W = $clog2(2 * SMP_RD_TAGS + 1);
   localparam int unsigned KIND_BIT = REF_W - 1;
 
   logic [CHAN_W-1:0] chan_head_r;
@@ -58,6 +59,8 @@ module sq_dma_fetch_tab
   logic chan_retire;
   logic smp_retire;
   logic prefer_smp_r;
+  logic fetch_done_valid_r;
+  fetch_kind_e fetch_done_kind_r;
   logic chan_alloc;
   logic smp_alloc;
 
@@ -78,8 +81,8 @@ module sq_dma_fetch_tab
       smp_tail_r <= '0;
       smp_count_r <= '0;
       prefer_smp_r <= 1'b0;
-      o_fetch_done_valid <= 1'b0;
-      o_fetch_done_kind <= FETCH_CHAN;
+      fetch_done_valid_r <= 1'b0;
+      fetch_done_kind_r <= FETCH_CHAN;
     end else begin
       chan_head_r  <= chan_head_r + CHAN_W'(chan_retire);
       chan_tail_r  <= chan_tail_r + CHAN_W'(chan_alloc);
@@ -90,8 +93,8 @@ module sq_dma_fetch_tab
       if (chan_retire || smp_retire) begin
         prefer_smp_r <= chan_retire;
       end
-      o_fetch_done_valid <= chan_retire || smp_retire;
-      o_fetch_done_kind  <= smp_retire ? FETCH_SMP : FETCH_CHAN;
+      fetch_done_valid_r <= chan_retire || smp_retire;
+      fetch_done_kind_r  <= smp_retire ? FETCH_SMP : FETCH_CHAN;
     end
   end
 
@@ -154,7 +157,9 @@ module sq_dma_fetch_tab
     end
   end
 
-  assign o_empty = chan_count_r == '0 && smp_count_r == '0 && !o_fetch_done_valid;
+  assign o_fetch_done_valid = fetch_done_valid_r;
+  assign o_fetch_done_kind = fetch_done_kind_r;
+  assign o_empty = chan_count_r == '0 && smp_count_r == '0 && !fetch_done_valid_r;
 
   // assertions
 `ifndef SYNTHESIS

@@ -1,7 +1,7 @@
 module sq_dma_gather
   import sq_pkg::*;
 #(
-    parameter int unsigned REF_W = 6
+    parameter int unsigned REF_W = FETCH_REF_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -40,14 +40,17 @@ module sq_dma_gather
     output logic o_idle
 );
 
-  localparam int unsigned RUN_W = 7;
+  localparam int unsigned PAGE_BEATS = PAGE_BYTES / BEAT_BYTES;
+  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int unsigned BEAT_WORDS = SMP_DATA_W / CPLX16_W;
+  localparam int unsigned BEAT_WORD_SHIFT = $clog2(BEAT_WORDS);
+  // a run is at most one page, as is the largest channel matrix
+  localparam int unsigned RUN_W = $clog2(PAGE_BEATS + 1);
   localparam int unsigned PROD_W = 16;
   localparam int unsigned SYM_OFF_W = SYM_W + 32;
   localparam int unsigned RB_OFF_W = PRB_W + 2;
   localparam logic [SMP_ADDR_W:0] SMP_SIZE = (SMP_ADDR_W + 1)'(SMP_WORDS);
   localparam logic [RUN_W-1:0] BURST_MAX = RUN_W'(MAX_BURST_BEATS);
-  localparam int unsigned PAGE_BEATS = PAGE_BYTES / BEAT_BYTES;
-  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int unsigned PAGE_SHIFT = $clog2(PAGE_BYTES);
 
   // job constants
@@ -72,7 +75,7 @@ module sq_dma_gather
       run_shift_r  <= '0;
       plane_log2_r <= '0;
     end else begin
-      chan_beats_r <= RUN_W'((chan_words + (ANT_W + LAYER_W)'(15)) >> 4);
+      chan_beats_r <= RUN_W'((chan_words + (ANT_W + LAYER_W)'(BEAT_WORDS - 1)) >> BEAT_WORD_SHIFT);
       if (downlink) begin
         run_shift_r  <= slot_shift;
         plane_log2_r <= 2'd0;
@@ -172,7 +175,7 @@ module sq_dma_gather
         s2_rb_off_r <= ADDR_W'(s1_chan_off_r) << BEAT_SHIFT;
       end else begin
         s2_base_r   <= i_job.in_addr + s1_sym_off_r;
-        s2_rb_off_r <= (ADDR_W'(rb_times3) << 6) << run_shift_r;
+        s2_rb_off_r <= (ADDR_W'(rb_times3) << BEAT_SHIFT) << run_shift_r;
       end
     end
   end

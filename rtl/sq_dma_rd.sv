@@ -2,7 +2,7 @@ module sq_dma_rd
   import sq_pkg::*;
 #(
     parameter int unsigned TAGS  = SMP_RD_TAGS,
-    parameter int unsigned REF_W = 6
+    parameter int unsigned REF_W = FETCH_REF_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -117,7 +117,7 @@ module sq_dma_rd
   assign o_arlen = ar_len_r;
   assign o_arsize = 3'($clog2(BEAT_BYTES));
   assign o_arburst = AXI_BURST_INCR;
-  assign o_arcache = 4'b0011;
+  assign o_arcache = AXI_CACHE_NORMAL;
   assign o_arprot = 3'b000;
   assign o_arvalid = ar_valid_r && i_rst_n;
 

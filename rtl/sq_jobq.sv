@@ -59,7 +59,6 @@ module sq_jobq
     input logic i_sched_idle
 );
 
-  localparam int unsigned INDEX_W = 16;
   localparam int unsigned DESC_SHIFT = $clog2(DESC_BYTES);
   localparam int unsigned STATUS_CODE_LSB = 0;
   localparam int unsigned STATUS_CAUSE_LSB = 8;
@@ -79,10 +78,10 @@ module sq_jobq
   } run_state_e;
 
   // ring pointers
-  logic [INDEX_W-1:0] ring_mask;
-  logic [INDEX_W-1:0] tail_r;
-  logic [INDEX_W-1:0] fetch_index;
-  logic [INDEX_W-1:0] fetch_index_r;
+  logic [RING_INDEX_W-1:0] ring_mask;
+  logic [RING_INDEX_W-1:0] tail_r;
+  logic [RING_INDEX_W-1:0] fetch_index;
+  logic [RING_INDEX_W-1:0] fetch_index_r;
   logic [ADDR_W-1:0] fetch_addr;
   logic [ADDR_W-1:0] fetch_addr_r;
   logic ring_empty;
@@ -228,8 +227,8 @@ module sq_jobq
   );
 
   // ring state
-  assign ring_mask = INDEX_W'((32'd1 << i_cfg.ring_size_log2) - 1);
-  assign fetch_index = (tail_r + INDEX_W'(run_state_r != R_IDLE)) & ring_mask;
+  assign ring_mask = RING_INDEX_W'((32'd1 << i_cfg.ring_size_log2) - 1);
+  assign fetch_index = (tail_r + RING_INDEX_W'(run_state_r != R_IDLE)) & ring_mask;
   assign ring_empty = fetch_index == (i_cfg.ring_head & ring_mask);
   assign enable_rise = i_cfg.enable && !enable_q_r;
 
@@ -421,7 +420,7 @@ module sq_jobq
               report_r.err_code <= 32'({wr_resp, CH_DESC_WRITE});
               report_r.err_addr <= wr_burst_addr;
             end else begin
-              tail_r <= (tail_r + INDEX_W'(1)) & ring_mask;
+              tail_r <= (tail_r + RING_INDEX_W'(1)) & ring_mask;
               report_r.done <= status_word_r[STATUS_CODE_LSB+:8] == ST_DONE;
               report_r.fail <= status_word_r[STATUS_CODE_LSB+:8] != ST_DONE;
               report_r.tag <= job_r.tag;

@@ -59,7 +59,6 @@ module sq_jobq_axi
 
   localparam int unsigned DESC_BEATS = 8 * DESC_BYTES / DESC_DATA_W;
   localparam logic [2:0] DESC_SIZE = 3'($clog2(DESC_DATA_W / 8));
-  localparam logic [3:0] DESC_CACHE = 4'b0011;
   localparam int unsigned BEAT_OFFSET_W = $clog2(DESC_DATA_W / 8);
   localparam int unsigned STATUS_OFFSET = DESC_BYTES - 4;
   localparam int unsigned STATUS_LANE = STATUS_OFFSET % (DESC_DATA_W / 8);
@@ -181,7 +180,7 @@ module sq_jobq_axi
   assign o_dm_arlen = 8'(DESC_BEATS - 1);
   assign o_dm_arsize = DESC_SIZE;
   assign o_dm_arburst = AXI_BURST_INCR;
-  assign o_dm_arcache = DESC_CACHE;
+  assign o_dm_arcache = AXI_CACHE_NORMAL;
   assign o_dm_arprot = 3'b000;
   assign o_dm_arvalid = arvalid_r && i_rst_n;
   assign o_dm_rready = rd_busy_r && i_rst_n;
@@ -191,7 +190,7 @@ module sq_jobq_axi
   assign o_dm_awlen = 8'd0;
   assign o_dm_awsize = DESC_SIZE;
   assign o_dm_awburst = AXI_BURST_INCR;
-  assign o_dm_awcache = DESC_CACHE;
+  assign o_dm_awcache = AXI_CACHE_NORMAL;
   assign o_dm_awprot = 3'b000;
   assign o_dm_awvalid = awvalid_r && i_rst_n;
   assign o_dm_wdata = {wstatus_r, {(DESC_DATA_W - 32) {1'b0}}};

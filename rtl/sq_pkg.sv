@@ -54,6 +54,13 @@ package sq_pkg;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  // normal non-cacheable bufferable
+  localparam logic [3:0] AXI_CACHE_NORMAL = 4'b0011;
+
+  // read fetch table, a reference is the kind bit and the entry index
+  localparam int unsigned FETCH_CHAN_ENTRIES = 16;
+  localparam int unsigned FETCH_SMP_ENTRIES = 32;
+  localparam int unsigned FETCH_REF_W = 1 + $clog2(FETCH_SMP_ENTRIES);
 
   // buffers
   localparam int unsigned CH_SLOTS = 16;
@@ -169,6 +176,11 @@ package sq_pkg;
   localparam int unsigned IRQ_FAIL_BIT = 1;
   localparam int unsigned IRQ_HALT_BIT = 2;
   localparam int unsigned IRQ_W = 3;
+
+  // descriptor ring
+  localparam int unsigned RING_SIZE_W = 5;
+  localparam int unsigned RING_SIZE_MAX = 15;
+  localparam int unsigned RING_INDEX_W = 16;
 
   // descriptor
   localparam int unsigned DESC_BYTES = 64;
@@ -286,8 +298,8 @@ package sq_pkg;
   typedef struct packed {
     logic enable;
     logic [ADDR_W-1:0] ring_base;
-    logic [4:0] ring_size_log2;
-    logic [15:0] ring_head;
+    logic [RING_SIZE_W-1:0] ring_size_log2;
+    logic [RING_INDEX_W-1:0] ring_head;
     logic [31:0] slot_len;
     logic [FP_W-1:0] pivot_thresh;
     logic [FP_W-1:0] retry_load;
@@ -297,7 +309,7 @@ package sq_pkg;
   } cfg_t;
 
   typedef struct packed {
-    logic [15:0] ring_tail;
+    logic [RING_INDEX_W-1:0] ring_tail;
     logic busy;
     logic halted;
     logic idle;

@@ -57,6 +57,9 @@ module sq_sched
   localparam int unsigned PASS_PTR_W = $clog2(PASS_FIFO);
   localparam int unsigned WORDS_W = SMP_ADDR_W + 1;
   localparam int unsigned CREDIT_W = $clog2(DL_OUT_CREDITS + 1);
+  // sample words per resource block and symbol of a full plane and of an 8-antenna plane
+  localparam int unsigned PLANE_RB_WORDS = SC_PER_PRB * PLANE_ANT * CPLX16_W / SMP_DATA_W;
+  localparam int unsigned HALF_PLANE_RB_WORDS = PLANE_RB_WORDS / 2;
 
   typedef enum logic [1:0] {
     RUN_IDLE  = 2'd0,
@@ -409,9 +412,9 @@ module sq_sched
   // layer symbols take 3 * Ls / 4 words per resource block and symbol
   assign smp_fetch_words = dl_r ? (WORDS_W'(3) * WORDS_W'(group_prbs(
       smp_fetch_g_r
-  ))) << ls_shift_r : n8_r ? WORDS_W'(6) * WORDS_W'(group_prbs(
+  ))) << ls_shift_r : n8_r ? WORDS_W'(HALF_PLANE_RB_WORDS) * WORDS_W'(group_prbs(
       smp_fetch_g_r
-  )) : WORDS_W'(12) * WORDS_W'(group_prbs(
+  )) : WORDS_W'(PLANE_RB_WORDS) * WORDS_W'(group_prbs(
       smp_fetch_g_r
   )) * WORDS_W'(planes_r);
   assign can_chan_fetch = running && ch_fetch_g_r < groups_r &&
@@ -503,8 +506,9 @@ module sq_sched
         gsize_r <= i_job.group_prb;
         gsize_last_r <= GSIZE_W'(prbs - prbs_before_last);
         symbols_r <= i_job.symbols;
-        elems_full_r <= ELEM_W'(12 * int'(i_job.group_prb) * int'(i_job.symbols));
-        elems_last_r <= ELEM_W'(12 * (int'(prbs) - int'(prbs_before_last)) * int'(i_job.symbols));
+        elems_full_r <= ELEM_W'(int'(SC_PER_PRB) * int'(i_job.group_prb) * int'(i_job.symbols));
+        elems_last_r <= ELEM_W'(int'(SC_PER_PRB) * (int'(prbs) - int'(prbs_before_last))
+            * int'(i_job.symbols));
         ch_fetch_g_r <= '0;
         ch_landed_g_r <= '0;
         gram_g_r <= '0;
@@ -557,7 +561,7 @@ module sq_sched
         end
         if (i_fetch_done_valid && i_fetch_done_kind == FETCH_SMP) begin
           logic [ELEM_W-1:0] landed;
-          landed = smp_landed_e_r + ELEM_W'(12) * ELEM_W'(group_prbs(smp_landed_g_r));
+          landed = smp_landed_e_r + ELEM_W'(SC_PER_PRB) * ELEM_W'(group_prbs(smp_landed_g_r));
           if (landed >= group_elems(smp_landed_g_r)) begin
             smp_landed_g_r <= smp_landed_g_r + 1;
             smp_landed_e_r <= '0;

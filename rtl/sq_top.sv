@@ -635,4 +635,40 @@ module sq_top
       .o_idle(post_idle)
   );
 
+`ifndef SYNTHESIS
+  // pready, irq and five handshake signals of each manager
+  localparam int unsigned CONTROL_W = 2 + 3 * 5;
+
+  logic [CONTROL_W-1:0] control_out;
+
+  assign control_out = {
+    o_pready,
+    o_dm_awvalid,
+    o_dm_wvalid,
+    o_dm_bready,
+    o_dm_arvalid,
+    o_dm_rready,
+    o_m0_awvalid,
+    o_m0_wvalid,
+    o_m0_bready,
+    o_m0_arvalid,
+    o_m0_rready,
+    o_m1_awvalid,
+    o_m1_wvalid,
+    o_m1_bready,
+    o_m1_arvalid,
+    o_m1_rready,
+    o_irq
+  };
+
+  // the outputs are gated with i_rst_n, so they are low in every cycle of reset
+  control_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> control_out == '0)
+  else $error("sq_top: control output high during reset");
+
+  control_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(control_out))
+  else $error("sq_top: control output unknown out of reset");
+`endif
+
 endmodule

@@ -25,7 +25,7 @@ coverage_off -file "rtl/sq_post_scale.sv" -lines 70-95
 coverage_off -file "rtl/sq_array_drain.sv" -lines 191-225
 
 // defaults of state machines whose case lists every state; a reset state never reaches them
-coverage_off -file "rtl/sq_jobq.sv" -lines 264
-coverage_off -file "rtl/sq_jobq.sv" -lines 438
+coverage_off -file "rtl/sq_jobq.sv" -lines 263
+coverage_off -file "rtl/sq_jobq.sv" -lines 437
 coverage_off -file "rtl/sq_cvt_load.sv" -lines 480
 coverage_off -file "rtl/sq_post_record.sv" -lines 148
