@@ -105,7 +105,7 @@ module sq_dma
     output logic o_idle
 );
 
-  localparam int unsigned REF_W = 6;
+  localparam int unsigned REF_W = FETCH_REF_W;
   localparam int unsigned OUT_W = $clog2(SMP_RD_TAGS * MAX_BURST_BEATS + 1);
 
   // running flag, low in reset so that no ready is driven

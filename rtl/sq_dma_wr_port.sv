@@ -111,7 +111,7 @@ module sq_dma_wr_port
   assign o_awlen = aw_len_r;
   assign o_awsize = 3'(BEAT_SHIFT);
   assign o_awburst = AXI_BURST_INCR;
-  assign o_awcache = 4'b0011;
+  assign o_awcache = AXI_CACHE_NORMAL;
   assign o_awprot = 3'b000;
   assign o_awvalid = aw_valid_r && i_rst_n;
 
