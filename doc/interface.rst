@@ -106,10 +106,13 @@ crosses a 4 KB boundary. Every address issued is aligned to the bus width.
 Reset
 -----
 
-``i_rst_n`` resets every register of the block in the cycle it is sampled low. While it is low
+``i_rst_n`` resets every software-visible register and all control state of the block in the cycle
+it is sampled low. Datapath registers that are always written before they are read are not reset.
+While it is low
 ``o_pready`` is low, no AXI ``valid`` is asserted, ``bready`` and ``rready`` are low, and ``o_irq``
 is low. These outputs are gated with ``i_rst_n``, so they are low from the cycle in which
-``i_rst_n`` falls and not only from the first clock edge that samples it. Because the same reset is
+``i_rst_n`` falls and not only from the first clock edge that samples it, which the assertions of
+``sq_top`` check. Because the same reset is
 ARESETn of the AXI interfaces, the interconnect and memory must be reset with the block. An APB
 access or a ring enable in the first cycle after ``i_rst_n`` rises is served normally. A job
 interrupted by reset leaves the descriptor status and the output memory in an undefined but
