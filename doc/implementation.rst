@@ -382,6 +382,7 @@ list of cells out of use, before the hold buffers were allowed, and ``sq_array_s
    ``sq_jobq``                18,622  45.0 %  +623.7    +869.2    +63.0    +32.7    0    45:34, 6.0 GB
    ``sq_dma_fetch_tab`` (a)   3,302   41.0 %  +1,449.2  +1,688.5  +22.8    +30.2    0    39:09, 3.7 GB
    ``sq_dma_gather`` (a)      5,833   45.3 %  +746.0    +919.1    +28.8    +30.8    0    21:15, 2.5 GB
+   ``sq_dma_rd``              20,418  46.1 %  +441.2    +784.1    +75.4    +48.8    0    1:32:28, 6.4 GB
    ``sq_dma_wr`` (a)          4,220   46.1 %  +640.1    +867.2    +22.1    +28.3    0    18:27, 3.7 GB
    ``sq_dma_wr_port``         15,259  45.1 %  +552.2    +840.6    +51.6    +7.9     0    48:38, 5.6 GB
    ``sq_fp_add`` (a)          2,268   43.5 %  +994.7    +1,457.9  +7.8     +23.3    0    13:18, 1.7 GB
