@@ -159,8 +159,9 @@ not made (Known issues). The runs of `sq_array_cell`, `sq_array_coef_bank_d4`, `
 those of `sq_array_delay_flt`, `sq_array_quad_d4` and `sq_hbuf_bank`, were made with the library's hold buffers
 allowed, as the configuration has it. The other runs with a result were
 made with the platform's default list of cells out of use (implementation chapter, Layout). The
-figures of `sq_dma_wr` are of the RTL without the W queue of each sample manager (design review row
-V19).
+figures of `sq_dma_wr` are of the RTL before design review rows V19 and V22, and those of
+`sq_dma_wr_port` before row V22, which adds a registered flag for a free write tag. A run is not
+repeated after a change that only adds resets, assertions or names.
 
 | run | top and parameters | cells | copies | result |
 | --- | --- | --- | --- | --- |
