@@ -506,17 +506,13 @@ is read with ``read_slang``, ``SYNTHESIS`` and ``FORMAL``, which compiles the ``
 the end of the modules. Every property is a one-expression assertion over helper registers, every
 proof starts in reset, and every proved property is also a concurrent assertion with its own helper
 registers (``dv/tb/sq_tb_props.sv``) in every top-level test at both sizes. A missing tool, a
-failed, undecided or unrun proof and a time-out after 900 seconds fail the target. The write path
-proof is left out of ``make formal`` for its run time and runs when named
-(``bash dv/formal/run.sh build/formal flush_dma_wr``), with a limit of 2,400 seconds. It was proved on
-the RTL before design review row V19, whose W queues replaced the registers and ports that it names,
-so on this tree it fails to elaborate and the target fails. An inductive
+failed, undecided or unrun proof and a time-out after 900 seconds fail the target. An inductive
 proof covers every reachable state, so no bound on job length or group count applies. D changes only
 the folds and slots of a command and the lane count only the spread over banks, so the smallest
-built sizes are used, with the product's slot count and 8-bit tags. The 17 proofs of ``make formal``
-(a proof at two sizes counts twice) are proved (``make formal``).
+built sizes are used, with the product's slot count and 8-bit tags. The 18 proofs of
+``make formal`` (a proof at two sizes counts twice) are proved (``make formal``).
 Times are on 8 cores shared with other jobs, from one run of ``make formal`` and, for the
-``sq_post`` and write path proofs, runs of their own.
+``sq_post`` proof, a run of its own.
 
 .. list-table::
    :header-rows: 1
@@ -643,19 +639,25 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
        ``sq_post`` are idle within 33 cycles. The packer and the record writer are left out, because they wait for
        ``sq_dma`` to take their writes (``formal_flush_post_compute``, ``formal_post_state`` and six drain helpers).
        Simulated as ``flush_post_compute``.
-   * - flush, ``sq_dma`` write path, depth 2, 592 s (1,098 s on a more loaded machine), not in ``make formal``,
-       proved on the RTL before row V19 only, does not elaborate on this tree
+   * - flush, ``sq_dma`` write path, depth 2, 304 s
      - ``sq_dma_wr`` with two ``sq_dma_wr_port`` wired as in ``sq_dma`` (``dv/formal/sq_dma_wr_flush.sby``), 2 tags per
-       port, 2 group entries, route depth 2.
+       port, 2 group entries, route depth 2 (parameters of the two modules), W queues of 16 beats as in the product.
      - The termination holds. ``sq_post`` holds a request until it is taken, sends bursts of at most 16 beats, raises a
        request during the termination only in its second cycle and only if none was valid in its first, and leaves a
        routed piece without a beat for at most 8 cycles. AWREADY and WREADY come within 2 cycles, and a write whose last
        beat was sent is answered with at most 4 cycles without BVALID, only for a sent write.
-     - From the cycle after the termination, every issued write burst has sent its beats and been answered, and the
-       write path is idle, within 858 cycles at this size, or 1,438 at the product's 16 tags, 16 group entries and route
-       depth 4 by the same count (``formal_wr_rank``, ``formal_wr_idle``, ``formal_wr_route``, ``formal_wr_current``,
-       ``formal_wr_ports``, ``formal_wr_groups``). Simulated as ``wr_flush_in_bound`` (within the slave bounds), and the
-       assumptions on ``sq_post`` as ``wr_req_quiet`` and ``wr_beat_gap``.
+     - From the cycle after the termination, every issued write burst has sent its beats through its W queue and been
+       answered, and the write path is idle, within 1,044 cycles at this size, or 1,656 at the product's 16 tags,
+       16 group entries and route depth 4 by the same count (``formal_wr_bound``). The count gives a beat 13 cycles
+       until it enters a W queue and 4 in it, a burst 10 until a manager takes it, 9 of which it carries to the
+       manager for its AW and response, and a group entry 2. Each cycle is charged to the splitter or to a manager
+       whose tokens move or wait, and the rank of each falls by its charges, less the cost carried to a manager
+       (``formal_wr_split_rank``, ``formal_wr_port_rank``, ``formal_wr_charges``, ``formal_wr_budgets``,
+       ``formal_wr_moves``, ``formal_wr_idle``). Helpers tie the tags to the sent, routed and queued bursts, the beats
+       owed by a manager to its queue and routed pieces, and the group entries to their pieces (``formal_wr_route``,
+       ``formal_wr_current``, ``formal_wr_ports``, ``formal_wr_queues``, ``formal_wr_groups``). Simulated as
+       ``wr_flush_in_bound`` (within the slave bounds), and the assumptions on ``sq_post`` as ``wr_req_quiet`` and
+       ``wr_beat_gap``.
 
 The assumptions are checked in simulation as ``job_start_on_idle``, ``job_held_while_busy``,
 ``term_job_has_groups``, ``term_held_to_end``, ``term_flush_end_idle``, ``retry_only_in_job``,
@@ -684,10 +686,11 @@ that yields to Gram requests. The status proof fails with its bound one cycle lo
 bounds lowered, ``d4_dl_fold_retry``, ``abort`` and ``dl_abort`` fail on their assertions, with
 ``rd_flush_steps_or_waits`` allowing 16 steps instead of 1,027 ``abort``, ``dl_abort``,
 ``err_sample_read`` and ``dl_err_read`` fail at D = 4, and with ``flush_cvt_idle`` checked from 2
-cycles ``abort_prefetch`` fails. No fault was planted for the write path proof or in the status path
-itself. The termination tests at D = 4 do not show that ``flush_fetch_steps`` can fail (a copy with
-its comparison made strict passes them) or reach the 8-cycle limit of ``wr_beat_gap`` (the check
-held with its limit set to 0).
+cycles ``abort_prefetch`` fails. The write path proof fails on ``formal_wr_port_rank`` with a
+manager that holds BREADY low while all its write tags are in use. No fault was planted in the
+status path itself. The termination tests at D = 4 do not show that ``flush_fetch_steps`` can fail
+(a copy with its comparison made strict passes them) or reach the 8-cycle limit of ``wr_beat_gap``
+(the check held with its limit set to 0).
 
 Mutants
 -------
@@ -820,12 +823,10 @@ Not checked
 * The flush is proved only in part (Formal proofs): the read manager of ``sq_dma`` at 4 tags, not
   the product's 32, and the write path at 2 tags per port, 2 group entries and route depth 2, not
   the product's 16, 16 and 4, both only under the slave bounds of their proofs (the write path also
-  under its assumptions on ``sq_post``), and the write path only when named, not in ``make formal``
-  or CI, and only on the RTL before design review row V19. On this tree the write path proof fails
-  to elaborate, so the flush of the write path with its W queues is unproved. Not proved: the fetch table and splitter of ``sq_dma`` and with them the time to accept the
-  fetch held by ``sq_sched``, their combination into the idle output of ``sq_dma``, and the packer
-  and record writer of ``sq_post``, whose writes wait for ``sq_dma``. The whole flush is therefore
-  bounded only by the testbench watchdog.
+  under its assumptions on ``sq_post``). Not proved: the fetch table and splitter of ``sq_dma`` and
+  with them the time to accept the fetch held by ``sq_sched``, their combination into the idle
+  output of ``sq_dma``, and the packer and record writer of ``sq_post``, whose writes wait for
+  ``sq_dma``. The whole flush is therefore bounded only by the testbench watchdog.
 * The termination and status bounds are proved only under the write channel bounds of their proofs.
   Simulation checks the forms that add the channel waits.
 * M09 survives and is waived (Mutants).

@@ -35,16 +35,8 @@ proofs=(
   "flush_dma_rd dv/formal sq_dma_rd_flush.sby"
   "flush_cvt dv/formal sq_cvt_flush.sby"
   "flush_post dv/formal sq_post_flush.sby"
-)
-
-# proved, but too long for every run, so run only when named, with their own time limit
-long_limit=2400
-long_proofs=(
   "flush_dma_wr dv/formal sq_dma_wr_flush.sby"
 )
-if [ $# -gt 0 ]; then
-  proofs+=("${long_proofs[@]}")
-fi
 
 passed=0
 failed=0
@@ -57,11 +49,7 @@ for entry in "${proofs[@]}"; do
   log=$build/$name.log
   depth=$(sed -n 's/^depth *//p' "$root/$dir/$file")
   start=$(date +%s)
-  limit=900
-  if [[ " ${long_proofs[*]} " == *" $name "* ]]; then
-    limit=$long_limit
-  fi
-  (cd "$root/$dir" && timeout "$limit" sby -f -d "$work" "$file" ${task:-}) > "$log" 2>&1
+  (cd "$root/$dir" && timeout 900 sby -f -d "$work" "$file" ${task:-}) > "$log" 2>&1
   status=$?
   seconds=$(($(date +%s) - start))
   # only a k-induction pass counts, anything else fails the run

@@ -704,9 +704,9 @@ module sq_tb_dma_wr_flush_props
 );
 
   // the write path share of a flush at the product's sizes, by the count of its proof
-  localparam int unsigned BEAT_COST = 3 + 8 + 1;
+  localparam int unsigned BEAT_COST = 4 + 8 + 1;
   localparam int unsigned REQ_COST = MAX_BURST_BEATS * BEAT_COST + 2 * 10 + 2 + 1;
-  localparam int unsigned WR_MAX = 2 * 3 + 2 * 3 + 2 * SMP_WR_TAGS * 6 + 2 +
+  localparam int unsigned WR_MAX = 2 * 3 + 2 * SMP_W_DEPTH * 4 + 2 * SMP_WR_TAGS * 6 + 2 +
       4 * MAX_BURST_BEATS * BEAT_COST + 2 * REQ_COST + 16 * 2 + 2;
 
   logic flush_r;
