@@ -387,6 +387,7 @@ list of cells out of use, before the hold buffers were allowed, and ``sq_array_s
    ``sq_dma_wr_port``         15,259  45.1 %  +552.2    +840.6    +51.6    +7.9     0    48:38, 5.6 GB
    ``sq_fp_add`` (a)          2,268   43.5 %  +994.7    +1,457.9  +7.8     +23.3    0    13:18, 1.7 GB
    ``sq_fp_mul`` (a)          4,811   41.3 %  +854.8    +1,408.7  +18.2    +25.8    0    20:53, 3.7 GB
+   ``sq_fp_recip``            16,853  41.0 %  +1,170.8  +1,566.2  +63.1    +32.5    0    46:32, 5.3 GB
    ``sq_hbuf_land``           6,896   51.9 %  +1,257.9  +1,601.0  +69.7    +50.7    0    58:04, 8.2 GB
    ``sq_gj_slot``             10,270  51.0 %  +1,244.2  +1,597.7  +45.6    +34.6    0    53:28, 3.6 GB
    ``sq_gj_rdout`` (a)        3,184   48.5 %  +866.3    +981.2    +27.2    +30.2    0    10:09, 1.9 GB

@@ -35,16 +35,8 @@ proofs=(
   "flush_dma_rd dv/formal sq_dma_rd_flush.sby"
   "flush_cvt dv/formal sq_cvt_flush.sby"
   "flush_post dv/formal sq_post_flush.sby"
-)
-
-# proved, but too long for every run, so run only when named, with their own time limit
-long_limit=2400
-long_proofs=(
   "flush_dma_wr dv/formal sq_dma_wr_flush.sby"
 )
-if [ $# -gt 0 ]; then
-  proofs+=("${long_proofs[@]}")
-fi
 
 passed=0
 failed=0
@@ -57,9 +49,10 @@ for entry in "${proofs[@]}"; do
   log=$build/$name.log
   depth=$(sed -n 's/^depth *//p' "$root/$dir/$file")
   start=$(date +%s)
+  # the write path proof takes up to about nine minutes beside other jobs
   limit=900
-  if [[ " ${long_proofs[*]} " == *" $name "* ]]; then
-    limit=$long_limit
+  if [ "$name" = flush_dma_wr ]; then
+    limit=1800
   fi
   (cd "$root/$dir" && timeout "$limit" sby -f -d "$work" "$file" ${task:-}) > "$log" 2>&1
   status=$?

@@ -60,7 +60,7 @@ Yices and Bitwuzla on the PATH, as on the reference machine image, and fails if 
 | `make test` | every suite of `scripts/run_tests.py`, which are the reference model self-checks, unit testbenches (operators, Gauss-Jordan engine, DMA and buffers, job queue and registers, array and scheduler, conversion, factor and output unit), the SINR measurement, the RAM wrappers on the macro models against their flop branch, and the top-level testbench at D = 16 and its D = 4 list |
 | `make elab` | Yosys with `read_slang` on both builds. It fails on a latch, a combinational loop, an undriven or a multiply driven net. `make elab-faults` (not part of CI) runs the same check on the rows of `dv/tests/cases/elab/faults.tsv`, eight planted faults that must fail it with the expected message and one clean row that must pass (verification chapter, Running) |
 | `make coverage` | line and branch coverage of the RTL and the cover points of the test plan, merged over the top-level lists at D = 16 and D = 4 (`scripts/coverage.sh`). It fails below 90 % lines or branches or on an unhit bin. Exclusions, each with its reason, are in `dv/coverage/exclude.vlt`. Given with `test`, it reads the files of that run |
-| `make formal` | 17 SymbiYosys proofs by k-induction (`dv/formal/run.sh`, which takes proof names to run a subset): one phase of the running job's direction owns the array, admission never accepts a slot over budget, tags retire from the Gauss-Jordan engine in order, one record per group in order across an abort, the records of a terminated job end it within a bound, the job end reaches the status report within a bound, the array takes a command and goes idle within a bound, a retry request is served within a bound, the array and `sq_gj` shares of a flush end within a bound (the last three at D = 4 and D = 16), and so do the `sq_cvt` share, the `sq_post` share but its writes and the outstanding reads of a read manager of `sq_dma`, while the fetch register of `sq_sched` is not loaded during a flush; each property also runs as a concurrent assertion in every top-level test. The write path share of `sq_dma` was proved at a reduced size in about 10 minutes on the RTL before design review row V19 and runs only when named (`bash dv/formal/run.sh build/formal flush_dma_wr`), where it now fails to elaborate (Known issues) |
+| `make formal` | 18 SymbiYosys proofs by k-induction (`dv/formal/run.sh`, which takes proof names to run a subset): one phase of the running job's direction owns the array, admission never accepts a slot over budget, tags retire from the Gauss-Jordan engine in order, one record per group in order across an abort, the records of a terminated job end it within a bound, the job end reaches the status report within a bound, the array takes a command and goes idle within a bound, a retry request is served within a bound, the array and `sq_gj` shares of a flush end within a bound (the last three at D = 4 and D = 16), and so do the `sq_cvt` share, the `sq_post` share but its writes, the outstanding reads of a read manager of `sq_dma` and the outstanding write bursts of its write path, while the fetch register of `sq_sched` is not loaded during a flush; each property also runs as a concurrent assertion in every top-level test |
 | `make mutants` | the 31 one-line RTL faults of `dv/mutants/table.tsv` (32 were drawn, and one row left the table when its line was removed). Each is applied to a copy of the tree and run against its unit's test, or proved equivalent with eqy where the table's `proof` column names a module. The target needs eqy, sby and Yices |
 | `make sinr`, `make sinr-rtl` | post-detection SINR against double-precision MMSE on the model and on the RTL, 1,000 draws per level. Not part of CI |
 | `make fpu-sweep`, `make gj-sweep` | the reciprocal and reciprocal square root over every normal input, and the Gauss-Jordan unit tests with 64 matrices per size, eight more stall seeds and two lanes (binary32 operators and Gauss-Jordan engine chapters). Not part of CI |
@@ -118,7 +118,7 @@ Working and tested at the top level:
 | setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +392.6 ps, `sq_array_drain` at WC) | `make synth` |
 | cells and area at D = 16 (split and glue) | none stated | 3,621,846 cells and 556,198 um2, of which 141 macros take 108,349 um2, the operand staging 42,848 um2 and the drain 30,427 um2 | `make synth` |
 | line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.7 % of lines (1,251 of 1,268), 97.8 % of branches (1,759 of 1,798), 247 of 247 cover bins | `make coverage` |
-| formal proofs at small sizes | ownership, admission, tag order | 17 proofs by k-induction (depth 2 to 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), the status report within 10 cycles of the job end (write channels that stall at most 2 cycles per handshake and answer within 4), a retry request served within 1,050 cycles at D = 4 and 90 at D = 16, the array share of a flush within 3,169 and 289 cycles of the termination, the `sq_cvt` share and the `sq_post` share but its writes within 33 cycles (operator responses within 33 cycles), and the outstanding reads of a read manager within 397 cycles at 4 tags (ARREADY within 2 cycles, at most 4 cycles without RVALID between beats, landing writes taken within 8); on request and only on the RTL before design review row V19, the write path share of `sq_dma` within 858 cycles at 2 tags per port, 2 group entries and route depth 2 (AWREADY and WREADY within 2 cycles, at most 4 cycles without BVALID), a proof that does not elaborate on this tree | `make formal`, `bash dv/formal/run.sh build/formal flush_dma_wr` |
+| formal proofs at small sizes | ownership, admission, tag order | 18 proofs by k-induction (depth 2 to 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), the status report within 10 cycles of the job end (write channels that stall at most 2 cycles per handshake and answer within 4), a retry request served within 1,050 cycles at D = 4 and 90 at D = 16, the array share of a flush within 3,169 and 289 cycles of the termination, the `sq_cvt` share and the `sq_post` share but its writes within 33 cycles (operator responses within 33 cycles), the outstanding reads of a read manager within 397 cycles at 4 tags (ARREADY within 2 cycles, at most 4 cycles without RVALID between beats, landing writes taken within 8), and the outstanding write bursts of the write path of `sq_dma` within 1,044 cycles at 2 tags per manager, 2 group entries, route depth 2 and the product's 16-beat W queues (AWREADY and WREADY within 2 cycles, at most 4 cycles without BVALID) | `make formal` |
 
 CNT_STARVED counts the cycles in which a read burst waits for a free read tag. The cycles in
 which the array waits for samples are counted by the testbench: the array has no command queued
@@ -181,7 +181,7 @@ repeated after a change that only adds resets, assertions or names.
 | `sq_jobq` | `sq_jobq`, whole, `D = 16` | 12,636 | 1 | passes (`make pnr-units`): setup +623.7 / +869.2 ps, hold +63.0 / +32.7 ps at WC / BC, no DRC, 18,622 cells |
 | `sq_fp_add` | `sq_fp_add` of `sq_fpu` | 1,314 | 2 | passes (`make pnr-units`): setup +994.7 / +1,457.9 ps, hold +7.8 / +23.3 ps at WC / BC, no DRC, 2,268 cells |
 | `sq_fp_mul` | `sq_fp_mul` of `sq_fpu` | 3,273 | 3 | passes (`make pnr-units`): setup +854.8 / +1,408.7 ps, hold +18.2 / +25.8 ps at WC / BC, no DRC, 4,811 cells |
-| `sq_fp_recip` | `sq_fp_recip` of `sq_fpu` | 16,549 | 1 | not run |
+| `sq_fp_recip` | `sq_fp_recip` of `sq_fpu` | 16,549 | 1 | passes (`make pnr-units`): setup +1,170.8 / +1,566.2 ps, hold +63.1 / +32.5 ps at WC / BC, no DRC, 16,853 cells |
 | `sq_fp_rsqrt` | `sq_fp_rsqrt` of `sq_fpu` | 23,844 | 1 | not run |
 | `sq_cvt_load` | `sq_cvt_load` of `sq_cvt` | 22,392 | 1 | not run |
 | `sq_cvt_coef` | `sq_cvt_coef` of `sq_cvt` | 33,902 | 1 | not run |
@@ -205,7 +205,7 @@ repeated after a change that only adds resets, assertions or names.
 | `sq_post_factor` | `sq_post_factor` of `sq_post` | 39,578 | 1 | not run |
 | `sq_post_scale` | `sq_post_scale` of `sq_post` | 17,158 | 1 | passes (`make pnr-units`): setup +1,178.0 / +1,565.0 ps, hold +65.9 / +34.2 ps at WC / BC, no DRC, 22,681 cells |
 | `sq_post_round` | `sq_post_round` of `sq_post`, `LAYERS = 4` (8 in `sq_post`) | 23,175 (46,319 at `LAYERS = 8`) | 1 | not run |
-| `sq_post_pack` | `sq_post_pack` of `sq_post` | 15,330 | 1 | not run |
+| `sq_post_pack` | `sq_post_pack` of `sq_post` | 15,330 | 1 | stopped in detailed route, no result (known issues) |
 | `sq_post_record` | `sq_post_record` of `sq_post`, `LAYERS = 16` | 5,378 | 1 | passes (`make pnr-units`): setup +573.2 / +845.5 ps, hold +62.1 / +37.5 ps at WC / BC, no DRC, 9,271 cells |
 
 ## Known issues
@@ -223,8 +223,8 @@ and the gate-level test of the synthesized netlist, and neither is complete (row
 | `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
 | Gate-level test of the whole netlist not run | The whole D = 4 netlist (about 1.42 million cells) passes the check from X in Icarus (`make gate-x`, with every control output known from reset and the ID read in the first cycle after reset, compile 3:04 at 14.9 GB). `gate_smoke` is not run on the whole netlist in Verilator, whose build would take hours, and `sq_array` (624,254 cells at D = 4) is not simulated as a netlist with stimulus. Every other unit's netlist passes `gate_smoke` in mixed runs (`make gate` with `GATE_UNITS`). The netlists are of the same RTL as the `make synth` figures, without design review rows V8 and later and the splits into sub-units (verification chapter, Gate level). |
 | `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is, so `make pnr` takes it as eleven runs. The cell macro, the sequencer, the coefficient bank and the delay line of the staging pass. The quad stops at the flow's limit of hold buffers (20 % of a run's instances) in clock-tree synthesis after four attempts (best: hold WNS -108.1 ps, TNS -5,281.8 ps after 812 buffers, `make pnr`, with the library's hold buffers allowed), at the operand registers that its input ports feed, which its own clock tree reaches about 370 ps after the clock port against the 40 ps minimum input delay of the SDC. The plane word builder (7,942 port bits on a die of 4 % utilization) has no result after two attempts: its detailed route ends the first iteration with 7,650 violations after 31:39 at 9.0 GB, and the run was not taken to its end. Not run: the drain, the sample transpose, the two filter transpose halves and the Gram staging, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. A minimum input delay referenced to the clock of the register that a port feeds would let the quad pass, but it would take the run's own clock tree out of the check and assume that the staging driving the quad is clocked within 40 ps of it, which no run checks, so the SDC is unchanged (implementation chapter, Layout). |
-| `make pnr-units` incomplete | `sq_csr`, `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_fp_add`, `sq_fp_mul`, `sq_gj_rdout`, `sq_gj_mag2`, `sq_post_scale`, `sq_jobq` and `sq_dma_rd` pass at their first attempt, and `sq_hbuf_land`, `sq_gj_slot` and `sq_post_record` at their second, which allowed the library's hold buffers. `sq_hbuf_bank` stops at the hold-buffer limit in clock-tree synthesis after two attempts (best: hold WNS -73.7 ps, TNS -11,360.6 ps after 917 buffers, with the hold buffers allowed), at the macro pins that its input ports drive directly. `sq_dma_wr_port` passes at its second attempt, with the W queue of design review row V19 (ten register-file macros). Not run: `sq_fp_recip`, `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_fp_cmsub`, `sq_post_factor`, `sq_post_round` and `sq_post_pack`. The read ports and bank selects of `sq_hbuf` have 7,348 to 10,817 port bits each (a 512-bit word per bank) and are set to 3 or 4 % utilization so that the die edge takes them. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
+| `make pnr-units` incomplete | `sq_csr`, `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_fp_add`, `sq_fp_mul`, `sq_gj_rdout`, `sq_gj_mag2`, `sq_post_scale`, `sq_jobq`, `sq_dma_rd` and `sq_fp_recip` pass at their first attempt, and `sq_hbuf_land`, `sq_gj_slot` and `sq_post_record` at their second, which allowed the library's hold buffers. `sq_hbuf_bank` stops at the hold-buffer limit in clock-tree synthesis after two attempts (best: hold WNS -73.7 ps, TNS -11,360.6 ps after 917 buffers, with the hold buffers allowed), at the macro pins that its input ports drive directly. `sq_dma_wr_port` passes at its second attempt, with the W queue of design review row V19 (ten register-file macros). Not run: `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_fp_cmsub`, `sq_post_factor` and `sq_post_round`, and `sq_post_pack` was stopped in the first iteration of detailed route (7.6 GB) to free the machine for the CI run, so it has no result. The read ports and bank selects of `sq_hbuf` have 7,348 to 10,817 port bits each (a 512-bit word per bank) and are set to 3 or 4 % utilization so that the die edge takes them. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to a manager with a free write tag and, where both or neither have one, to the one with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.995 to 0.997 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (165,057 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 read beats per cycle against the 1.73 of the budget (`make test`, suite dma, case read bandwidth). The reference uplink job meets its target all the same (`make test`, test `ul_full`). |
-| Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved for its array, `sq_gj` and `sq_cvt` shares and for `sq_post` but its packer and record writer, for the outstanding reads of a read manager of `sq_dma` (at 4 tags and under the slave bounds of the proof, 3,085 cycles at the product's 32 tags by the same count but not proved at that size), and the fetch register of `sq_sched` is shown to wait only for `sq_dma`. The outstanding write bursts of `sq_dma` are proved to complete only at 2 tags per port, 2 group entries and route depth 2, and that proof is not in `make formal` or CI because of its run time. It was made on the RTL before the W queues of design review row V19 and no longer elaborates, so on this tree the flush of the write path is unproved. Not proved: the fetch table and splitter of `sq_dma` and so the time it takes to accept the held fetch, the idle output of `sq_dma` as a whole, and the packer and record writer of `sq_post`, whose writes wait for `sq_dma`. These are bounded only by the testbench watchdog. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached at the top level: a read served from a landing queue of `sq_hbuf`. A queued word reaches its bank after at most three write slots, and the array first reads a newly landed sample word eight cycles after the write that completes its fetch, in a read pattern that leaves the bank free in at least four of eight cycles (a written argument and an enumeration of models of the sequencer's read streams, checked against top-level traces, not a proof). The queue read stays, because it keeps a landed word visible from the next cycle whatever the read pattern, which the DMA testbench checks with reads that find their word in a queue. It is kept although no top-level test can reach it, rather than shown unreachable by an assertion and removed. |
+| Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved for its array, `sq_gj` and `sq_cvt` shares and for `sq_post` but its packer and record writer, for the outstanding reads of a read manager of `sq_dma` (at 4 tags and under the slave bounds of the proof, 3,085 cycles at the product's 32 tags by the same count but not proved at that size), and the fetch register of `sq_sched` is shown to wait only for `sq_dma`. The outstanding write bursts of `sq_dma` are proved to complete only at 2 tags per manager, 2 group entries and route depth 2, with the product's 16-beat W queues, under the slave bounds of the proof and its assumptions on `sq_post` (1,656 cycles at the product's 16 tags, 16 group entries and route depth 4 by the same count, but not proved at that size). Not proved: the fetch table and splitter of `sq_dma` and so the time it takes to accept the held fetch, the idle output of `sq_dma` as a whole, and the packer and record writer of `sq_post`, whose writes wait for `sq_dma`. These are bounded only by the testbench watchdog. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached at the top level: a read served from a landing queue of `sq_hbuf`. A queued word reaches its bank after at most three write slots, and the array first reads a newly landed sample word eight cycles after the write that completes its fetch, in a read pattern that leaves the bank free in at least four of eight cycles (a written argument and an enumeration of models of the sequencer's read streams, checked against top-level traces, not a proof). The queue read stays, because it keeps a landed word visible from the next cycle whatever the read pattern, which the DMA testbench checks with reads that find their word in a queue. It is kept although no top-level test can reach it, rather than shown unreachable by an assertion and removed. |
