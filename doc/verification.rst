@@ -493,8 +493,8 @@ read from a landing queue of ``sq_hbuf``, a retry header waiting for the operato
 =============  =========  =========================================================
 Figure         Target     ``make coverage``, ``tb`` and ``tb4`` merged, seed 1
 =============  =========  =========================================================
-Line points    90 %       1,251 of 1,268 (98.7 %)
-Branch points  90 %       1,759 of 1,798 (97.8 %)
+Line points    90 %       1,262 of 1,278 (98.7 %)
+Branch points  90 %       1,797 of 1,834 (98.0 %)
 Cover bins     every bin  247 of 247
 =============  =========  =========================================================
 
@@ -724,7 +724,7 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
        ``sq_post`` are idle within 33 cycles. The packer and the record writer are left out, because they wait for
        ``sq_dma`` to take their writes (``formal_flush_post_compute``, ``formal_post_state`` and six drain helpers).
        Simulated as ``flush_post_compute``.
-   * - ``flush_dma_wr`` (``sq_dma`` write path), depth 2, 526 s
+   * - ``flush_dma_wr`` (``sq_dma`` write path), depth 2, 526 s (706 s in the CI run)
      - ``sq_dma_wr`` with two ``sq_dma_wr_port`` wired as in ``sq_dma`` (``dv/formal/sq_dma_wr_flush.sby``), 2 tags per
        port, 2 group entries, route depth 2 (parameters of the two modules), W queues of 16 beats as in the product.
      - The termination holds. ``sq_post`` holds a request until it is taken, sends bursts of at most 16 beats, raises a
@@ -833,7 +833,8 @@ Make target      Run and result
 ``make test``    Suite ``ram``. 17 shapes on macros, 64,006 reads equal to the flop branch.
 ``make gate``    ``GATE_UNITS`` set to ``"sq_jobq sq_sched"`` (D = 4), ``"sq_csr sq_dma"``, ``"sq_gj"``, ``"sq_post"`` and
                  ``"sq_cvt sq_fpu sq_hbuf"`` (72 macros), one run each. ``gate_smoke`` passes in each.
-``make gate``    ``GATE_UNITS="sq_array"`` (D = 4), and the whole netlist. Not run.
+``make gate``    ``GATE_UNITS="sq_array"`` (D = 4): the Verilator build was stopped in its front end after 88 minutes
+                 at 5.7 GB, so there is no result. The whole netlist: not run.
 ``make gate-x``  Whole netlist. Passes: the 18 control outputs are known from reset to cycle 202 and the ID read in the
                  first cycle after reset returns the ID (compile 3:04 at 14.9 GB, run 3:09 at 5.0 GB).
 ``make gate-x``  ``GATE_X_STUBS="sq_array sq_gj"``. Undecided: 14 of the 18 control outputs are known from reset, but
@@ -877,8 +878,8 @@ because of their peak memory (up to 12 GB for an elaboration), and ``coverage`` 
 for ``test``, whose files and compiler cache they read. ``TEST_PARALLEL`` (4) and
 ``MUTANT_PARALLEL`` (4) set the suites and rows run at once, and ``JOBS`` (3) the compile jobs per
 build and simulations per top-level run. On a clean clone, with an empty HOME and no standard
-input, ``.ci/run`` passes in 1,596 seconds on 8 cores, within the half-hour aim, with 157 test
-verdicts, 17 proofs and 31 mutant rows (measured beside one layout run on three cores).
+input, ``.ci/run`` passes in 1,671 seconds on 8 cores, within the half-hour aim, with 177 test
+verdicts, 18 proofs and 31 mutant rows (measured beside a synthesis run of ``make synth``).
 
 The elaboration check, ``scripts/elab.sh`` (``make elab-d16`` and ``make elab-d4``), reads
 ``rtl/sq_top.f`` or ``rtl/sq_top_d4.f`` with ``read_slang`` and fails on a latch cell after ``proc``

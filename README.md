@@ -117,7 +117,7 @@ Working and tested at the top level:
 | setup slack of the whole full-size design at 368.64 MHz (2,712.7 ps), before placement, every path between units and the glue of `sq_top` and `sq_array` included | no negative slack at WC and BC | WC +392.6 ps, BC +1,284.5 ps, TNS 0. The worst path is inside `sq_array_drain`, and the worst path between two units (drain to `sq_cvt`) has +765.7 ps | `make synth` |
 | setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +392.6 ps, `sq_array_drain` at WC) | `make synth` |
 | cells and area at D = 16 (split and glue) | none stated | 3,621,846 cells and 556,198 um2, of which 141 macros take 108,349 um2, the operand staging 42,848 um2 and the drain 30,427 um2 | `make synth` |
-| line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.7 % of lines (1,251 of 1,268), 97.8 % of branches (1,759 of 1,798), 247 of 247 cover bins | `make coverage` |
+| line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.7 % of lines (1,262 of 1,278), 98.0 % of branches (1,797 of 1,834), 247 of 247 cover bins | `make coverage` |
 | formal proofs at small sizes | ownership, admission, tag order | 18 proofs by k-induction (depth 2 to 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), the status report within 10 cycles of the job end (write channels that stall at most 2 cycles per handshake and answer within 4), a retry request served within 1,050 cycles at D = 4 and 90 at D = 16, the array share of a flush within 3,169 and 289 cycles of the termination, the `sq_cvt` share and the `sq_post` share but its writes within 33 cycles (operator responses within 33 cycles), the outstanding reads of a read manager within 397 cycles at 4 tags (ARREADY within 2 cycles, at most 4 cycles without RVALID between beats, landing writes taken within 8), and the outstanding write bursts of the write path of `sq_dma` within 1,044 cycles at 2 tags per manager, 2 group entries, route depth 2 and the product's 16-beat W queues (AWREADY and WREADY within 2 cycles, at most 4 cycles without BVALID) | `make formal` |
 
 CNT_STARVED counts the cycles in which a read burst waits for a free read tag. The cycles in
@@ -221,7 +221,7 @@ and the gate-level test of the synthesized netlist, and neither is complete (row
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, and at 2^-8 it is 0.76 dB (the script of `make sinr` on the model with `--levels=-7,-8,-9`, verification chapter, Accuracy). A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 26 of the 31 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
 | `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
-| Gate-level test of the whole netlist not run | The whole D = 4 netlist (about 1.42 million cells) passes the check from X in Icarus (`make gate-x`, with every control output known from reset and the ID read in the first cycle after reset, compile 3:04 at 14.9 GB). `gate_smoke` is not run on the whole netlist in Verilator, whose build would take hours, and `sq_array` (624,254 cells at D = 4) is not simulated as a netlist with stimulus. Every other unit's netlist passes `gate_smoke` in mixed runs (`make gate` with `GATE_UNITS`). The netlists are of the same RTL as the `make synth` figures, without design review rows V8 and later and the splits into sub-units (verification chapter, Gate level). |
+| Gate-level test of the whole netlist not run | The whole D = 4 netlist (about 1.42 million cells) passes the check from X in Icarus (`make gate-x`, with every control output known from reset and the ID read in the first cycle after reset, compile 3:04 at 14.9 GB). `gate_smoke` is not run on the whole netlist in Verilator, and `sq_array` (624,254 cells at D = 4) is not simulated as a netlist with stimulus: the Verilator build of `make gate` with `GATE_UNITS=sq_array` was still in its front end after 88 minutes at 5.7 GB and was stopped. Every other unit's netlist passes `gate_smoke` in mixed runs (`make gate` with `GATE_UNITS`). The netlists are of the same RTL as the `make synth` figures, without design review rows V8 and later and the splits into sub-units (verification chapter, Gate level). |
 | `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is, so `make pnr` takes it as eleven runs. The cell macro, the sequencer, the coefficient bank and the delay line of the staging pass. The quad stops at the flow's limit of hold buffers (20 % of a run's instances) in clock-tree synthesis after four attempts (best: hold WNS -108.1 ps, TNS -5,281.8 ps after 812 buffers, `make pnr`, with the library's hold buffers allowed), at the operand registers that its input ports feed, which its own clock tree reaches about 370 ps after the clock port against the 40 ps minimum input delay of the SDC. The plane word builder (7,942 port bits on a die of 4 % utilization) has no result after two attempts: its detailed route ends the first iteration with 7,650 violations after 31:39 at 9.0 GB, and the run was not taken to its end. Not run: the drain, the sample transpose, the two filter transpose halves and the Gram staging, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. A minimum input delay referenced to the clock of the register that a port feeds would let the quad pass, but it would take the run's own clock tree out of the check and assume that the staging driving the quad is clocked within 40 ps of it, which no run checks, so the SDC is unchanged (implementation chapter, Layout). |
 | `make pnr-units` incomplete | `sq_csr`, `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_fp_add`, `sq_fp_mul`, `sq_gj_rdout`, `sq_gj_mag2`, `sq_post_scale`, `sq_jobq`, `sq_dma_rd` and `sq_fp_recip` pass at their first attempt, and `sq_hbuf_land`, `sq_gj_slot` and `sq_post_record` at their second, which allowed the library's hold buffers. `sq_hbuf_bank` stops at the hold-buffer limit in clock-tree synthesis after two attempts (best: hold WNS -73.7 ps, TNS -11,360.6 ps after 917 buffers, with the hold buffers allowed), at the macro pins that its input ports drive directly. `sq_dma_wr_port` passes at its second attempt, with the W queue of design review row V19 (ten register-file macros). Not run: `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_fp_cmsub`, `sq_post_factor` and `sq_post_round`, and `sq_post_pack` was stopped in the first iteration of detailed route (7.6 GB) to free the machine for the CI run, so it has no result. The read ports and bank selects of `sq_hbuf` have 7,348 to 10,817 port bits each (a 512-bit word per bank) and are set to 3 or 4 % utilization so that the die edge takes them. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
