@@ -40,8 +40,6 @@ module sq_dma_gather
     output logic o_idle
 );
 
-  localparam int unsigned PAGE_BEATS = PAGE_BYTES / BEAT_BYTES;
-  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int unsigned BEAT_WORDS = SMP_DATA_W / CPLX16_W;
   localparam int unsigned BEAT_WORD_SHIFT = $clog2(BEAT_WORDS);
   // a run is at most one page, as is the largest channel matrix
@@ -51,7 +49,6 @@ module sq_dma_gather
   localparam int unsigned RB_OFF_W = PRB_W + 2;
   localparam logic [SMP_ADDR_W:0] SMP_SIZE = (SMP_ADDR_W + 1)'(SMP_WORDS);
   localparam logic [RUN_W-1:0] BURST_MAX = RUN_W'(MAX_BURST_BEATS);
-  localparam int unsigned PAGE_SHIFT = $clog2(PAGE_BYTES);
 
   // job constants
   logic [RUN_W-1:0] chan_beats_r;

@@ -54,9 +54,6 @@ module sq_dma_wr
   // an entry counts at most one burst per write tag of the two managers
   localparam int unsigned CNT_W = $clog2(2 * SMP_WR_TAGS + 1);
   localparam int unsigned BEAT_IDX_W = $clog2(MAX_BURST_BEATS);
-  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
-  localparam int unsigned PAGE_SHIFT = $clog2(PAGE_BYTES);
-  localparam int unsigned PAGE_BEATS = PAGE_BYTES / BEAT_BYTES;
 
   // pointers wrap at a power of two
   if (GROUP_ENTRIES < 2 || GROUP_ENTRIES != 2 ** ENTRY_W || ENTRY_W > GROUP_W) begin : g_ring_check

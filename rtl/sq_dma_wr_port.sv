@@ -58,8 +58,6 @@ module sq_dma_wr_port
   localparam int unsigned OWED_W = $clog2(TAGS * MAX_BURST_BEATS + 1);
   localparam int unsigned W_ENTRY_W = SMP_DATA_W + SMP_STRB_W + 1;
   localparam int unsigned W_COUNT_W = $clog2(W_DEPTH + 2);
-  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
-  localparam int unsigned PAGE_SHIFT = $clog2(PAGE_BYTES);
 
   logic [TAGS-1:0] busy_r;
   logic [TAGS-1:0][INFO_W-1:0] info_r;

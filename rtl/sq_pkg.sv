@@ -48,6 +48,9 @@ package sq_pkg;
   localparam int unsigned AXI_LEN_W = 8;
   localparam int unsigned BEAT_BYTES = SMP_DATA_W / 8;
   localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int unsigned PAGE_SHIFT = $clog2(PAGE_BYTES);
+  localparam int unsigned PAGE_BEATS = PAGE_BYTES / BEAT_BYTES;
 
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
