@@ -23,19 +23,21 @@ module sq_hbuf_read
   localparam int unsigned BANK_W = $clog2(BANKS);
 
   // a word still in a landing queue is served from it
+  logic [ENTRIES-1:0] match;
   logic hit;
   logic [SMP_DATA_W-1:0] hit_data;
 
   always_comb begin
-    hit = 1'b0;
     hit_data = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (i_en && i_queued_valid[e] && i_queued[e].sel == SEL && i_queued[e].addr == i_addr) begin
-        hit = 1'b1;
+      match[e] = i_en && i_queued_valid[e] && i_queued[e].sel == SEL && i_queued[e].addr == i_addr;
+      if (match[e]) begin
         hit_data = i_queued[e].data;
       end
     end
   end
+
+  assign hit = |match;
 
   logic hit_r;
   logic [SMP_DATA_W-1:0] hit_data_r;
@@ -69,14 +71,6 @@ module sq_hbuf_read
 
   // assertions
 `ifndef SYNTHESIS
-  logic [ENTRIES-1:0] match;
-
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      match[e] = i_en && i_queued_valid[e] && i_queued[e].sel == SEL && i_queued[e].addr == i_addr;
-    end
-  end
-
   control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_en, hit_r}))
   else $error("sq_hbuf_read: read enable or queue hit unknown");
