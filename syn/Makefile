@@ -19,7 +19,7 @@ MEASURE = /usr/bin/time -v
 FLOW = env TMPDIR=/tmp TERM=$(FLOW_TERM) $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
        DESIGN_CONFIG=$(SYN_DIR)/config.mk SQ_RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth synth-report synth-unit synth-units unit-timing synth-glue synth-top top-timing pnr pnr-run pnr-units check-flow clean \
+.PHONY: synth synth-report synth-unit synth-units unit-timing synth-glue synth-top top-timing pnr pnr-run pnr-timing pnr-units check-flow clean \
         gate-netlists
 
 # The flow keeps its elaborated design when only the configuration has changed, so a copy older
@@ -195,6 +195,10 @@ PNR_UTIL_sq_post_record = 30
 # hold buffers (20 % of the run's instances).
 PNR_HOLD_MARGIN_sq_array_delay_flt = 10
 
+# PNR_INSERTION_WC_<run> and PNR_INSERTION_BC_<run> give the insertion delay in ps of the
+# integrator's clock tree at the registers beyond a run's ports at each corner (default 0), which
+# must lie within the run's own clock arrival range at that corner.
+
 # the cell's run ends with its abstract, the LEF and a Liberty model per corner
 PNR_GOAL_sq_array_cell = generate_abstract
 PNR_GOAL = $(or $(PNR_GOAL_$(RUN)),route)
@@ -202,19 +206,35 @@ PNR_TOP = $(or $(PNR_UNIT_$(RUN)),$(RUN))
 
 RUN ?= sq_array_quad_d4
 PNR_TIMING = $(PNR_WORK)/timing/$(RUN)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(RUN)/base
+PNR_INSERTION = SQ_INSERTION_WC=$(or $(PNR_INSERTION_WC_$(RUN)),0) \
+                SQ_INSERTION_BC=$(or $(PNR_INSERTION_BC_$(RUN)),0)
+PNR_FLOW = $(FLOW) SQ_LAYOUT=1 SQ_TOP=$(PNR_TOP) SQ_PARAMS="$(PNR_PARAMS_$(RUN))" SQ_RUN=$(RUN) \
+           WORK_HOME=$(PNR_WORK) $(PNR_INSERTION)
+
+# The flow writes the port delays into its own SDC at synthesis, so a run whose insertion delays
+# have changed is taken again from there.
 pnr-run: check-flow
 	$(call drop_stale,$(PNR_WORK)/results/asap7/$(RUN))
-	mkdir -p $(PNR_TIMING)
+	mkdir -p $(PNR_TIMING) $(PNR_RESULTS)
 	rm -f $(PNR_TIMING)/*.rpt
-	$(MEASURE) -o $(PNR_TIMING)/time_flow.txt $(FLOW) SQ_LAYOUT=1 SQ_TOP=$(PNR_TOP) \
-	  SQ_PARAMS="$(PNR_PARAMS_$(RUN))" SQ_RUN=$(RUN) WORK_HOME=$(PNR_WORK) \
+	if [[ "$$(cat $(PNR_RESULTS)/insertion.txt 2>/dev/null)" != "$(PNR_INSERTION)" ]]; then \
+	  rm -f $(PNR_RESULTS)/1_synth.odb $(PNR_RESULTS)/1_synth.sdc; \
+	  echo "$(PNR_INSERTION)" > $(PNR_RESULTS)/insertion.txt; \
+	fi
+	$(MEASURE) -o $(PNR_TIMING)/time_flow.txt $(PNR_FLOW) \
 	  $(if $(PNR_UTIL_$(RUN)),CORE_UTILIZATION=$(PNR_UTIL_$(RUN))) \
 	  $(if $(PNR_HOLD_MARGIN_$(RUN)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(RUN))) $(PNR_GOAL)
-	$(MEASURE) -o $(PNR_TIMING)/time_sta.txt $(FLOW) SQ_LAYOUT=1 SQ_TOP=$(PNR_TOP) \
-	  SQ_PARAMS="$(PNR_PARAMS_$(RUN))" SQ_RUN=$(RUN) WORK_HOME=$(PNR_WORK) run \
+	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-timing RUN=$(RUN)
+
+# timing and summary of a run that is already routed, with the SDC and insertion delays of now
+pnr-timing: check-flow
+	mkdir -p $(PNR_TIMING)
+	rm -f $(PNR_TIMING)/*.rpt $(PNR_TIMING)/ports_*.sdc
+	$(MEASURE) -o $(PNR_TIMING)/time_sta.txt $(PNR_FLOW) run \
 	  RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=sta_route SQ_STAGE=route \
 	  SQ_TIMING_DIR=$(PNR_TIMING) SQ_MODEL=0
-	$(SYN_DIR)/report.sh pnr $(PNR_WORK) $(RUN) $(PNR_TOP)
+	$(PNR_INSERTION) $(SYN_DIR)/report.sh pnr $(PNR_WORK) $(RUN) $(PNR_TOP)
 
 pnr-unit-%:
 	$(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-run RUN=$*

@@ -159,6 +159,84 @@ slack_head() {
   printf '%-16s %22s %22s %22s %22s\n' '' 'WC (ps)' 'BC (ps)' 'WC (ps)' 'BC (ps)'
 }
 
+# true when two figures in ps agree to the 0.1 ps of the reports
+same() {
+  awk -v a="$1" -v b="$2" 'BEGIN { d = a - b; exit !(d < 0.051 && d > -0.051) }'
+}
+
+# a figure in ps, or a failure
+number() {
+  [[ $2 =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || { echo "report: no figure for $1 ($2)" >&2; exit 1; }
+  echo "$2"
+}
+
+# The insertion delay of each corner with the port delays that the routed timing applied, and the
+# run's own clock arrival range beside the worst setup slack and the worst hold slack at outputs.
+port_budget() {
+  local corner file clock figure earliest latest setup output
+  echo
+  echo "port budget per corner (ps): insertion delay, clock arrival at the run's sinks, slack"
+  printf '%-6s %9s %9s %9s %9s %9s %9s %9s %9s %9s\n' corner insertion in_max in_min out_max \
+    out_min earliest latest setup_wns out_hold
+  for corner in WC BC; do
+    file=$1/ports_$corner.rpt
+    clock=$1/clock_$corner.rpt
+    need "$file"
+    need "$clock"
+    figure=$(number insertion "$(field "$file" insertion)")
+    earliest=$(number earliest "$(field "$clock" earliest)")
+    latest=$(number latest "$(field "$clock" latest)")
+    setup=$(field "$1/slack_$corner.rpt" setup_wns)
+    output=$(awk '$1 == "output_hold_wns" { print $2 }' "$1/slack_$corner.rpt")
+    printf '%-6s %9s %9s %9s %9s %9s %9s %9s %9s %9s\n' "$corner" "$figure" \
+      "$(field "$file" input_max)" "$(field "$file" input_min)" "$(field "$file" output_max)" \
+      "$(field "$file" output_min)" "$earliest" "$latest" "$setup" "${output:-none}"
+  done
+  for corner in WC BC; do
+    awk '$1 == "earliest_pin" || $1 == "latest_pin" { printf "%s %s %s %s\n", corner, $1, $2, $3 }' \
+      corner="$corner" "$1/clock_$corner.rpt"
+  done
+}
+
+# Every port delay must be its SDC value moved by the figure of the run, on every port. A figure
+# other than 0 must lie within the clock arrival range, and a run at figure 0, whose launch at the
+# clock port flatters setup at its inputs and hold at its outputs by its own insertion delay, must
+# keep more setup slack and more hold slack at its outputs than its latest arrival.
+budget_checks() {
+  local corner file key applied base ports all figure given shift earliest latest setup output
+  for corner in WC BC; do
+    file=$1/ports_$corner.rpt
+    figure=$(field "$file" insertion)
+    given=SQ_INSERTION_$corner
+    same "$figure" "${!given:-0}" || fail "insertion at $corner is $figure, the run gives ${!given:-0}"
+    for key in input_max input_min output_max output_min; do
+      read -r applied base ports all < <(awk -v key=$key '$1 == key { print $2, $4, $6, $8 }' "$file") ||
+        true
+      [[ -n $all ]] || { echo "report: no $key in $file" >&2; exit 1; }
+      shift=$figure
+      [[ $key == output_* ]] && shift=-$figure
+      if [[ $applied == mixed || $ports != "$all" ]] ||
+        ! same "$applied" "$(awk -v b="$base" -v s="$shift" 'BEGIN { print b + s }')"; then
+        fail "$key at $corner is $applied on $ports of $all ports, not $base moved by $shift"
+      fi
+    done
+    earliest=$(field "$1/clock_$corner.rpt" earliest)
+    latest=$(field "$1/clock_$corner.rpt" latest)
+    if ! same "$figure" 0; then
+      awk -v f="$figure" -v e="$earliest" -v l="$latest" 'BEGIN { exit !(f < e || f > l) }' &&
+        fail "insertion $figure at $corner outside the clock arrival range $earliest to $latest"
+    else
+      setup=$(field "$1/slack_$corner.rpt" setup_wns)
+      output=$(field "$1/slack_$corner.rpt" output_hold_wns)
+      awk -v s="$setup" -v l="$latest" 'BEGIN { exit !(s <= l) }' &&
+        fail "setup_wns $setup at $corner with insertion 0 does not exceed the latest arrival $latest"
+      awk -v s="$output" -v l="$latest" 'BEGIN { exit !(s <= l) }' &&
+        fail "hold at outputs $output at $corner with insertion 0 does not exceed the latest arrival $latest"
+    fi
+  done
+  return 0
+}
+
 # one run, full summary with its worst paths
 report_run() {
   local timing=$1 cells um2
@@ -358,6 +436,8 @@ case $mode in
       echo "router drc violations $drc"
       echo "flow $flow_use, timing $sta_use"
     } | tee -a "$timing/summary.txt"
+    port_budget "$timing" | tee -a "$timing/summary.txt"
+    budget_checks "$timing"
     [[ $unrouted -eq 0 ]] || fail "$unrouted nets are not routed"
     [[ $drc -eq 0 ]] || fail "$drc router DRC violations"
     for corner in WC BC; do

@@ -46,8 +46,89 @@ to_file design.rpt {
   }
 }
 
+# The routed database carries the port delays that the flow used, and one mode for both corners.
+# Each corner is timed with the SDC read again for that corner alone, so that every corner has its
+# own insertion delay.
+proc read_corner_sdc { corner } {
+  global sq_corner
+  set sq_corner $corner
+  read_sdc $::env(SDC_FILE)
+  unset sq_corner
+  set_propagated_clock [all_clocks]
+}
+
+# unique value of each port delay as the timer holds it, read back from its own SDC
+proc port_delays { corner } {
+  global out_dir in_max in_min out_max out_min
+  set file $out_dir/ports_$corner.sdc
+  write_sdc -no_timestamp $file
+  set values [dict create]
+  set channel [open $file]
+  while { [gets $channel line] >= 0 } {
+    if { ![regexp {^set_(input|output)_delay (\S+) } $line -> side value] } {
+      continue
+    }
+    set bounds {min max}
+    regexp { -(min|max) } $line -> bounds
+    foreach bound $bounds {
+      dict lappend values ${side}_$bound [format %.1f $value]
+    }
+  }
+  close $channel
+  set ports(input) [llength [all_inputs -no_clocks]]
+  set ports(output) [llength [all_outputs]]
+  set base [dict create input_max $in_max input_min $in_min output_max $out_max output_min $out_min]
+  puts "corner $corner"
+  puts "insertion [format %.1f [sq_insertion $corner]]"
+  foreach key {input_max input_min output_max output_min} {
+    set side [lindex [split $key _] 0]
+    set seen {}
+    if { [dict exists $values $key] } {
+      set seen [dict get $values $key]
+    }
+    set unique [lsort -unique $seen]
+    set applied [expr {[llength $unique] == 1 ? [lindex $unique 0] : "mixed"}]
+    puts "$key $applied base [format %.1f [dict get $base $key]] ports [llength $seen] of $ports($side)"
+  }
+}
+
+# earliest and latest clock arrival at the registers and macro clock pins, rising edge, as lines of
+# a report (the latency report is taken as a string, which cannot nest in a report file)
+proc clock_arrival { corner } {
+  sta::redirect_string_begin
+  report_clock_latency -scenes $corner -digits 1
+  set text [sta::redirect_string_end]
+  set lines [list "corner $corner"]
+  set edge ""
+  foreach line [split $text "\n"] {
+    if { [regexp {^(rise|fall) -> (rise|fall)} $line -> from to] } {
+      set edge $from$to
+    } elseif { $edge == "riserise" } {
+      # the earliest figure stands in the first column, the latest in the second
+      if { [regexp {^\s*(\S+)\s\s+network latency (\S+)} $line -> value pin] } {
+        lappend lines "earliest_pin $value $pin"
+      } elseif { [regexp {^\s*(\S+) network latency (\S+)} $line -> value pin] } {
+        lappend lines "latest_pin $value $pin"
+      } elseif { [regexp {^\s*(\S+)\s+(\S+) latency$} $line -> early late] } {
+        lappend lines "earliest $early" "latest $late"
+      }
+    }
+  }
+  return $lines
+}
+
 # slack per corner
 foreach corner $::env(CORNERS) {
+  if { $stage == "route" } {
+    read_corner_sdc $corner
+    to_file ports_$corner.rpt {
+      port_delays $corner
+    }
+    set arrival [clock_arrival $corner]
+    to_file clock_$corner.rpt {
+      puts [join $arrival "\n"]
+    }
+  }
   to_file slack_$corner.rpt {
     puts "corner $corner"
     set scene [sta::find_scene $corner]
@@ -55,6 +136,11 @@ foreach corner $::env(CORNERS) {
     puts "setup_tns [sta::format_time [sta::total_negative_slack_scene_cmd $scene max] 1]"
     puts "hold_wns [sta::format_time [sta::worst_slack_scene $scene min] 1]"
     puts "hold_tns [sta::format_time [sta::total_negative_slack_scene_cmd $scene min] 1]"
+    set worst [find_timing_paths -path_delay min -to [all_outputs] -scenes $corner \
+      -group_path_count 1]
+    if { [llength $worst] == 1 } {
+      puts "output_hold_wns [sta::format_time [$worst slack] 1]"
+    }
   }
   to_file setup_paths_$corner.rpt {
     report_checks -path_delay max -scenes $corner -group_path_count 10 \
