@@ -74,7 +74,8 @@ Constraints
 
 One clock, ``i_clk``, is defined at 368.64 MHz (2,712.7 ps). Every other input, the synchronous
 reset included, has a maximum input delay of 813.8 ps (30 % of the period) and a minimum of 40 ps,
-and every output a maximum output delay of 813.8 ps and a minimum of 0 ps. Inputs are driven by
+and every output a maximum output delay of 813.8 ps and a minimum of 0 ps, each counted from the
+clock edge at the registers beyond the port (Clock insertion delay). Inputs are driven by
 ``BUFx2_ASAP7_75t_R`` and outputs load 2 fF. No SoC budget is given, so the port delays are
 assumptions. Every run reads the same SDC, so its own ports carry them too, but in the whole-design
 timing they stand only at the ports of ``sq_top``.
@@ -93,6 +94,90 @@ ports of a run cut           ``sta.tcl``, after the models are  A run is judged 
                              written                            paths are timed in the whole design.
 ports of ``sq_top`` cut      ``top.tcl``, second report only    It reports the paths between units on their own.
 ===========================  =================================  ==================================================
+
+Clock insertion delay
+~~~~~~~~~~~~~~~~~~~~~
+
+The integrator's clock tree must balance the block's sinks with the registers that drive and take
+its ports. Those registers are then clocked at the block's own insertion delay, the arrival of the
+clock edge at its registers and macro clock pins counted from ``i_clk``. A layout run therefore
+takes one insertion delay per corner, which is added to every input delay and taken off every
+output delay, at the maximum and the minimum alike, so the minimum input delay stays 40 ps above
+it. The figures are set in ``syn/Makefile`` as ``PNR_INSERTION_WC_<run>`` and
+``PNR_INSERTION_BC_<run>`` and reach the SDC as ``SQ_INSERTION_WC`` and ``SQ_INSERTION_BC``. They
+are 0 by default, as in ``make synth`` and the whole-design timing. They are folded into the port
+delays, because latency set on a virtual clock is dropped once the clocks are propagated.
+
+The flow holds both corners in one SDC mode, so there the input delays and the maximum output delays
+take the WC figure and the minimum output delays the BC figure. With the WC figure on the outputs,
+the fast corner would repair hold at every output against the slower tree of WC. At the inputs, the
+flow's repair at BC sees the data later than it arrives. The routed timing (``sta.tcl``) reads the
+SDC again for each corner with that corner's figure alone, so the routed result of a corner holds
+its own figure on every port. It reports the figure with the port delays that the timer holds
+(``ports_<corner>.rpt``), and the run's clock arrival range, the earliest and the latest arrival of
+the rising edge at its registers and macro clock pins with propagated clocks
+(``clock_<corner>.rpt``). The figures are taken from this routed range. The placement estimate after
+clock-tree synthesis puts the tree 50 to 100 ps later (``sq_hbuf_bank``: 205 to 257 ps at WC and 127
+to 181 ps at BC, against 131 to 158 ps and 73 to 86 ps routed, ``report_clock_latency`` on the
+database after clock-tree synthesis).
+
+A figure other than 0 must lie within the run's own arrival range at its corner. A launch at the
+clock port (figure 0) is stricter than the integrator's tree for hold at the inputs and for setup at
+the outputs, but it flatters setup at the inputs and hold at the outputs by the insertion delay. A
+run at figure 0 therefore keeps its result only where its worst setup slack and its worst hold
+slack at the outputs both exceed its latest arrival at that corner. ``report.sh pnr`` checks both
+rules at WC and BC, and also fails a run when the figure in the report is not the run's own, when a
+port delay is not its SDC value moved by the figure on every port, or when the arrival range cannot
+be read.
+
+.. table:: Insertion delays per run and the clock arrival range of the routed run in ps (``make -f syn/Makefile pnr-timing``)
+
+   ============================  =========  ================  =========  ================
+   Run                           WC figure  WC arrival        BC figure  BC arrival
+   ============================  =========  ================  =========  ================
+   ``sq_array_cell``             0          not measured      0          not measured
+   ``sq_array_quad_d4``          0          not measured      0          not measured
+   ``sq_array_seq_d4``           0          not measured      0          not measured
+   ``sq_array_coef_bank_d4``     0          not measured      0          not measured
+   ``sq_array_drain_d4``         0          not measured      0          not measured
+   ``sq_array_stage_sample_d4``  0          not measured      0          not measured
+   ``sq_array_stage_filter_p0``  0          not measured      0          not measured
+   ``sq_array_stage_filter_p1``  0          not measured      0          not measured
+   ``sq_array_stage_gram``       0          not measured      0          not measured
+   ``sq_array_stage_build_d4``   0          not measured      0          not measured
+   ``sq_array_delay_flt``        0          not measured      0          not measured
+   ``sq_csr``                    0          not measured      0          not measured
+   ``sq_sched``                  0          not measured      0          not measured
+   ``sq_jobq``                   0          not measured      0          not measured
+   ``sq_fp_add``                 0          not measured      0          not measured
+   ``sq_fp_mul``                 0          not measured      0          not measured
+   ``sq_fp_recip``               0          not measured      0          not measured
+   ``sq_fp_rsqrt``               0          not measured      0          not measured
+   ``sq_cvt_load``               0          not measured      0          not measured
+   ``sq_cvt_coef``               0          not measured      0          not measured
+   ``sq_dma_fetch_tab``          0          not measured      0          not measured
+   ``sq_dma_gather``             0          not measured      0          not measured
+   ``sq_dma_rd``                 0          not measured      0          not measured
+   ``sq_dma_wr``                 0          not measured      0          not measured
+   ``sq_dma_wr_port``            0          not measured      0          not measured
+   ``sq_hbuf_bank``              155        131.3 to 158.1    85         72.9 to 85.8
+   ``sq_hbuf_land``              0          not measured      0          not measured
+   ``sq_hbuf_read_channel``      0          not measured      0          not measured
+   ``sq_hbuf_read_sample``       0          not measured      0          not measured
+   ``sq_hbuf_select_channel``    0          not measured      0          not measured
+   ``sq_hbuf_select_sample``     0          not measured      0          not measured
+   ``sq_gj_slot``                0          not measured      0          not measured
+   ``sq_gj_store``               0          not measured      0          not measured
+   ``sq_gj_pivot``               0          not measured      0          not measured
+   ``sq_gj_rdout``               0          not measured      0          not measured
+   ``sq_gj_mag2``                0          not measured      0          not measured
+   ``sq_fp_cmsub``               0          not measured      0          not measured
+   ``sq_post_factor``            0          not measured      0          not measured
+   ``sq_post_scale``             0          not measured      0          not measured
+   ``sq_post_round``             0          not measured      0          not measured
+   ``sq_post_pack``              0          not measured      0          not measured
+   ``sq_post_record``            0          not measured      0          not measured
+   ============================  =========  ================  =========  ================
 
 RAMs
 ----
@@ -349,13 +434,21 @@ Setting                                Value and reason
                                        ``*_LIB_FILES``, so that synthesis takes the cell as a black box
 =====================================  ============================================================================
 
-``pnr-run`` runs the flow to ``route`` (to ``generate_abstract`` for the cell), then ``sta.tcl`` on
-the routed database with parasitics extracted by the flow's RC rules and propagated clocks, at WC
-and BC, with the port delays of the SDC, the reset paths and no timing exception. ``report.sh pnr``
-fails the run when a net with a driver and a load has no wire, when the detailed router's final DRC
-count is not zero, when a worst setup or hold slack is negative at WC or BC, or when one of its
-sources (``5_1_grt.json`` for cells and utilization, ``5_2_route.json`` for DRC and
-``/usr/bin/time -v`` for wall time and peak memory) or a figure in it is missing.
+``pnr-run`` runs the flow to ``route`` (to ``generate_abstract`` for the cell), then
+``pnr-timing``, which runs ``sta.tcl`` on the routed database with parasitics extracted by the
+flow's RC rules and propagated clocks, at WC and BC, with the port delays of the SDC at each
+corner's insertion delay (Constraints), the reset paths and no timing exception, and then
+``report.sh pnr``. ``make -f syn/Makefile pnr-timing RUN=<run>`` re-times a routed run in the same
+way without running the flow, with the SDC and the insertion delays of the checkout. The flow writes
+the port delays into its own SDC at synthesis, so ``pnr-run`` takes a run whose insertion delays
+differ from those recorded in its results folder (``insertion.txt``) again from synthesis.
+``report.sh pnr`` fails the run when a net with a driver and a load has no wire, when the detailed
+router's final DRC count is not zero, when a worst setup or hold slack is negative at WC or BC, when
+a rule of the insertion delay is broken, or when one of its sources (``5_1_grt.json`` for cells and
+utilization, ``5_2_route.json`` for DRC, ``/usr/bin/time -v`` for wall time and peak memory and the
+reports of ``sta.tcl``) or a figure in it is missing. The summary lists, for each corner, the
+figure, the four port delays applied, the arrival range with the pins that set it, the worst setup
+slack and the worst hold slack at the outputs.
 
 Results
 ~~~~~~~
@@ -367,6 +460,9 @@ flow from scratch on a shared machine with other runs beside it, at ``NUM_CORES=
 macros of its W queue. The runs marked (a) were made with the platform's default
 list of cells out of use, before the hold buffers were allowed, and ``sq_array_seq_d4`` and
 ``sq_csr`` with a hold margin of 0 ps. ``sq_dma_wr`` is of the RTL before design review row V19.
+The run marked (b) went through the flow with insertion delays of 230 ps at WC and 150 ps at BC,
+from the placement estimate of its tree, and is timed with those of the insertion delay table
+(``make -f syn/Makefile pnr-timing``). Every other run is at insertion delay 0.
 
 .. table:: Passing layout runs, WNS in ps (``make pnr`` for ``sq_array_*``, ``make pnr-units`` for the others)
 
@@ -388,6 +484,7 @@ list of cells out of use, before the hold buffers were allowed, and ``sq_array_s
    ``sq_fp_add`` (a)          2,268   43.5 %  +994.7    +1,457.9  +7.8     +23.3    0    13:18, 1.7 GB
    ``sq_fp_mul`` (a)          4,811   41.3 %  +854.8    +1,408.7  +18.2    +25.8    0    20:53, 3.7 GB
    ``sq_fp_recip``            16,853  41.0 %  +1,170.8  +1,566.2  +63.1    +32.5    0    46:32, 5.3 GB
+   ``sq_hbuf_bank`` (b)       4,559   41.8 %  +1,316.2  +1,607.5  +28.0    +8.7     0    15:40, 5.1 GB
    ``sq_hbuf_land``           6,896   51.9 %  +1,257.9  +1,601.0  +69.7    +50.7    0    58:04, 8.2 GB
    ``sq_gj_slot``             10,270  51.0 %  +1,244.2  +1,597.7  +45.6    +34.6    0    53:28, 3.6 GB
    ``sq_gj_rdout`` (a)        3,184   48.5 %  +866.3    +981.2    +27.2    +30.2    0    10:09, 1.9 GB
@@ -409,8 +506,8 @@ times the delay per area of the smallest ordinary buffer, ``sq_hbuf_land`` (527 
 ``sq_gj_slot`` (694), ``sq_post_record`` (89) and ``sq_dma_wr_port`` (2,134) pass, which failed at
 that limit with ordinary buffers. The delay line of the staging (``sq_array_delay_flt``), a line of
 registers with no logic between its stages, passes with its repair aimed at 10 ps, for which it
-needs fewer buffers than the limit. Two runs still stop at the limit in clock-tree synthesis and
-have no routed figure.
+needs fewer buffers than the limit. At insertion delay 0, two runs still stop at the limit in
+clock-tree synthesis.
 
 .. table:: Runs that stop at the hold-buffer limit in clock-tree synthesis, as the repair reports them (``make pnr``)
 
@@ -426,22 +523,24 @@ have no routed figure.
 The bank's input ports drive the write data, write enable and address pins of its two macros with no
 register between, and the macros ask for 50 ps of hold behind a clock pin that the run's tree
 reaches well after the clock port. In ``sq_hbuf`` these pins are driven from the registers of the
-bank selects, so the miss belongs to the run's boundary. The quad's die is 171 um square for
-its four cell macros, and its clock tree reaches the operand registers about 370 ps after the clock
-port at BC. Balancing the cells' clock pins instead of their inner flops (``-no_insertion_delay``),
-or sink clusters of at most five registers within 15 um, changes the misses before repair by less
-than 35 ps (``clock_tree_synthesis`` and ``report_clock_latency`` on the placed database of the
-run).
+bank selects, so the miss belongs to the run's boundary. With the insertion delays of its flow run
+(Results, mark (b)) the flow finds no hold miss to repair, and timed with those of the insertion
+delay table the bank passes with its least hold slack at the macros' address pins (+8.7 ps at BC)
+and its least setup slack from the read register to ``o_rdata`` (+1,316.2 ps at WC). The quad runs
+at insertion delay 0. Its die is 171 um square for its four cell macros, and its clock tree reaches
+the operand registers about 370 ps after the clock port at BC. Balancing the cells' clock pins
+instead of their inner flops (``-no_insertion_delay``), or sink clusters of at most five registers
+within 15 um, changes the misses before repair by less than 35 ps (``clock_tree_synthesis`` and
+``report_clock_latency`` on the placed database of the run).
 
 A minimum input delay taken from the clock arrival at the register that each port feeds
-(``set_input_delay -reference_pin``) lets the quad pass, but it takes the run's own clock tree out
-of the hold check and assumes that the staging driving the quad is clocked within 40 ps of its
-registers, which no run checks. The SDC therefore keeps the clock edge at the port as the reference
-of every port delay. The plane word builder of the staging (``sq_array_stage_build_d4``, 7,942 port
-bits on a die of 4 % utilization) has no routed result. Its detailed route ends its first iteration
-with 7,650 violations after 31:39 at 9.0 GB, and each further iteration takes about 20 minutes, so
-the run takes more hours than the machine can give it beside the other runs. The runs
-not made are listed in the README (Known issues).
+(``set_input_delay -reference_pin``) lets the quad pass, but it takes the run's own clock tree and
+its skew out of the hold check. The SDC therefore moves every port delay by one insertion delay per
+corner within the run's arrival range (Constraints). The plane word builder of the staging
+(``sq_array_stage_build_d4``, 7,942 port bits on a die of 4 % utilization) has no routed result. Its
+detailed route ends its first iteration with 7,650 violations after 31:39 at 9.0 GB, and each
+further iteration takes about 20 minutes, so the run takes more hours than the machine can give it
+beside the other runs. The runs not made are listed in the README (Known issues).
 
 Known limitations
 -----------------
