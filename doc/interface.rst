@@ -84,7 +84,8 @@ Parameters of ``sq_top``:
      - Array dimension. The product uses 16 and the layout build 4.
    * - ``GJ_LANES``
      - 4
-     - Complex lanes of the Gauss-Jordan engine.
+     - Complex lanes of the Gauss-Jordan engine. The admission cost (Admission) is written for
+       four lanes, so elaboration stops at any other value.
 
 AXI behaviour
 ~~~~~~~~~~~~~

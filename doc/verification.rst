@@ -817,7 +817,8 @@ read, and fails if a shape does not map to macros.
 and every unit as netlists, and runs ``gate_smoke`` against the model. ``GATE_UNITS`` instead takes
 only the named units as netlists. Monitors and bound properties tapping nets inside a netlist unit
 (``sq_dma``, ``sq_hbuf``, ``sq_jobq``, ``sq_sched``, ``sq_array``, ``sq_gj`` or ``sq_post``) are
-left out, and the top's ``GJ_LANES`` parameter is waived for the ``sq_gj`` netlist as ``D`` is.
+left out, and the top's ``GJ_LANES`` parameter is waived for the ``sq_gj`` and ``sq_jobq`` netlists
+as ``D`` is.
 Mixed Verilator builds took up to 71 minutes and 5.2 GB for a quarter of the cells. ``make gate-x``
 runs ``dv/gate/sq_gate_x_tb.sv`` in Icarus from X, with ``i_rst_n`` low from time 0 for one clock
 edge (the reset length of the interface chapter) and idle inputs with every AXI ready high. On every

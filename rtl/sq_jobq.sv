@@ -1,7 +1,8 @@
 module sq_jobq
   import sq_pkg::*;
 #(
-    parameter int unsigned D = 16
+    parameter int unsigned D = 16,
+    parameter int unsigned GJ_LANES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -211,7 +212,8 @@ module sq_jobq
   );
 
   sq_jobq_cost #(
-      .D(D)
+      .D(D),
+      .GJ_LANES(GJ_LANES)
   ) u_cost (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

@@ -1,7 +1,8 @@
 module sq_jobq_cost
   import sq_pkg::*;
 #(
-    parameter int unsigned D = 16
+    parameter int unsigned D = 16,
+    parameter int unsigned GJ_LANES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -41,7 +42,7 @@ module sq_jobq_cost
   localparam int unsigned RETRY_DRAIN = 16;
 
   // batch interval, 20 L up to 8 layers, ceil(75 L^2 ceil(L / 4) / 64) above
-  localparam int unsigned GJ_LANES = 4;
+  localparam int unsigned COST_LANES = 4;
   localparam int unsigned BATCH_PER_LAYER = 20;
   localparam int unsigned BATCH_LANE_NUM = 75;
   localparam int unsigned BATCH_LANE_DEN = 64;
@@ -51,6 +52,12 @@ module sq_jobq_cost
   localparam int unsigned UL_READOUT_LATENCY = 32;
   localparam int unsigned DL_READOUT_PER_LAYER = 8;
   localparam int unsigned DL_READOUT_LATENCY = 112;
+
+  // Another lane count changes the batch interval and the read-out, which the tables would then
+  // under-count, so the build stops instead.
+  if (GJ_LANES != COST_LANES) begin : g_lanes_check
+    $error("sq_jobq_cost: the cost tables are written for 4 Gauss-Jordan lanes");
+  end
 
   typedef logic [NUM_L-1:0][INV_CYC_W-1:0] inv_table_t;
   typedef logic [SHAPES-1:0][INV_CYC_W-1:0] engine_table_t;
@@ -154,7 +161,7 @@ module sq_jobq_cost
   // pipeline latency bounds it, above eight the lane beats per row.
   function automatic int batch_cycles(input int l);
     int lane_rows;
-    lane_rows = (l + int'(GJ_LANES) - 1) / int'(GJ_LANES);
+    lane_rows = (l + int'(COST_LANES) - 1) / int'(COST_LANES);
     if (l <= int'(MAX_UL_LAYERS)) begin
       return int'(BATCH_PER_LAYER) * l;
     end
@@ -172,7 +179,7 @@ module sq_jobq_cost
     int longest;
     int readout;
     planes = max2(n / int'(PLANE_ANT), 1);
-    lane_rows = (l + int'(GJ_LANES) - 1) / int'(GJ_LANES);
+    lane_rows = (l + int'(COST_LANES) - 1) / int'(COST_LANES);
     if (dir == 0) begin
       readout = 2 * l * l + int'(UL_READOUT_PER_LANE_ROW) * lane_rows + int'(UL_READOUT_LATENCY);
     end else begin

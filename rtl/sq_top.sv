@@ -267,7 +267,8 @@ module sq_top
   );
 
   sq_jobq #(
-      .D(D)
+      .D(D),
+      .GJ_LANES(GJ_LANES)
   ) u_jobq (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

@@ -13,7 +13,7 @@ coverage_off -file "rtl/sq_ram_sp.sv" -lines 16-73
 
 // cost tables and the port operation count of the factor program, computed at elaboration into
 // localparams and never run in simulation
-coverage_off -file "rtl/sq_jobq_cost.sv" -lines 61-290
+coverage_off -file "rtl/sq_jobq_cost.sv" -lines 68-297
 coverage_off -file "rtl/sq_post_factor.sv" -lines 283-291
 
 // Functions whose branches end in a return. Verilator 5.052 does not count a point whose block
@@ -25,7 +25,7 @@ coverage_off -file "rtl/sq_post_scale.sv" -lines 70-95
 coverage_off -file "rtl/sq_array_drain.sv" -lines 191-225
 
 // defaults of state machines whose case lists every state; a reset state never reaches them
-coverage_off -file "rtl/sq_jobq.sv" -lines 263
-coverage_off -file "rtl/sq_jobq.sv" -lines 437
+coverage_off -file "rtl/sq_jobq.sv" -lines 265
+coverage_off -file "rtl/sq_jobq.sv" -lines 439
 coverage_off -file "rtl/sq_cvt_load.sv" -lines 480
 coverage_off -file "rtl/sq_post_record.sv" -lines 148

@@ -18,7 +18,8 @@ endmodule
 module sq_jobq_cost
   import sq_pkg::*;
 #(
-    parameter int unsigned D = 16
+    parameter int unsigned D = 16,
+    parameter int unsigned GJ_LANES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,

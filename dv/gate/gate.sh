@@ -39,12 +39,13 @@ if [ -n "$units" ]; then
     [[ " $units " == *" $(basename "$file" .sv) "* ]] || rtl+=("$root/$file")
   done
   sources=("${rtl[@]}" "$build/cells.v" "$root"/dv/gate/macros/*.sv "${netlists[@]}")
-  # The RTL top passes D and GJ_LANES (at its default, which the netlist of sq_gj was
-  # synthesized with) to units whose netlists no longer have them, which is waived for those
+  # The RTL top passes D and GJ_LANES (at its default, which the netlists of sq_gj and sq_jobq
+  # were synthesized with) to units whose netlists no longer have them, which is waived for those
   # messages alone. The monitors and bound properties reach into the units named in the loop.
   printf '%s\n' '`verilator_config' \
     "lint_off -rule PINNOTFOUND -file \"*rtl/sq_top.sv\" -match \"Parameter not found: 'D'\"" \
     "lint_off -rule PINNOTFOUND -file \"*rtl/sq_top.sv\" -match \"Parameter not found: 'LANES'\"" \
+    "lint_off -rule PINNOTFOUND -file \"*rtl/sq_top.sv\" -match \"Parameter not found: 'GJ_LANES'\"" \
     > "$build/params.vlt"
   defines=-GD=4
   props=(TB_PROPS="$root/dv/tb/sq_tb_props.sv")
