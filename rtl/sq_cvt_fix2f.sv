@@ -120,7 +120,7 @@ module sq_cvt_fix2f
   assign o_meta = s3_meta_r;
 
   // the exponent range of the input never leaves the normal range
-  if (TOP_EXP > 254 || FP_BIAS <= FRAC || IN_W <= FP_MANT_W + 1) begin : g_range_check
+  if (TOP_EXP > FP_EXP_MAX_FINITE || FP_BIAS <= FRAC || IN_W <= FP_MANT_W + 1) begin : g_range_check
     $error("sq_cvt_fix2f: IN_W and FRAC give results outside the normal range");
   end
 
