@@ -149,7 +149,6 @@ module sq_post_pack
   logic [RUN_W-1:0] col_r[MAX_PLANES];
   logic [SYM_W-1:0] symbol_r[MAX_PLANES];
   logic [ADDR_W-1:0] run_base_r[MAX_PLANES];
-  logic [GROUP_W-1:0] cur_group_r;
   logic [ADDR_W-1:0] cur_base_r;
   logic [RUN_W-1:0] cur_run_r;
   logic [ADDR_W-1:0] start_base;
@@ -208,9 +207,8 @@ module sq_post_pack
       run_elems_r[i_plane] <= beat_run_elems;
     end
     if (take && group_start && first_plane) begin
-      cur_group_r <= i_group;
-      cur_base_r  <= p4_base_r;
-      cur_run_r   <= p4_run_r;
+      cur_base_r <= p4_base_r;
+      cur_run_r  <= p4_run_r;
     end
   end
 
@@ -492,7 +490,7 @@ module sq_post_pack
   group_params_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       take && group_start |-> first_plane && param_age_r == 3'(PARAM_LAT) && i_group == expect_group_r
-      || !first_plane && i_group == cur_group_r)
+      || !first_plane && i_group == expect_group_r - 1'b1)
   else $error("sq_post_pack: group out of order or its placement not ready");
   elements_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
