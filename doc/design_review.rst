@@ -623,10 +623,10 @@ finding.
        the termination and against the last burst of the request before it, and closes it with
        its own last burst. ``WR_ACK_ENTRIES`` and ``REC_TABLE_ENTRIES`` in ``sq_pkg`` set the two
        sizes, and ``sq_dma_wr`` fails elaboration when the ring is smaller than the table (sample
-       DMA chapter, Writes). ``piece_for_live_entry``, ``resp_for_live_entry_m0``,
-       ``resp_for_live_entry_m1`` and ``no_retire_while_split`` check that bursts and responses
-       belong to entries not yet acknowledged and that no entry is acknowledged while a request of
-       it is being split.
+       DMA chapter, Writes). ``piece_for_live_entry``, ``resp_for_live_entry`` (one for each
+       manager) and ``no_retire_while_split`` check that bursts and responses belong to entries
+       not yet acknowledged and that no entry is acknowledged while a request of it is being
+       split.
      - Unit suite ``dma``, case termination as a group continues, which fails on the RTL before
        the fix, with the assertions on in every case. Top-level tests ``d4_dl_fold_abort``,
        ``dl_abort``, ``abort``, ``dl_err_read``, ``abort_last_record`` and ``abort_retry`` at

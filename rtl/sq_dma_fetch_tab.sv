@@ -43,10 +43,12 @@ module sq_dma_fetch_tab
   logic [SMP_W-1:0] smp_head_r;
   logic [SMP_W-1:0] smp_tail_r;
   logic [SMP_W:0] smp_count_r;
-  logic [CHAN_ENTRIES-1:0][CNT_W-1:0] chan_cnt_r;
-  logic [CHAN_ENTRIES-1:0] chan_closed_r;
-  logic [SMP_ENTRIES-1:0][CNT_W-1:0] smp_cnt_r;
-  logic [SMP_ENTRIES-1:0] smp_closed_r;
+
+  // per kind, the channel pointers widened to the sample pointers
+  logic [1:0] alloc;
+  logic [1:0][SMP_W-1:0] tail;
+  logic [1:0][SMP_W-1:0] head;
+  logic [1:0] head_done;
 
   assign o_chan_space = chan_count_r != (CHAN_W + 1)'(CHAN_ENTRIES);
   assign o_smp_space = smp_count_r != (SMP_W + 1)'(SMP_ENTRIES);
@@ -64,13 +66,12 @@ module sq_dma_fetch_tab
   logic chan_alloc;
   logic smp_alloc;
 
-  assign chan_ready = chan_count_r != '0 && chan_closed_r[chan_head_r]
-      && chan_cnt_r[chan_head_r] == '0;
-  assign smp_ready = smp_count_r != '0 && smp_closed_r[smp_head_r] && smp_cnt_r[smp_head_r] == '0;
+  assign chan_ready  = chan_count_r != '0 && head_done[FETCH_CHAN];
+  assign smp_ready   = smp_count_r != '0 && head_done[FETCH_SMP];
   assign chan_retire = chan_ready && (!smp_ready || !prefer_smp_r);
-  assign smp_retire = smp_ready && (!chan_ready || prefer_smp_r);
-  assign chan_alloc = i_alloc_valid && i_alloc_kind == FETCH_CHAN;
-  assign smp_alloc = i_alloc_valid && i_alloc_kind == FETCH_SMP;
+  assign smp_retire  = smp_ready && (!chan_ready || prefer_smp_r);
+  assign chan_alloc  = i_alloc_valid && i_alloc_kind == FETCH_CHAN;
+  assign smp_alloc   = i_alloc_valid && i_alloc_kind == FETCH_SMP;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -98,60 +99,44 @@ module sq_dma_fetch_tab
     end
   end
 
-  // per-fetch burst counts
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chan_closed_r <= '0;
-      smp_closed_r  <= '0;
-    end else begin
-      for (int i = 0; i < CHAN_ENTRIES; i++) begin
-        if (chan_alloc && chan_tail_r == CHAN_W'(i)) begin
-          chan_closed_r[i] <= 1'b0;
-        end else if (i_ev_valid && i_ev_close && !i_ev_ref[KIND_BIT]
-                     && i_ev_ref[CHAN_W-1:0] == CHAN_W'(i)) begin
-          chan_closed_r[i] <= 1'b1;
-        end
-      end
-      for (int i = 0; i < SMP_ENTRIES; i++) begin
-        if (smp_alloc && smp_tail_r == SMP_W'(i)) begin
-          smp_closed_r[i] <= 1'b0;
-        end else if (i_ev_valid && i_ev_close && i_ev_ref[KIND_BIT]
-                     && i_ev_ref[SMP_W-1:0] == SMP_W'(i)) begin
-          smp_closed_r[i] <= 1'b1;
-        end
-      end
-    end
-  end
+  // per-fetch burst counts, one ring of entries for each kind
+  assign alloc = {smp_alloc, chan_alloc};
+  assign tail  = {smp_tail_r, SMP_W'(chan_tail_r)};
+  assign head  = {smp_head_r, SMP_W'(chan_head_r)};
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chan_cnt_r <= '0;
-      smp_cnt_r  <= '0;
-    end else begin
-      for (int i = 0; i < CHAN_ENTRIES; i++) begin
-        if (chan_alloc && chan_tail_r == CHAN_W'(i)) begin
-          chan_cnt_r[i] <= '0;
-        end else begin
-          chan_cnt_r[i] <= chan_cnt_r[i]
-              + CNT_W'(i_ev_valid && i_ev_issue && !i_ev_ref[KIND_BIT]
-                       && i_ev_ref[CHAN_W-1:0] == CHAN_W'(i))
-              - CNT_W'(i_done_valid[0] && !i_done_ref[0][KIND_BIT]
-                       && i_done_ref[0][CHAN_W-1:0] == CHAN_W'(i))
-              - CNT_W'(i_done_valid[1] && !i_done_ref[1][KIND_BIT]
-                       && i_done_ref[1][CHAN_W-1:0] == CHAN_W'(i));
-        end
-      end
-      for (int i = 0; i < SMP_ENTRIES; i++) begin
-        if (smp_alloc && smp_tail_r == SMP_W'(i)) begin
-          smp_cnt_r[i] <= '0;
-        end else begin
-          smp_cnt_r[i] <= smp_cnt_r[i]
-              + CNT_W'(i_ev_valid && i_ev_issue && i_ev_ref[KIND_BIT]
-                       && i_ev_ref[SMP_W-1:0] == SMP_W'(i))
-              - CNT_W'(i_done_valid[0] && i_done_ref[0][KIND_BIT]
-                       && i_done_ref[0][SMP_W-1:0] == SMP_W'(i))
-              - CNT_W'(i_done_valid[1] && i_done_ref[1][KIND_BIT]
-                       && i_done_ref[1][SMP_W-1:0] == SMP_W'(i));
+  for (genvar kind = 0; kind < 2; kind++) begin : g_ring
+    localparam int unsigned ENTRIES = (kind == FETCH_SMP) ? SMP_ENTRIES : CHAN_ENTRIES;
+    localparam int unsigned INDEX_W = $clog2(ENTRIES);
+
+    logic [ENTRIES-1:0][CNT_W-1:0] cnt_r;
+    logic [ENTRIES-1:0] closed_r;
+    logic ev_here;
+    logic [1:0] done_here;
+
+    assign ev_here = i_ev_valid && i_ev_ref[KIND_BIT] == 1'(kind);
+    assign done_here[0] = i_done_valid[0] && i_done_ref[0][KIND_BIT] == 1'(kind);
+    assign done_here[1] = i_done_valid[1] && i_done_ref[1][KIND_BIT] == 1'(kind);
+    assign head_done[kind] = closed_r[head[kind][INDEX_W-1:0]]
+        && cnt_r[head[kind][INDEX_W-1:0]] == '0;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        closed_r <= '0;
+        cnt_r <= '0;
+      end else begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          if (alloc[kind] && tail[kind][INDEX_W-1:0] == INDEX_W'(i)) begin
+            closed_r[i] <= 1'b0;
+            cnt_r[i] <= '0;
+          end else begin
+            if (ev_here && i_ev_close && i_ev_ref[INDEX_W-1:0] == INDEX_W'(i)) begin
+              closed_r[i] <= 1'b1;
+            end
+            cnt_r[i] <= cnt_r[i]
+                + CNT_W'(ev_here && i_ev_issue && i_ev_ref[INDEX_W-1:0] == INDEX_W'(i))
+                - CNT_W'(done_here[0] && i_done_ref[0][INDEX_W-1:0] == INDEX_W'(i))
+                - CNT_W'(done_here[1] && i_done_ref[1][INDEX_W-1:0] == INDEX_W'(i));
+          end
         end
       end
     end
@@ -165,10 +150,10 @@ module sq_dma_fetch_tab
 `ifndef SYNTHESIS
   logic [CNT_W-1:0] ev_count;
   logic ev_closed;
-  assign ev_count = i_ev_ref[KIND_BIT] ? smp_cnt_r[i_ev_ref[SMP_W-1:0]]
-      : chan_cnt_r[i_ev_ref[CHAN_W-1:0]];
-  assign ev_closed = i_ev_ref[KIND_BIT] ? smp_closed_r[i_ev_ref[SMP_W-1:0]]
-      : chan_closed_r[i_ev_ref[CHAN_W-1:0]];
+  assign ev_count = i_ev_ref[KIND_BIT] ? g_ring[FETCH_SMP].cnt_r[i_ev_ref[SMP_W-1:0]]
+      : g_ring[FETCH_CHAN].cnt_r[i_ev_ref[CHAN_W-1:0]];
+  assign ev_closed = i_ev_ref[KIND_BIT] ? g_ring[FETCH_SMP].closed_r[i_ev_ref[SMP_W-1:0]]
+      : g_ring[FETCH_CHAN].closed_r[i_ev_ref[CHAN_W-1:0]];
 
   alloc_has_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -182,7 +167,8 @@ module sq_dma_fetch_tab
 
   done_not_below_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_done_valid[0] && !i_done_ref[0][KIND_BIT] |-> chan_cnt_r[i_done_ref[0][CHAN_W-1:0]] != '0)
+      i_done_valid[0] && !i_done_ref[0][KIND_BIT]
+      |-> g_ring[FETCH_CHAN].cnt_r[i_done_ref[0][CHAN_W-1:0]] != '0)
   else $error("burst landed for a fetch with none outstanding");
 `endif
 

@@ -395,17 +395,13 @@ module sq_dma_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) piece_take |-> entry_live[cur_entry_r])
   else $error("write piece taken for a retired entry");
 
-  resp_for_live_entry_m0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_resp_valid[0] |-> 32'(i_resp_info[0].entry) < GROUP_ENTRIES
-      && entry_live[ENTRY_W'(i_resp_info[0].entry)])
-  else $error("m0 write response for a retired entry");
-
-  resp_for_live_entry_m1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_resp_valid[1] |-> 32'(i_resp_info[1].entry) < GROUP_ENTRIES
-      && entry_live[ENTRY_W'(i_resp_info[1].entry)])
-  else $error("m1 write response for a retired entry");
+  for (genvar m = 0; m < 2; m++) begin : g_resp_check
+    resp_for_live_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_resp_valid[m] |-> 32'(i_resp_info[m].entry) < GROUP_ENTRIES
+        && entry_live[ENTRY_W'(i_resp_info[m].entry)])
+    else $error("m%0d write response for a retired entry", m);
+  end
 
   no_retire_while_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

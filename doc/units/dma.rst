@@ -320,9 +320,9 @@ Assertions
      - RLAST arrives exactly on the last beat of the burst.
    * - ``records_on_m1``, ``beat_last_matches``, ``group_continues``
      - Packer protocol.
-   * - ``piece_for_live_entry``, ``resp_for_live_entry_m0``, ``resp_for_live_entry_m1``
-     - A burst is taken and a write response arrives only for an entry of the ring that has not
-       been acknowledged.
+   * - ``piece_for_live_entry``, ``resp_for_live_entry``
+     - A burst is taken and a write response of either manager arrives only for an entry of the
+       ring that has not been acknowledged.
    * - ``no_retire_while_split``
      - No entry is acknowledged while a request of it is being split.
    * - ``err_once``, ``no_issue_after_error``
