@@ -257,45 +257,41 @@ module sq_tb_gj_props
 
 endmodule
 
-module sq_tb_record_props
-  import sq_pkg::*;
-(
+module sq_tb_channel_bound (
     input logic i_clk,
-    input logic i_rst_n,
-    input logic i_job_start,
-    input logic [GROUP_W-1:0] i_groups,
-    input logic i_record_fire,
-    input logic [GROUP_W-1:0] i_record_group,
-    input logic i_job_end
+    input logic i_start,
+    input logic [1:0] i_stall,
+    input logic i_wait,
+    output logic o_in_bound
 );
 
-  logic [  GROUP_W:0] records_r;
-  logic [GROUP_W-1:0] groups_r;
+  // The write channel of the termination and status proofs holds each of its two handshakes for
+  // at most 2 cycles and answers within 4. o_in_bound stays high from i_start while it does.
+  localparam int unsigned STALL_MAX = 2;
+  localparam int unsigned WAIT_MAX = 3;
+
+  logic [1:0][31:0] stall_r;
+  logic [31:0] wait_r;
+  logic in_bounds_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_job_start) begin
-      records_r <= '0;
-    end else if (i_record_fire) begin
-      records_r <= records_r + 1'b1;
+    for (int channel = 0; channel < 2; channel++) begin
+      stall_r[channel] <= i_stall[channel] ? stall_r[channel] + 1 : 0;
     end
-    if (i_job_start) begin
-      groups_r <= i_groups;
+    wait_r <= i_wait ? wait_r + 1 : 0;
+    if (i_start) begin
+      in_bounds_r <= 1'b1;
+    end else if (stall_r[0] > STALL_MAX || stall_r[1] > STALL_MAX || wait_r > WAIT_MAX) begin
+      in_bounds_r <= 1'b0;
     end
   end
 
-  record_for_next_group :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_record_fire |-> 32'(i_record_group) == 32'(records_r) && 32'(records_r) < 32'(groups_r))
-  else $error("group record out of order, repeated or beyond the job");
-
-  record_every_group :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_job_end |-> 32'(records_r) == 32'(groups_r))
-  else $error("job ended without one record for every group");
+  assign o_in_bound = in_bounds_r && stall_r[0] <= STALL_MAX && stall_r[1] <= STALL_MAX
+      && wait_r <= WAIT_MAX;
 
 endmodule
 
-module sq_tb_term_props
+module sq_tb_record_props
   import sq_pkg::*;
 (
     input logic i_clk,
@@ -311,6 +307,7 @@ module sq_tb_term_props
     input logic [GROUP_W-1:0] i_next_group,
     input logic i_all_issued,
     input logic i_record_fire,
+    input logic [GROUP_W-1:0] i_record_group,
     input logic i_record_ack,
     input logic [GROUP_W:0] i_acks,
     input logic i_req_valid,
@@ -361,32 +358,36 @@ module sq_tb_term_props
     end
   end
 
+  // one record for every group, in order
+  record_for_next_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_record_fire |-> 32'(i_record_group) == 32'(records_r) && 32'(records_r) < 32'(groups_r))
+  else $error("group record out of order, repeated or beyond the job");
+
+  record_every_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_end |-> 32'(records_r) == 32'(groups_r))
+  else $error("job ended without one record for every group");
+
   term_steps_or_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       timing_r |-> clock_r <= 5 * 32'(GROUP_W'(i_next_group - base_r)) + waited_r + 2)
   else $error("termination records took more than five cycles each beyond their waits");
 
   // the bound of the proof, while the write channel stays within the proof's stalls and waits
-  logic [31:0] req_stall_r;
-  logic [31:0] beat_stall_r;
-  logic [31:0] ack_wait_r;
-  logic in_bounds_r;
+  logic channel_in_bound;
 
-  always_ff @(posedge i_clk) begin
-    req_stall_r  <= (i_req_valid && !i_req_ready) ? req_stall_r + 1 : 0;
-    beat_stall_r <= (i_beat_valid && !i_beat_ready) ? beat_stall_r + 1 : 0;
-    ack_wait_r   <= (unanswered && !i_record_ack) ? ack_wait_r + 1 : 0;
-    if (timing_start) begin
-      in_bounds_r <= 1'b1;
-    end else if (req_stall_r > 2 || beat_stall_r > 2 || ack_wait_r > 3) begin
-      in_bounds_r <= 1'b0;
-    end
-  end
+  sq_tb_channel_bound u_channel_bound (
+      .i_clk,
+      .i_start(timing_start),
+      .i_stall({i_beat_valid && !i_beat_ready, i_req_valid && !i_req_ready}),
+      .i_wait(unanswered && !i_record_ack),
+      .o_in_bound(channel_in_bound)
+  );
 
   term_within_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      timing_r && in_bounds_r && req_stall_r <= 2 && beat_stall_r <= 2 && ack_wait_r <= 3 |->
-      clock_r + 2 <= 11 * 32'(GROUP_W'(groups_r - base_r)))
+      timing_r && channel_in_bound |-> clock_r + 2 <= 11 * 32'(GROUP_W'(groups_r - base_r)))
   else $error("termination records exceeded the proved bound");
 
   // the assumptions of the termination proof
@@ -442,31 +443,24 @@ module sq_tb_status_props (
   else $error("job status took more than four cycles beyond its write channel waits");
 
   // the bound of the proof, while the write channel stays within the proof's stalls and waits
-  logic [31:0] aw_stall_r;
-  logic [31:0] w_stall_r;
-  logic [31:0] b_wait_r;
-  logic in_bounds_r;
+  logic channel_in_bound;
 
-  always_ff @(posedge i_clk) begin
-    aw_stall_r <= i_aw_wait ? aw_stall_r + 1 : 0;
-    w_stall_r  <= i_w_wait ? w_stall_r + 1 : 0;
-    b_wait_r   <= i_b_wait ? b_wait_r + 1 : 0;
-    if (i_job_end && i_running) begin
-      in_bounds_r <= 1'b1;
-    end else if (aw_stall_r > 2 || w_stall_r > 2 || b_wait_r > 3) begin
-      in_bounds_r <= 1'b0;
-    end
-  end
+  sq_tb_channel_bound u_channel_bound (
+      .i_clk,
+      .i_start(i_job_end && i_running),
+      .i_stall({i_w_wait, i_aw_wait}),
+      .i_wait(i_b_wait),
+      .o_in_bound(channel_in_bound)
+  );
 
   status_within_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      timing_r && in_bounds_r && aw_stall_r <= 2 && w_stall_r <= 2 && b_wait_r <= 3 |->
-      clock_r <= 9)
+      timing_r && channel_in_bound |-> clock_r <= 9)
   else $error("job status exceeded the proved bound");
 
 endmodule
 
-module sq_tb_retry_props
+module sq_tb_sched_bound_props
   import sq_pkg::*;
 #(
     parameter int unsigned D = 16
@@ -477,15 +471,23 @@ module sq_tb_retry_props
     input logic i_retry_ready,
     input logic i_term,
     input logic i_running,
-    input logic i_cmd_ready
+    input logic i_cmd_ready,
+    input logic i_cmd_valid,
+    input logic i_array_idle,
+    input logic i_gj_idle
 );
 
   // the longest array command, and the wait of a command in the sequencer queue behind it
   localparam int unsigned CMD_MAX = (D < 16) ? 1024 : 64;
   localparam int unsigned ACCEPT_MAX = CMD_MAX + ARRAY_FLT_TAIL - 1;
+  // the idle bound of the array proof, and the array share of a flush
+  localparam int unsigned LINE_TAIL = sq_array_pkg::DRAIN_TAP + 1 + 16 + 7;
+  localparam int unsigned IDLE_MAX = ACCEPT_MAX - 1 + CMD_MAX + LINE_TAIL;
+  localparam int unsigned FLUSH_ARRAY_MAX = ACCEPT_MAX + IDLE_MAX + 1;
 
   logic [31:0] retry_wait_r;
   logic [31:0] not_ready_r;
+  logic [31:0] term_clock_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !(i_retry_valid && !i_retry_ready)) begin
@@ -513,30 +515,7 @@ module sq_tb_retry_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retry_valid |-> i_term || i_running)
   else $error("retry request outside a running job");
 
-endmodule
-
-module sq_tb_flush_props
-  import sq_pkg::*;
-#(
-    parameter int unsigned D = 16
-) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_term,
-    input logic i_cmd_valid,
-    input logic i_array_idle,
-    input logic i_gj_idle
-);
-
-  // the bounds of the array proof at this size, and the array share of a flush
-  localparam int unsigned CMD_MAX = (D < 16) ? 1024 : 64;
-  localparam int unsigned ACCEPT_MAX = CMD_MAX + ARRAY_FLT_TAIL - 1;
-  localparam int unsigned LINE_TAIL = sq_array_pkg::DRAIN_TAP + 1 + 16 + 7;
-  localparam int unsigned IDLE_MAX = ACCEPT_MAX - 1 + CMD_MAX + LINE_TAIL;
-  localparam int unsigned FLUSH_ARRAY_MAX = ACCEPT_MAX + IDLE_MAX + 1;
-
-  logic [31:0] term_clock_r;
-
+  // cycles of the termination
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_term) begin
       term_clock_r <= '0;
@@ -557,19 +536,18 @@ module sq_tb_flush_props
 
 endmodule
 
-module sq_tb_fetch_flush_props (
+module sq_tb_flush_clock (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_term,
     input logic i_flush_done,
-    input logic i_fetch_valid,
-    input logic i_fetch_ready
+    output logic o_flushing,
+    output logic [31:0] o_clock
 );
 
-  // the fetch register share of a flush, with the counters of its proof
+  // from the second cycle of a termination to the end of its flush, as the proofs count
   logic term_r;
   logic [31:0] term_clock_r;
-  logic [31:0] fetch_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -582,6 +560,37 @@ module sq_tb_fetch_flush_props (
     end else begin
       term_clock_r <= term_clock_r + 1;
     end
+  end
+
+  assign o_flushing = i_term && term_r;
+  assign o_clock = term_clock_r;
+
+endmodule
+
+module sq_tb_fetch_flush_props (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_term,
+    input logic i_flush_done,
+    input logic i_fetch_valid,
+    input logic i_fetch_ready
+);
+
+  // the fetch register share of a flush, with the counters of its proof
+  logic flushing;
+  logic [31:0] flush_clock;
+  logic [31:0] fetch_wait_r;
+
+  sq_tb_flush_clock u_clock (
+      .i_clk,
+      .i_rst_n,
+      .i_term,
+      .i_flush_done,
+      .o_flushing(flushing),
+      .o_clock(flush_clock)
+  );
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_fetch_valid || i_fetch_ready) begin
       fetch_wait_r <= '0;
     end else begin
@@ -591,7 +600,7 @@ module sq_tb_fetch_flush_props (
 
   flush_fetch_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      term_r && i_term && i_fetch_valid |-> term_clock_r <= fetch_wait_r)
+      flushing && i_fetch_valid |-> flush_clock <= fetch_wait_r)
   else $error("fetch register loaded during a flush or held while sq_dma was ready");
 
 endmodule
@@ -785,100 +794,78 @@ module sq_tb_dma_wr_flush_props
 
 endmodule
 
-module sq_tb_cvt_flush_props
+module sq_tb_fpu_flush_props
   import sq_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_term,
-    input logic i_fpu_fire,
-    input logic i_fpu_rsp,
-    input logic i_idle
+    input logic [FPU_CLIENTS-1:0] i_fpu_fire,
+    input logic [FPU_CLIENTS-1:0] i_fpu_rsp,
+    input logic [FPU_CLIENTS-1:0] i_idle,
+    input logic i_job_start,
+    input logic i_post_engines_idle
 );
 
-  // the sq_cvt share of a flush, and the response bound of sq_fpu that its proof assumes
-  logic term_r;
-  logic [31:0] term_clock_r;
-  logic [31:0] since_fire_r;
-  logic [31:0] open_r;
+  // The flush shares of the two clients of sq_fpu, sq_cvt and sq_post but its writes, and the
+  // response bound of sq_fpu that their proofs assume.
+  localparam int unsigned CVT = 0;
+  localparam int unsigned POST = 1;
+
+  logic flushing;
+  logic [31:0] flush_clock;
+  logic [FPU_CLIENTS-1:0][31:0] since_fire_r;
+  logic [FPU_CLIENTS-1:0][31:0] open_r;
+  logic [FPU_CLIENTS-1:0] fpu_in_bound;
+
+  sq_tb_flush_clock u_clock (
+      .i_clk,
+      .i_rst_n,
+      .i_term,
+      .i_flush_done(1'b0),
+      .o_flushing(flushing),
+      .o_clock(flush_clock)
+  );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      term_r <= 1'b0;
-      since_fire_r <= 32'(FPU_MAX_LAT);
-      open_r <= '0;
-    end else begin
-      term_r <= i_term;
-      since_fire_r <= i_fpu_fire ? 0 : since_fire_r + 1;
-      open_r <= open_r + 32'(i_fpu_fire) - 32'(i_fpu_rsp);
+    for (int client = 0; client < FPU_CLIENTS; client++) begin
+      if (!i_rst_n) begin
+        since_fire_r[client] <= 32'(FPU_MAX_LAT);
+        open_r[client] <= '0;
+      end else begin
+        since_fire_r[client] <= i_fpu_fire[client] ? 0 : since_fire_r[client] + 1;
+        open_r[client] <= open_r[client] + 32'(i_fpu_fire[client]) - 32'(i_fpu_rsp[client]);
+      end
     end
-    if (!(i_term && term_r)) begin
-      term_clock_r <= '0;
-    end else begin
-      term_clock_r <= term_clock_r + 1;
+  end
+
+  always_comb begin
+    for (int client = 0; client < FPU_CLIENTS; client++) begin
+      fpu_in_bound[client] = (since_fire_r[client] < FPU_MAX_LAT || open_r[client] == 0)
+          && !(i_fpu_rsp[client] && open_r[client] == 0);
     end
   end
 
   flush_cvt_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      term_r && i_term && term_clock_r >= FPU_MAX_LAT |-> i_idle)
+      flushing && flush_clock >= FPU_MAX_LAT |-> i_idle[CVT])
   else $error("sq_cvt busy past its share of the flush");
 
   cvt_fpu_answers_in_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (since_fire_r < FPU_MAX_LAT || open_r == 0) && !(i_fpu_rsp && open_r == 0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fpu_in_bound[CVT])
   else $error("operator response late or without a request");
-
-endmodule
-
-module sq_tb_post_flush_props
-  import sq_pkg::*;
-(
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_term,
-    input logic i_fpu_fire,
-    input logic i_fpu_rsp,
-    input logic i_job_start,
-    input logic i_engines_idle,
-    input logic i_idle
-);
-
-  // the share of a flush of sq_post but its writes, and the assumptions of its proof
-  logic term_r;
-  logic [31:0] term_clock_r;
-  logic [31:0] since_fire_r;
-  logic [31:0] open_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      term_r <= 1'b0;
-      since_fire_r <= 32'(FPU_MAX_LAT);
-      open_r <= '0;
-    end else begin
-      term_r <= i_term;
-      since_fire_r <= i_fpu_fire ? 0 : since_fire_r + 1;
-      open_r <= open_r + 32'(i_fpu_fire) - 32'(i_fpu_rsp);
-    end
-    if (!(i_term && term_r)) begin
-      term_clock_r <= '0;
-    end else begin
-      term_clock_r <= term_clock_r + 1;
-    end
-  end
 
   flush_post_compute :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      term_r && i_term && term_clock_r >= FPU_MAX_LAT |-> i_idle)
+      flushing && flush_clock >= FPU_MAX_LAT |-> i_idle[POST])
   else $error("sq_post busy past its share of the flush");
 
   post_fpu_answers_in_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (since_fire_r < FPU_MAX_LAT || open_r == 0) && !(i_fpu_rsp && open_r == 0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fpu_in_bound[POST])
   else $error("operator response late or without a request");
 
   post_start_on_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_start |-> i_engines_idle)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_start |-> i_post_engines_idle)
   else $error("job started while the factor or scale engine of sq_post was busy");
 
 endmodule
@@ -979,16 +966,6 @@ bind sq_post_record sq_tb_record_props u_record_props (
     .i_rst_n,
     .i_job_start,
     .i_groups(i_job.groups),
-    .i_record_fire(req_fire && req_is_record_r),
-    .i_record_group(req_r.group),
-    .i_job_end(o_job_end)
-);
-
-bind sq_post_record sq_tb_term_props u_term_props (
-    .i_clk,
-    .i_rst_n,
-    .i_job_start,
-    .i_groups(i_job.groups),
     .i_term,
     .i_term_seen(term_seen_r),
     .i_flush_done,
@@ -998,6 +975,7 @@ bind sq_post_record sq_tb_term_props u_term_props (
     .i_next_group(next_group_r),
     .i_all_issued(all_issued),
     .i_record_fire(req_fire && req_is_record_r),
+    .i_record_group(req_r.group),
     .i_record_ack,
     .i_acks(acks_r),
     .i_req_valid(o_wr_req_valid),
@@ -1018,24 +996,16 @@ bind sq_jobq sq_tb_status_props u_status_props (
     .i_b_wait (o_dm_bready && !i_dm_bvalid)
 );
 
-bind sq_sched sq_tb_retry_props #(
+bind sq_sched sq_tb_sched_bound_props #(
     .D(D)
-) u_retry_props (
+) u_sched_bound_props (
     .i_clk,
     .i_rst_n,
     .i_retry_valid,
     .i_retry_ready(o_retry_ready),
     .i_term,
     .i_running(run_r == RUN_JOB && i_job_active),
-    .i_cmd_ready
-);
-
-bind sq_sched sq_tb_flush_props #(
-    .D(D)
-) u_flush_props (
-    .i_clk,
-    .i_rst_n,
-    .i_term,
+    .i_cmd_ready,
     .i_cmd_valid(cmd_v_r),
     .i_array_idle,
     .i_gj_idle
@@ -1069,24 +1039,18 @@ bind sq_dma_rd sq_tb_dma_rd_flush_props #(
     .i_idle(o_idle)
 );
 
-bind sq_cvt sq_tb_cvt_flush_props u_cvt_flush_props (
+bind sq_top sq_tb_fpu_flush_props u_fpu_flush_props (
     .i_clk,
     .i_rst_n,
-    .i_term,
-    .i_fpu_fire(o_fpu_req_valid && i_fpu_req_ready),
-    .i_fpu_rsp(i_fpu_rsp.valid),
-    .i_idle(o_idle)
-);
-
-bind sq_post sq_tb_post_flush_props u_post_flush_props (
-    .i_clk,
-    .i_rst_n,
-    .i_term,
-    .i_fpu_fire(o_fpu_req_valid && i_fpu_req_ready),
-    .i_fpu_rsp(i_fpu_rsp.valid),
-    .i_job_start,
-    .i_engines_idle(factor_idle && scale_idle),
-    .i_idle(factor_idle && scale_idle && !det_valid_r && !round_valid)
+    .i_term(term),
+    .i_fpu_fire(fpu_req_valid & fpu_req_ready),
+    .i_fpu_rsp({fpu_rsp[1].valid, fpu_rsp[0].valid}),
+    .i_idle({
+      u_post.factor_idle && u_post.scale_idle && !u_post.det_valid_r && !u_post.round_valid,
+      cvt_idle
+    }),
+    .i_job_start(job_start),
+    .i_post_engines_idle(u_post.factor_idle && u_post.scale_idle)
 );
 
 bind sq_top sq_tb_dma_wr_flush_props u_wr_flush_props (
