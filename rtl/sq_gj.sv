@@ -841,6 +841,26 @@ module sq_gj
 `endif
 
 `ifndef SYNTHESIS
+  // slots that entered RETRY and have had no retry event since
+  logic [GJ_SLOTS-1:0] in_retry_r;
+  logic [GJ_SLOTS-1:0] retry_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      in_retry_r   <= '0;
+      retry_owed_r <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < GJ_SLOTS; slot++) begin
+        in_retry_r[slot] <= slot_state[slot] == SLOT_RETRY;
+        if (o_retry_event && o_retry.mat_slot == MAT_SLOT_W'(slot)) begin
+          retry_owed_r[slot] <= 1'b0;
+        end else if (slot_state[slot] == SLOT_RETRY && !in_retry_r[slot]) begin
+          retry_owed_r[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
   retire_in_tag_order :
   assert property (@(posedge i_clk) !(i_rst_n && retire_start && order_valid_r) ||
                    (retire_tag == order_tag_r + 1'b1))
@@ -907,9 +927,15 @@ module sq_gj
       o_retry
   ))
   else $error("sq_gj retry request dropped or changed before acceptance");
+  retry_event_reloads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retry_event |=> slot_state[$past(
+      o_retry.mat_slot
+  )] == SLOT_RELOAD)
+  else $error("sq_gj accepted retry did not move its slot to RELOAD");
   retry_event_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retry_event |-> o_retry_valid)
-  else $error("sq_gj retry event without request");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_retry_event |-> retry_owed_r[o_retry.mat_slot])
+  else $error("sq_gj second retry event for one entry of a slot into RETRY");
   free_only_read_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
     o_mat_free_valid |-> slot_state[o_mat_free_slot] == SLOT_READ)

@@ -468,14 +468,15 @@ denied group.
        held off for 24 cycles with the slot left free, then a job of the directed set. No header
        may be taken against the state of its slot.
 
-Assertions cover retirement in tag order (also as a one-expression assertion over helper
-registers, ``formal_retire_in_tag_order``, compiled when ``FORMAL`` is defined), first outcomes
-taken in tag order and none skipped, retirement only behind the first-outcome pointer, the count
-of granted retries within ``retry_max`` (also as ``formal_grants_within_allowance``), retry
-requests never more than the grants, a retry decided only for a failed first inversion and
-accepted only for a granted slot, headers in tag order, a first-attempt header only for a free
+Assertions cover retirement in tag order (also as a one-expression assertion over helper registers,
+``formal_retire_in_tag_order``, compiled when ``FORMAL`` is defined), first outcomes taken in tag
+order and none skipped, retirement only behind the first-outcome pointer, the count of granted
+retries within ``retry_max`` (also as ``formal_grants_within_allowance``), retry requests never
+more than the grants, a retry decided only for a failed first inversion and accepted only for a
+granted slot, an accepted retry moving its slot to RELOAD in the next cycle, at most one retry
+event each time a slot enters RETRY, headers in tag order, a first-attempt header only for a free
 slot and a retry header only for a slot whose retry was accepted, no bank conflict in the slot
 storage, no lane read of a word written in the same cycle, loading and read-out never on a slot
-that has lane work, ``o_rd`` and ``o_retry`` held while stalled, the operator latencies, the
-delay pipes, the pivot candidate and the per-slot count of groups in flight (at most 20, the lane
-latency from issue to retirement).
+that has lane work, ``o_rd`` and ``o_retry`` held while stalled, the operator latencies, the delay
+pipes, the pivot candidate and the per-slot count of groups in flight (at most 20, the lane latency
+from issue to retirement).
