@@ -526,8 +526,9 @@ finding.
        ``operators_aligned`` of ``sq_gj_mag2`` compared the square valids of a later operation
        with the sum valid, and ``sq_gj_store`` did not check for a lane read of a word written in
        the same cycle.
-     - Assertions added: ``valid_known``, ``latency_matches`` and ``flush_empties`` in
-       ``sq_gj_pipe``, ``result_known`` in both operators, ``no_spurious_result`` in
+     - Assertions added: ``valid_known`` and ``output_at_latency`` in ``sq_gj_pipe``, which
+       checks every output against the arrival cycle of its input, recorded apart from the valid
+       chain and dropped at a flush, ``result_known`` in both operators, ``no_spurious_result`` in
        ``sq_fp_cmsub``, ``squares_aligned`` and ``operators_aligned`` on the cycle of the squares
        in ``sq_gj_mag2``, ``lane_read_not_written`` in ``sq_gj_store``.
      - Unit suites of the operators and the Gauss-Jordan engine, top-level tests.

@@ -41,23 +41,38 @@ module sq_gj_pipe #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(valid_r))
   else $error("sq_gj_pipe valid unknown");
 
-  // valid in, DEPTH cycles to valid out, unless flushed
-  logic [DEPTH-1:0] valid_shadow_r;
+  // Arrival cycles of the inputs in flight, kept apart from the valid chain, so that every output
+  // is checked against the input DEPTH cycles before it. A flush forgets them.
+  int unsigned cycle_r;
+  int unsigned arrival_r[DEPTH];
+  int unsigned head_r;
+  int unsigned tail_r;
+  int unsigned in_flight_r;
+  logic oldest_due;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      valid_shadow_r <= '0;
+      head_r <= 0;
+      tail_r <= 0;
+      in_flight_r <= 0;
     end else begin
-      valid_shadow_r <= {valid_shadow_r[DEPTH-2:0], i_valid};
+      if (i_valid) begin
+        arrival_r[tail_r] <= cycle_r;
+        tail_r <= tail_r == DEPTH - 1 ? 0 : tail_r + 1;
+      end
+      if (o_valid) begin
+        head_r <= head_r == DEPTH - 1 ? 0 : head_r + 1;
+      end
+      in_flight_r <= in_flight_r + 32'(i_valid) - 32'(o_valid);
     end
+    cycle_r <= cycle_r + 1;
   end
 
-  latency_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == valid_shadow_r[DEPTH-1])
-  else $error("sq_gj_pipe output count differs from input count");
-  flush_empties :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> valid_r == '0)
-  else $error("sq_gj_pipe valid survived a flush");
+  assign oldest_due = in_flight_r != 0 && cycle_r - arrival_r[head_r] == DEPTH;
+
+  output_at_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == oldest_due)
+  else $error("sq_gj_pipe output not DEPTH cycles after its input, or without one");
 `endif
 
 endmodule

@@ -477,6 +477,6 @@ granted slot, an accepted retry moving its slot to RELOAD in the next cycle, at 
 event each time a slot enters RETRY, headers in tag order, a first-attempt header only for a free
 slot and a retry header only for a slot whose retry was accepted, no bank conflict in the slot
 storage, no lane read of a word written in the same cycle, loading and read-out never on a slot
-that has lane work, ``o_rd`` and ``o_retry`` held while stalled, the operator latencies, the delay
-pipes, the pivot candidate and the per-slot count of groups in flight (at most 20, the lane latency
-from issue to retirement).
+that has lane work, ``o_rd`` and ``o_retry`` held while stalled, the operator latencies, each
+output of a delay pipe exactly its depth after its input, the pivot candidate and the per-slot
+count of groups in flight (at most 20, the lane latency from issue to retirement).
