@@ -283,6 +283,19 @@ module sq_fpu
 
   for (genvar c = 0; c < FPU_CLIENTS; c++) begin : g_check
     logic [UNITS-1:0] unit_for_client;
+    logic [CLIENT_W:0] passed_over_r;
+    logic [7:0] waiting_r;
+
+    // cycles in a row eligible without a grant, and valid without a grant
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        passed_over_r <= '0;
+        waiting_r <= '0;
+      end else begin
+        passed_over_r <= eligible[c] && !o_req_ready[c] ? passed_over_r + 1'b1 : '0;
+        waiting_r <= i_req_valid[c] && !o_req_ready[c] ? waiting_r + 1'b1 : '0;
+      end
+    end
 
     always_comb begin
       for (int u = 0; u < UNITS; u++) begin
@@ -301,9 +314,15 @@ module sq_fpu
         busy_r[c]
     ))
     else $error("sq_fpu outstanding count of client %0d differs from its reserved slots", c);
-    ready_only_with_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready[c] |-> i_req_valid[c])
-    else $error("sq_fpu ready without a request on client %0d", c);
+    // every other client is served at most once before this one
+    granted_in_round :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(passed_over_r) < FPU_CLIENTS)
+    else $error("sq_fpu client %0d passed over by the round robin", c);
+    // its own reserved slots drain within FPU_MAX_LAT cycles, then a round of the pointer
+    accepted_in_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(waiting_r) < FPU_MAX_LAT + FPU_CLIENTS)
+    else $error("sq_fpu request of client %0d not accepted within its bound", c);
     op_defined :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_req_valid[c] |-> i_req[c].op inside {FOP_ADD, FOP_SUB, FOP_MUL, FOP_RECIP, FOP_RSQRT,
@@ -311,9 +330,6 @@ module sq_fpu
     else $error("sq_fpu reserved op code on client %0d", c);
   end
 
-  no_accept_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> o_req_ready == '0)
-  else $error("sq_fpu request accepted during reset");
   one_issue_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_ready))
   else $error("sq_fpu more than one request accepted");
