@@ -76,9 +76,14 @@ module sq_fpu
     grant_any = 1'b0;
     grant_client = prio_r;
     for (int offset = FPU_CLIENTS - 1; offset >= 0; offset--) begin
-      if (eligible[(int'(prio_r)+offset)%FPU_CLIENTS]) begin
+      logic [CLIENT_W:0] client;
+      client = {1'b0, prio_r} + (CLIENT_W + 1)'(offset);
+      if (client >= (CLIENT_W + 1)'(FPU_CLIENTS)) begin
+        client = client - (CLIENT_W + 1)'(FPU_CLIENTS);
+      end
+      if (eligible[client[CLIENT_W-1:0]]) begin
         grant_any = 1'b1;
-        grant_client = CLIENT_W'((int'(prio_r) + offset) % FPU_CLIENTS);
+        grant_client = client[CLIENT_W-1:0];
       end
     end
   end

@@ -46,6 +46,17 @@ for table in sq_fp_recip_seed sq_fp_rsqrt_seed; do
   fi
 done
 
+# no divide or modulo on a signal in the unit or its operators
+if (cd "$root" && TMPDIR=/tmp yosys -q -l "$out/divide.log" -p "read_slang -D SYNTHESIS ${rtl[*]} \
+  --top sq_fpu; hierarchy -top sq_fpu; proc; \
+  select -assert-none t:\$div t:\$mod t:\$divfloor t:\$modfloor") >/dev/null 2>&1; then
+  echo "PASS sq_fpu: no divide or modulo cell"
+  passed=$((passed + 1))
+else
+  echo "FAIL sq_fpu: divide or modulo cell or no yosys run, see $out/divide.log"
+  failed=$((failed + 1))
+fi
+
 python3 "$root/dv/fpu/gen_vectors.py" "$vectors" || stop "vector generator"
 
 source "$root/dv/build_options.sh"
