@@ -398,6 +398,7 @@ module sq_post
   end
 
   logic round_valid;
+  logic round_idle;
   logic [GROUP_W-1:0] round_group;
   logic [PLANE_W-1:0] round_plane;
   logic [PLANE_W-1:0] plane_delay_r[POST_ROUND_LAT];
@@ -426,7 +427,8 @@ module sq_post
       .o_elem(round_elem),
       .o_elem_valid(round_elem_valid),
       .o_pass_last(round_pass_last),
-      .o_words(round_words)
+      .o_words(round_words),
+      .o_idle(round_idle)
   );
 
   always_ff @(posedge i_clk) begin
@@ -542,9 +544,20 @@ module sq_post
   );
 
   assign o_idle = factor_idle && scale_idle && !det_take && !pre_take && !det_valid_r
-      && !round_valid && pack_idle && record_idle;
+      && round_idle && pack_idle && record_idle;
 
 `ifndef SYNTHESIS
+  // drain beats inside sq_post_round, counted at its ports
+  int unsigned round_beats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_term) begin
+      round_beats_r <= 0;
+    end else begin
+      round_beats_r <= round_beats_r + 32'(det_valid_r) - 32'(round_valid);
+    end
+  end
+
   // groups with a failed sample write since their entry was claimed
   logic [TABLE_ENTRIES-1:0] table_failed_r;
 
@@ -614,6 +627,9 @@ module sq_post
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(stale_end && stale_free_r && record_free))
   else $error("sq_post: credit of a dropped pass end lost");
+  idle_round_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> round_beats_r == 0)
+  else $error("sq_post: idle with a drain beat in sq_post_round");
   dmax_slot_steady :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       i_dmax_valid && dl_job |-> scale_idle || i_dmax.mat_slot != entry_slot_r[scale_index[DL_TABLE_W-1:0]])

@@ -22,7 +22,8 @@ module sq_post_round
     output logic [ELEM_W-1:0] o_elem,
     output logic [ELEMS-1:0] o_elem_valid,
     output logic o_pass_last,
-    output logic [ELEMS*LAYERS-1:0][CPLX16_W-1:0] o_words
+    output logic [ELEMS*LAYERS-1:0][CPLX16_W-1:0] o_words,
+    output logic o_idle
 );
 
   localparam int unsigned PARTS = 2 * ELEMS * LAYERS;
@@ -125,6 +126,7 @@ module sq_post_round
   assign o_elem = s2_meta_r.elem;
   assign o_elem_valid = s2_meta_r.elem_valid;
   assign o_pass_last = s2_meta_r.pass_last;
+  assign o_idle = !s1_valid_r && !s2_valid_r;
 
 `ifndef SYNTHESIS
   latency_matches :

@@ -81,9 +81,9 @@ Ports
    * - ``o_idle``
      - out
      - 1
-     - The factor engine, the output path and the write port are empty. Records still owed to
-       later groups do not count, so the scheduler's flush can finish before the termination
-       records are written.
+     - The factor engine, the output path (both stages of ``sq_post_round`` included) and the
+       write port are empty. Records still owed to later groups do not count, so the
+       scheduler's flush can finish before the termination records are written.
 
 Factor engine
 -------------
@@ -350,6 +350,9 @@ Assertions
      - ``i_term`` never falls while an operator request is outstanding.
    * - ``stale_credit_kept``
      - No credit of a dropped pass end is lost while an earlier one waits.
+   * - ``idle_round_empty``
+     - ``o_idle`` is low while a drain beat is in either stage of ``sq_post_round``, counted from
+       the beats entering and leaving it.
 
 Verification
 ------------
@@ -367,7 +370,9 @@ empty drain beats (some of them ending a pass), a dropped beat of another epoch 
 at the end of every job, whose credit must return, error responses to records, four terminations
 (one before any record, three at random points) with both termination statuses, and two resets in
 the middle of a job, each followed by a clean job. In a terminated job no termination record may
-be requested before ``i_flush_done``, which the testbench holds back until the unit is idle.
+be requested before ``i_flush_done``, which the testbench holds back until the unit is idle. Single
+empty drain beats, each with idle cycles before and after it, are sent to an idle unit, so that
+``idle_round_empty`` sees a beat in the first rounding stage alone.
 
 Five more jobs drive the drain as the array shapes it: 16 beats per pass in quadrants of eight
 elements, the rest of a group from the first quadrant and, in some passes, the first elements of

@@ -1308,6 +1308,21 @@ module tb_post;
     $display("reset after %0d cycles of a job, cycle %0d", reset_after, cycle);
   endtask
 
+  // empty drain beats one at a time on an idle unit, each alone in the rounding stages
+  task automatic run_lone_beats();
+    for (int beat = 0; beat < 4; beat++) begin
+      @(negedge clk);
+      det_valid = 1'b1;
+      det = '0;
+      det.epoch = job.epoch;
+      @(negedge clk);
+      det_valid = 1'b0;
+      repeat (8) @(posedge clk);
+    end
+    check(idle, "idle after lone drain beats");
+    $display("lone drain beats on an idle unit, cycle %0d", cycle);
+  endtask
+
   initial begin
     cfg = '0;
     cfg.pivot_thresh = PIVOT_THRESH_RESET;
@@ -1333,6 +1348,7 @@ module tb_post;
     run_job(4, MODE_MMSE, 32'h3a83_126f, 0, 20, 1, 2, 16, 5, -1, 1);
     run_reset_in_job(700);
     run_job(8, MODE_MMSE, 32'h3a83_126f, 2, 12, 1, 2, 64, 10, 0, 0);
+    run_lone_beats();
     run_reset_in_job(1500);
     run_job(3, MODE_ZF, 32'h0, 0, 15, 2, 3, 16, 20, 0, 1);
 
