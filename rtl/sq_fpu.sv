@@ -126,13 +126,14 @@ module sq_fpu
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issue_valid_r <= 1'b0;
+      issue_unit_r  <= UNIT_ADD;
     end else begin
       issue_valid_r <= grant_any;
+      issue_unit_r  <= unit_of(i_req[grant_client].op);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    issue_unit_r <= unit_of(i_req[grant_client].op);
     issue_sub_r <= i_req[grant_client].op == FOP_SUB;
     issue_owner_r.client <= grant_client;
     issue_owner_r.tag <= i_req[grant_client].tag;
@@ -274,6 +275,11 @@ module sq_fpu
 
 `ifndef SYNTHESIS
   logic [FPU_CLIENTS-1:0][7:0] outstanding_r;
+  logic was_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    was_reset_r <= !i_rst_n;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -335,6 +341,9 @@ module sq_fpu
     else $error("sq_fpu reserved op code on client %0d", c);
   end
 
+  issue_unit_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) was_reset_r |-> issue_unit_r == UNIT_ADD)
+  else $error("sq_fpu issue unit not reset");
   one_issue_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_ready))
   else $error("sq_fpu more than one request accepted");

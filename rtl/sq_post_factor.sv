@@ -574,10 +574,43 @@ module sq_post_factor
     end
   end
 
+  // issued operations and ready registers of each context
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_issued_r <= '0;
+      ctx_ready_r  <= '0;
+    end else begin
+      if (rd_fire && row_start) begin
+        ctx_issued_r[alloc_ptr_r] <= '0;
+        ctx_ready_r[alloc_ptr_r]  <= '0;
+      end
+      if (acc_valid && acc_meta.row_last) begin
+        ctx_ready_r[acc_meta.ctx][R_ONE:R_P0] <= '1;
+      end
+      if (mul_issue) begin
+        ctx_issued_r[mul_ref.ctx][mul_ref.op] <= 1'b1;
+      end
+      if (add_issue) begin
+        ctx_issued_r[add_ref.ctx][add_ref.op] <= 1'b1;
+      end
+      if (port_issue) begin
+        ctx_issued_r[port_ref.ctx][port_ref.op] <= 1'b1;
+      end
+      if (rsp_take) begin
+        ctx_ready_r[rsp_ctx][REG_W'(rsp_op)+R_HALF01] <= 1'b1;
+      end
+      if (mul_done && !i_term) begin
+        ctx_ready_r[mul_ref_r[FP_MUL_LAT-1].ctx][REG_W'(mul_ref_r[FP_MUL_LAT-1].op)+R_HALF01] <= 1'b1;
+      end
+      if (add_done && !i_term) begin
+        ctx_ready_r[add_ref_r[FP_ADD_LAT-1].ctx][REG_W'(add_ref_r[FP_ADD_LAT-1].op)+R_HALF01] <= 1'b1;
+      end
+    end
+  end
+
+  // context contents
   always_ff @(posedge i_clk) begin
     if (rd_fire && row_start) begin
-      ctx_issued_r[alloc_ptr_r] <= '0;
-      ctx_ready_r[alloc_ptr_r] <= '0;
       ctx_group_r[alloc_ptr_r] <= i_rd.group;
       ctx_row_r[alloc_ptr_r] <= i_rd.row;
       ctx_last_r[alloc_ptr_r] <= i_rd.last || 32'(i_rd.row) + 1 == 32'(i_rd.dim);
@@ -597,35 +630,22 @@ module sq_post_factor
     end
     if (acc_valid) begin
       ctx_reg_r[acc_meta.ctx][R_P0+REG_W'(acc_meta.partial)] <= acc_sum;
-      if (acc_meta.row_last) begin
-        ctx_ready_r[acc_meta.ctx][R_ONE:R_P0] <= '1;
-      end
-    end
-    if (mul_issue) begin
-      ctx_issued_r[mul_ref.ctx][mul_ref.op] <= 1'b1;
-    end
-    if (add_issue) begin
-      ctx_issued_r[add_ref.ctx][add_ref.op] <= 1'b1;
-    end
-    if (port_issue) begin
-      ctx_issued_r[port_ref.ctx][port_ref.op] <= 1'b1;
     end
     if (rsp_take) begin
-      ctx_reg_r[rsp_ctx][REG_W'(rsp_op)+R_HALF01]   <= i_fpu_rsp.y;
-      ctx_ready_r[rsp_ctx][REG_W'(rsp_op)+R_HALF01] <= 1'b1;
+      ctx_reg_r[rsp_ctx][REG_W'(rsp_op)+R_HALF01] <= i_fpu_rsp.y;
     end
     if (mul_done && !i_term) begin
       ctx_reg_r[mul_ref_r[FP_MUL_LAT-1].ctx][REG_W'(mul_ref_r[FP_MUL_LAT-1].op)+R_HALF01] <= mul_result;
-      ctx_ready_r[mul_ref_r[FP_MUL_LAT-1].ctx][REG_W'(mul_ref_r[FP_MUL_LAT-1].op)+R_HALF01] <= 1'b1;
     end
     if (add_done && !i_term) begin
       ctx_reg_r[add_ref_r[FP_ADD_LAT-1].ctx][REG_W'(add_ref_r[FP_ADD_LAT-1].op)+R_HALF01] <= add_result;
-      ctx_ready_r[add_ref_r[FP_ADD_LAT-1].ctx][REG_W'(add_ref_r[FP_ADD_LAT-1].op)+R_HALF01] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rd_fire) begin
+    if (!i_rst_n) begin
+      row_ctx_r <= '0;
+    end else if (rd_fire) begin
       row_ctx_r <= row_ctx;
     end
   end
@@ -661,6 +681,11 @@ module sq_post_factor
 
 `ifndef SYNTHESIS
   logic [FP_ADD_LAT-1:0] partial_in_adder;
+  logic was_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    was_reset_r <= !i_rst_n;
+  end
 
   always_comb begin
     for (int stage = 0; stage < FP_ADD_LAT; stage++) begin
@@ -707,6 +732,10 @@ module sq_post_factor
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       acc_valid == pipe_valid_r[MAG2_LAT+FP_ADD_LAT-1])
   else $error("sq_post_factor: idle tracker out of step with the accumulating adder");
+  context_state_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      was_reset_r |-> ctx_issued_r == '0 && ctx_ready_r == '0 && row_ctx_r == '0)
+  else $error("sq_post_factor: context state not reset");
   partial_written_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mag2_valid && !mag2_meta.first_pass |-> partial_in_adder == '0)

@@ -195,7 +195,14 @@ module sq_post_pack
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (!i_rst_n) begin
+      for (int plane = 0; plane < MAX_PLANES; plane++) begin
+        col_r[plane] <= '0;
+        symbol_r[plane] <= '0;
+        run_base_r[plane] <= '0;
+        run_elems_r[plane] <= '0;
+      end
+    end else if (take) begin
       if (run_end) begin
         col_r[i_plane] <= '0;
         symbol_r[i_plane] <= beat_symbol + 1'b1;
@@ -523,6 +530,28 @@ module sq_post_pack
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
       req_push |-> req_addr + ADDR_W'(BEAT_BYTES) > i_job.out_addr && req_addr < region_end)
   else $error("sq_post_pack: write outside the output region");
+
+  // reset in the previous cycle, and the per-plane position
+  logic was_reset_r;
+  logic plane_position_clear;
+
+  always_ff @(posedge i_clk) begin
+    was_reset_r <= !i_rst_n;
+  end
+
+  always_comb begin
+    plane_position_clear = 1'b1;
+    for (int plane = 0; plane < MAX_PLANES; plane++) begin
+      if (col_r[plane] != '0 || symbol_r[plane] != '0 || run_base_r[plane] != '0 ||
+          run_elems_r[plane] != '0) begin
+        plane_position_clear = 1'b0;
+      end
+    end
+  end
+
+  plane_position_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) was_reset_r |-> plane_position_clear)
+  else $error("sq_post_pack: per-plane position not reset");
 `endif
 
 endmodule

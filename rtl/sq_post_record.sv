@@ -151,12 +151,20 @@ module sq_post_record
   end
 
   always_ff @(posedge i_clk) begin
-    if (rec_state_r == REC_IDLE) begin
+    if (!i_rst_n) begin
       read_count_r <= '0;
-    end else if (rec_state_r == REC_READ) begin
-      read_count_r <= read_count_r + 1'b1;
+      capture_r <= 1'b0;
+    end else begin
+      if (rec_state_r == REC_IDLE) begin
+        read_count_r <= '0;
+      end else if (rec_state_r == REC_READ) begin
+        read_count_r <= read_count_r + 1'b1;
+      end
+      capture_r <= o_sinr_re;
     end
-    capture_r <= o_sinr_re;
+  end
+
+  always_ff @(posedge i_clk) begin
     capture_layer_r <= o_sinr_layer;
     if (capture_r) begin
       sinr_r[capture_layer_r] <= 32'(capture_layer_r) < 32'(i_job.layers) ? i_sinr_rdata : '0;
@@ -469,6 +477,13 @@ module sq_post_record
     end
   end
 
+  // reset in the previous cycle
+  logic was_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    was_reset_r <= !i_rst_n;
+  end
+
   records_in_order_formal :
   assert property (@(posedge i_clk) !i_rst_n || !(req_fire && req_is_record_r)
       || 32'(req_r.group) == 32'(issued_r) && 32'(issued_r) < 32'(i_job.groups))
@@ -502,6 +517,10 @@ module sq_post_record
       rec_latch && rec_flags_r[RF_RETRY_DENIED] |-> rec_flags_r[RF_SINGULAR]
       && !rec_flags_r[RF_RETRIED])
   else $error("sq_post_record: retry denied on a group that is not singular");
+  read_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      was_reset_r |-> read_count_r == '0 && !capture_r)
+  else $error("sq_post_record: SINR read state not reset");
   record_beats_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rec_state_r == REC_SEND |-> req_is_record_r || acc_count_r != '0 || req_valid_r)

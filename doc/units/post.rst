@@ -353,6 +353,10 @@ Assertions
    * - ``idle_round_empty``
      - ``o_idle`` is low while a drain beat is in either stage of ``sq_post_round``, counted from
        the beats entering and leaving it.
+   * - ``read_reset``, ``context_state_reset``, ``plane_position_reset``
+     - In the first cycle after a reset, the SINR read count and capture flag of the record
+       sequencer, the issued and ready bits and the row context of the factor engine, and the
+       per-plane position of the packer hold their reset values.
 
 Verification
 ------------
@@ -368,11 +372,12 @@ the group of every sample burst and every record word. Jobs cover layer counts 1
 and 4 with partial last groups, 1 to 14 symbols, all-zero, duplicated-column and weak channels,
 empty drain beats (some of them ending a pass), a dropped beat of another epoch that ends a pass
 at the end of every job, whose credit must return, error responses to records, four terminations
-(one before any record, three at random points) with both termination statuses, and two resets in
-the middle of a job, each followed by a clean job. In a terminated job no termination record may
-be requested before ``i_flush_done``, which the testbench holds back until the unit is idle. Single
-empty drain beats, each with idle cycles before and after it, are sent to an idle unit, so that
-``idle_round_empty`` sees a beat in the first rounding stage alone.
+(one before any record, three at random points) with both termination statuses, two resets in
+the middle of a job and a one-cycle reset while a record reads its SINR values, each followed by a
+clean job. In a terminated job no termination record may be requested before ``i_flush_done``,
+which the testbench holds back until the unit is idle. Single empty drain beats, each with idle
+cycles before and after it, are sent to an idle unit, so that ``idle_round_empty`` sees a beat in
+the first rounding stage alone.
 
 Five more jobs drive the drain as the array shapes it: 16 beats per pass in quadrants of eight
 elements, the rest of a group from the first quadrant and, in some passes, the first elements of

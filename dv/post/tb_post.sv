@@ -1323,6 +1323,31 @@ module tb_post;
     $display("lone drain beats on an idle unit, cycle %0d", cycle);
   endtask
 
+  // one-cycle reset while a record reads its SINR values; the next job must run cleanly
+  task automatic run_reset_in_record_read();
+    bit reading = 1'b0;
+    fork
+      run_job(8, MODE_MMSE, 32'h3a83_126f, 0, 20, 1, 2, 64, 10, 0, 0);
+      begin
+        do @(posedge clk); while (!dut.u_record.o_sinr_re);
+        repeat (2) @(posedge clk);
+        reading = dut.u_record.o_sinr_re;
+      end
+    join_any
+    disable fork;
+    @(negedge clk);
+    rst_n = 1'b0;
+    term = 1'b0;
+    rd_valid = 1'b0;
+    det_valid = 1'b0;
+    wr_ack = '0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    check(reading, "one-cycle reset during a SINR read");
+    $display("one-cycle reset during a SINR read, cycle %0d", cycle);
+  endtask
+
   initial begin
     cfg = '0;
     cfg.pivot_thresh = PIVOT_THRESH_RESET;
@@ -1351,6 +1376,8 @@ module tb_post;
     run_lone_beats();
     run_reset_in_job(1500);
     run_job(3, MODE_ZF, 32'h0, 0, 15, 2, 3, 16, 20, 0, 1);
+    run_reset_in_record_read();
+    run_job(8, MODE_MMSE, 32'h3a83_126f, 2, 12, 1, 2, 64, 10, 0, 0);
 
     // array-shaped passes with markers, one L = 1 group per 48 output bytes and all-zero groups
     array_passes   = 1'b1;
