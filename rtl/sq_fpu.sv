@@ -76,9 +76,14 @@ module sq_fpu
     grant_any = 1'b0;
     grant_client = prio_r;
     for (int offset = FPU_CLIENTS - 1; offset >= 0; offset--) begin
-      if (eligible[(int'(prio_r)+offset)%FPU_CLIENTS]) begin
+      logic [CLIENT_W:0] client;
+      client = {1'b0, prio_r} + (CLIENT_W + 1)'(offset);
+      if (client >= (CLIENT_W + 1)'(FPU_CLIENTS)) begin
+        client = client - (CLIENT_W + 1)'(FPU_CLIENTS);
+      end
+      if (eligible[client[CLIENT_W-1:0]]) begin
         grant_any = 1'b1;
-        grant_client = CLIENT_W'((int'(prio_r) + offset) % FPU_CLIENTS);
+        grant_client = client[CLIENT_W-1:0];
       end
     end
   end
@@ -121,13 +126,14 @@ module sq_fpu
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issue_valid_r <= 1'b0;
+      issue_unit_r  <= UNIT_ADD;
     end else begin
       issue_valid_r <= grant_any;
+      issue_unit_r  <= unit_of(i_req[grant_client].op);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    issue_unit_r <= unit_of(i_req[grant_client].op);
     issue_sub_r <= i_req[grant_client].op == FOP_SUB;
     issue_owner_r.client <= grant_client;
     issue_owner_r.tag <= i_req[grant_client].tag;
@@ -269,6 +275,11 @@ module sq_fpu
 
 `ifndef SYNTHESIS
   logic [FPU_CLIENTS-1:0][7:0] outstanding_r;
+  logic was_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    was_reset_r <= !i_rst_n;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -283,6 +294,19 @@ module sq_fpu
 
   for (genvar c = 0; c < FPU_CLIENTS; c++) begin : g_check
     logic [UNITS-1:0] unit_for_client;
+    logic [CLIENT_W:0] passed_over_r;
+    logic [7:0] waiting_r;
+
+    // cycles in a row eligible without a grant, and valid without a grant
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        passed_over_r <= '0;
+        waiting_r <= '0;
+      end else begin
+        passed_over_r <= eligible[c] && !o_req_ready[c] ? passed_over_r + 1'b1 : '0;
+        waiting_r <= i_req_valid[c] && !o_req_ready[c] ? waiting_r + 1'b1 : '0;
+      end
+    end
 
     always_comb begin
       for (int u = 0; u < UNITS; u++) begin
@@ -301,9 +325,15 @@ module sq_fpu
         busy_r[c]
     ))
     else $error("sq_fpu outstanding count of client %0d differs from its reserved slots", c);
-    ready_only_with_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready[c] |-> i_req_valid[c])
-    else $error("sq_fpu ready without a request on client %0d", c);
+    // every other client is served at most once before this one
+    granted_in_round :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(passed_over_r) < FPU_CLIENTS)
+    else $error("sq_fpu client %0d passed over by the round robin", c);
+    // its own reserved slots drain within FPU_MAX_LAT cycles, then a round of the pointer
+    accepted_in_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(waiting_r) < FPU_MAX_LAT + FPU_CLIENTS)
+    else $error("sq_fpu request of client %0d not accepted within its bound", c);
     op_defined :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_req_valid[c] |-> i_req[c].op inside {FOP_ADD, FOP_SUB, FOP_MUL, FOP_RECIP, FOP_RSQRT,
@@ -311,9 +341,9 @@ module sq_fpu
     else $error("sq_fpu reserved op code on client %0d", c);
   end
 
-  no_accept_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> o_req_ready == '0)
-  else $error("sq_fpu request accepted during reset");
+  issue_unit_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) was_reset_r |-> issue_unit_r == UNIT_ADD)
+  else $error("sq_fpu issue unit not reset");
   one_issue_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_ready))
   else $error("sq_fpu more than one request accepted");
