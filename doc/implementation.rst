@@ -108,10 +108,11 @@ it. The figures are set in ``syn/Makefile`` as ``PNR_INSERTION_WC_<run>`` and
 are 0 by default, as in ``make synth`` and the whole-design timing. They are folded into the port
 delays, because latency set on a virtual clock is dropped once the clocks are propagated.
 
-The flow holds both corners in one SDC mode, so there the input delays and the maximum output delays
-take the WC figure and the minimum output delays the BC figure. With the WC figure on the outputs,
-the fast corner would repair hold at every output against the slower tree of WC. At the inputs, the
-flow's repair at BC sees the data later than it arrives. The routed timing (``sta.tcl``) reads the
+The flow holds both corners in one SDC mode, so there the maximum input and output delays take the
+WC figure and the minimum delays the BC figure. The hold repair therefore sees the inputs launched
+as early as the fast corner launches them, and it is pessimistic at WC. With the WC figure on the
+minimum output delays, the fast corner would repair hold at every output against the slower tree of
+WC. The routed timing (``sta.tcl``) reads the
 SDC again for each corner with that corner's figure alone, so the routed result of a corner holds
 its own figure on every port. It reports the figure with the port delays that the timer holds
 (``ports_<corner>.rpt``), and the run's clock arrival range, the earliest and the latest arrival of

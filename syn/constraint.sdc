@@ -15,14 +15,17 @@ proc sq_insertion { corner } {
 # The registers beyond the ports are clocked at the insertion delay of the block's own sinks, which
 # is added to the input delays and taken off the output delays. Latency on a virtual clock would be
 # dropped once clocks are propagated. The routed timing reads this file once per corner with
-# sq_corner set. The flow holds both corners in one mode, so there the minimum output delay takes
-# the BC figure, as the WC figure would have the fast corner repair hold at every output.
+# sq_corner set. The flow holds both corners in one mode, so there the maximum delays take the WC
+# figure and the minimum delays the BC figure, which keeps the hold repair at the inputs from seeing
+# the data later than the fast corner launches it.
 if { [info exists sq_corner] } {
-  set input_shift [sq_insertion $sq_corner]
-  set output_max_shift $input_shift
-  set output_min_shift $input_shift
+  set input_max_shift [sq_insertion $sq_corner]
+  set input_min_shift $input_max_shift
+  set output_max_shift $input_max_shift
+  set output_min_shift $input_max_shift
 } else {
-  set input_shift [sq_insertion WC]
+  set input_max_shift [sq_insertion WC]
+  set input_min_shift [sq_insertion BC]
   set output_max_shift [sq_insertion WC]
   set output_min_shift [sq_insertion BC]
 }
@@ -32,8 +35,8 @@ create_clock -name i_clk -period $clk_period [get_ports i_clk]
 # i_rst_n is synchronous and is timed like every other input
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max [expr {$in_max + $input_shift}] -clock i_clk $data_inputs
-set_input_delay -min [expr {$in_min + $input_shift}] -clock i_clk $data_inputs
+set_input_delay -max [expr {$in_max + $input_max_shift}] -clock i_clk $data_inputs
+set_input_delay -min [expr {$in_min + $input_min_shift}] -clock i_clk $data_inputs
 set_output_delay -max [expr {$out_max - $output_max_shift}] -clock i_clk [all_outputs]
 set_output_delay -min [expr {$out_min - $output_min_shift}] -clock i_clk [all_outputs]
 
