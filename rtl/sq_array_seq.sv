@@ -163,7 +163,6 @@ module sq_array_seq
   array_cmd_t active_r;
   array_dl_cmd_t active_dl_r;
   cmd_shape_t active_shape_r;
-  logic [RING_W-1:0] ring_r;
   pos_t active_pos_r;
   logic [MAX_PASS_ELEMS-1:0] active_valid_r;
   logic [QUAD_W-1:0] active_qnext_r;
@@ -492,7 +491,7 @@ module sq_array_seq
         ch_rd.early = wide;
         ch_rd.slot = slot_cmd.ch_slot;
         ch_rd.word = n8 ? CH_WORD_W'(pos.step >> 1) : CH_WORD_W'(pos.plane * layers + pos.step);
-        ch_rd.index = wide ? INDEX_W'(ring_r) : INDEX_W'(pos.step);
+        ch_rd.index = INDEX_W'(pos.step);
         ch_rd.n8 = n8;
         op.acc = 1'b1;
         op.first = pos.step == '0;
@@ -682,7 +681,6 @@ module sq_array_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gap_r <= '0;
-      ring_r <= '0;
       gram_bank_r <= 1'b0;
       det_bank_r <= 1'b0;
       for (int s = 0; s < int'(FLT_SLOTS); s++) begin
@@ -695,9 +693,6 @@ module sq_array_seq
         gap_r <= slot_copy + slot_drain - 1;
       end else if (gap_r != '0) begin
         gap_r <= gap_r - 1;
-      end
-      if (emit && slot_phase == PH_DL_FILTER && wide) begin
-        ring_r <= ring_r + 1;
       end
       if (emit && cmd_end && (slot_phase == PH_GRAM || slot_phase == PH_DL_GRAM)) begin
         gram_bank_r <= !op.bank;
@@ -787,6 +782,15 @@ module sq_array_seq
       i_cmd.elem_count != '0)
   else $error("precoding command larger than the array");
 
+  // the gram transposes take the index of a channel word as its layer
+  ch_index_is_layer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ch_rd.en |-> 32'(o_ch_rd.index) < 32'(o_op.layers) && (o_ch_rd.n8 ||
+      32'(o_ch_rd.word) == 32'($past(
+      pos.plane
+  )) * 32'(o_op.layers) + 32'(o_ch_rd.index)))
+  else $error("channel read index is not the layer of its word");
+
   det_pass_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && i_cmd.phase == PH_DETECT |->
@@ -795,8 +799,9 @@ module sq_array_seq
 
   // a command keeps the shape of its own job to its end
   cmd_shape_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      active_v_r |=> !active_v_r || $stable(active_shape_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_v_r |=> !active_v_r || $stable(
+      active_shape_r
+  ))
   else $error("shape of the running command changed");
 
   det_fold_in_range :

@@ -237,7 +237,9 @@ Detection reads run one plane (16 slots) ahead of the operands, because a plane 
 words and 2L filter words before its first antenna can be used. The Gram reads run four slots
 ahead, because an antenna's layer vector is complete only after the last word of its plane.
 Filter channel words wait four cycles in a delay line so that the Gram and the filter share one
-channel read tap.
+channel read tap. Every channel read carries the layer of its word within the plane as its index
+(the slot's step in the plane), and only the Gram transposes use it, as the row of the word. The
+filter paths take their words by position in a delay line.
 
 Passes
 ------
@@ -532,6 +534,9 @@ Assertions
      - Coefficient beats are held until accepted and never land in a full slot.
    * - ``smp_addr_in_range``, ``flt_word_in_range``, ``ch_word_in_range``
      - Buffer addresses stay inside their buffer or slot.
+   * - ``ch_index_is_layer``
+     - The index of a channel read is below L and, at N >= 16, is the layer of the word it reads
+       in its plane.
    * - ``pass_done_known``
      - Completions carry a known phase.
    * - ``sample_lane_in_place``
