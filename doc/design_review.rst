@@ -376,7 +376,9 @@ finding.
      - No bench drives a downlink retry, abort or reset at D = 4 at a chosen fold, for example an
        abort in the cycle after the first fold of a norm word fills the drain hold.
      - No change to the design. Tests time an abort, a reset and a retry to the folds, with the
-       assertions ``half_hold_pairs`` and ``stage_bank_free`` on.
+       assertions ``half_hold_pairs`` and ``stage_bank_free`` on. ``stage_bank_free`` checks at
+       the operand tap that every precoding read finds its transpose bank last written by the
+       staging of its own command.
      - Top-level tests ``d4_dl_fold_abort`` and ``d4_dl_fold_reset`` at L = 3 and L = 9, with an
        abort in every cycle, or a reset in every second cycle, from ``L + 16`` cycles before the
        first norm beat of group 1 to four cycles after it. By the fold timing of the array chapter
@@ -414,9 +416,10 @@ finding.
      - A running command took its planes, layers and folds from the live job register, so a
        command of one job that ran on under the next used the next job's shape (29 extra folds
        after a 64 x 6 job followed by a 64 x 2 job).
-     - A command keeps the job shape it was accepted with (assertion ``cmd_shape_held``), and no
-       job starts on a busy array (V3).
-     - Top-level test ``d4_fold_shrink`` (D = 4).
+     - A command keeps the job shape it was accepted with, and no job starts on a busy array
+       (V3).
+     - Top-level test ``d4_fold_shrink`` (D = 4), assertion ``job_held_while_busy`` in the array
+       sequencer (the job shape does not change while a command is offered, queued or issuing).
    * - V5
      - low
      - The loading reference and the largest diagonal were picked by comparing the bit patterns

@@ -611,12 +611,14 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
      - ``sq_sched``, ``sq_array_seq`` and the operand line of ``sq_array`` (``dv/array/sq_sched.sby``), D = 4.
      - Inputs from other units free. A job starts only while ``o_idle`` is high, and the job register changes only then.
        The array is idle when the sequencer is not busy, the operand line is empty and a free drain input is high.
-     - One phase at most loads the command register, the held command and the owner that the array reports are of the
-       running job's direction, and an open window holds a downlink precoding command (``formal_one_owner``,
-       ``formal_owner_in_direction``). The reported owner is the phase of the operation issued, and every operation up
-       to a command's last belongs to that command (``owner_is_issuing_phase``, ``one_command_until_its_end``).
-       Simulated as ``owner_one_command``, ``owner_command_in_direction``, ``owner_window_precode``,
-       ``owner_phase_in_direction``, ``owner_in_direction``, ``owner_is_issuing_phase``, ``one_command_until_its_end``.
+     - A command loaded into the command register moves exactly the stage position of its phase and no position moves
+       without one, the held command and the owner that the array reports are of the running job's direction, and an
+       open window holds a downlink precoding command (``formal_one_owner``, ``formal_owner_in_direction``, with
+       ``shape_counts_consistent`` as strengthening). The reported owner is the phase of the operation issued, and every
+       operation up to a command's last belongs to that command (``owner_is_issuing_phase``,
+       ``one_command_until_its_end``). Simulated as ``one_owner``, ``one_phase_issues``, ``owner_command_in_direction``,
+       ``owner_window_precode``, ``owner_phase_in_direction``, ``owner_in_direction``, ``owner_is_issuing_phase``,
+       ``one_command_until_its_end``.
    * - ``admission``, depth 3, 6 s
      - ``sq_jobq_cost`` (``dv/jobq/sq_jobq_cost.sby``), D = 16.
      - Every input free.

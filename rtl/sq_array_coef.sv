@@ -138,14 +138,37 @@ module sq_array_coef
   end
 
 `ifndef SYNTHESIS
+  // complete loads less releases of each slot, counted at the ports
+  int held_r[FLT_SLOTS];
+  logic beat_slot;
+
+  assign beat_slot = i_coef.group[0] && !i_wide;
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < int'(FLT_SLOTS); s++) begin
+      if (!i_rst_n || i_term) begin
+        held_r[s] <= 0;
+      end else begin
+        held_r[s] <= held_r[s] + int'(i_coef_valid && o_coef_ready && i_coef.last &&
+            beat_slot == 1'(s)) - int'(i_release && i_release_slot == 1'(s));
+      end
+    end
+  end
+
   coef_handshake_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_coef_valid && !o_coef_ready |=> i_coef_valid)
   else $error("coefficient beat withdrawn before it was accepted");
 
   coef_no_overwrite :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> !full_r[slot])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      i_coef_valid && o_coef_ready |-> held_r[beat_slot] == 0)
   else $error("coefficient slot overwritten while full");
+
+  coef_release_of_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_term)
+      i_release |-> held_r[i_release_slot] == 1)
+  else $error("coefficient slot released without a complete load");
 
   coef_single_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write && i_wide |-> full_r == '0)

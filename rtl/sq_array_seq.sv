@@ -752,6 +752,67 @@ module sq_array_seq
 `endif
 
 `ifndef SYNTHESIS
+  // Staging writes and precoding operand reads replayed at the cycles in which the staging bank
+  // sees them, HBUF_RD_LAT and OP_TAP cycles after they leave the output registers, each with
+  // the number of the command that made it.
+  localparam int unsigned LAND_AGE = HBUF_RD_LAT;
+  localparam int unsigned READ_AGE = OP_TAP;
+
+  int unsigned cmd_number_r;
+  int unsigned stage_owner_r;
+  int unsigned land_owner_r[LAND_AGE+1];
+  logic [LAND_AGE:0] land_v_r;
+  logic [LAND_AGE:0] land_bank_r;
+  int unsigned read_owner_r[READ_AGE+1];
+  logic [READ_AGE:0] read_v_r;
+  logic [READ_AGE:0] read_bank_r;
+  int unsigned bank_writer_r[2];
+  logic [ANT_W+PLANE_W+2*LAYER_W+1:0] job_shape;
+
+  assign job_shape = {i_job.antennas, i_job.planes, i_job.layers, i_job.layers_pad};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_number_r <= 0;
+      stage_owner_r <= 0;
+      land_v_r <= '0;
+      read_v_r <= '0;
+      for (int age = 0; age <= int'(LAND_AGE); age++) begin
+        land_owner_r[age] <= 0;
+      end
+      for (int age = 0; age <= int'(READ_AGE); age++) begin
+        read_owner_r[age] <= 0;
+      end
+      bank_writer_r[0] <= 0;
+      bank_writer_r[1] <= 0;
+    end else begin
+      if (emit && cmd_end) begin
+        cmd_number_r <= cmd_number_r + 1;
+      end
+      if (stage_start) begin
+        stage_owner_r <= cmd_number_r;
+      end
+
+      land_v_r <= {land_v_r[LAND_AGE-1:0], (stage_start || stage_v_r) && pre_rd.smp_en != '0};
+      land_bank_r <= {land_bank_r[LAND_AGE-1:0], pre_rd.bank};
+      land_owner_r[0] <= stage_start ? cmd_number_r : stage_owner_r;
+      for (int age = 1; age <= int'(LAND_AGE); age++) begin
+        land_owner_r[age] <= land_owner_r[age-1];
+      end
+
+      read_v_r <= {read_v_r[READ_AGE-1:0], emit && slot_phase == PH_PRECODE && op.acc};
+      read_bank_r <= {read_bank_r[READ_AGE-1:0], op.bank};
+      read_owner_r[0] <= cmd_number_r;
+      for (int age = 1; age <= int'(READ_AGE); age++) begin
+        read_owner_r[age] <= read_owner_r[age-1];
+      end
+
+      if (land_v_r[LAND_AGE]) begin
+        bank_writer_r[land_bank_r[LAND_AGE]] <= land_owner_r[LAND_AGE];
+      end
+    end
+  end
+
   cmd_handshake_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
@@ -765,10 +826,12 @@ module sq_array_seq
       PH_PRECODE})
   else $error("array command with a phase the array does not run");
 
+  // at D = 16 the banks share one array, which sample_lane_in_place checks
   stage_bank_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage_start |-> !FOLDED_DL || stage_busy_r[det_bank_r] == '0)
-  else $error("symbol staging into a bank that a precoding command still reads");
+      read_v_r[READ_AGE] |->
+      !FOLDED_DL || bank_writer_r[read_bank_r[READ_AGE]] == read_owner_r[READ_AGE])
+  else $error("precoding operands read from a bank that another command staged");
 
   staging_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -797,12 +860,12 @@ module sq_array_seq
       32'(i_cmd.elem_count) + 32'(i_cmd.elem_count_next) <= ELEMS && i_cmd.elem_count != '0)
   else $error("detection pass larger than the array");
 
-  // a command keeps the shape of its own job to its end
-  cmd_shape_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_v_r |=> !active_v_r || $stable(
-      active_shape_r
+  // a job starts only on an idle array, so every command runs under the job it was accepted with
+  job_held_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy || i_cmd_valid |=> $stable(
+      job_shape
   ))
-  else $error("shape of the running command changed");
+  else $error("job shape changed while the array held a command");
 
   det_fold_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

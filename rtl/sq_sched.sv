@@ -701,15 +701,69 @@ module sq_sched
       i_array_idle;
 
   // ownership helpers, kept to one expression each so that the proof can use them
-  logic [4:0] picks;
-  logic one_loaded;
+  logic cmd_free_r;
+  logic restart_r;
+  logic retry_taken_r;
+  logic [GROUP_W-1:0] gram_seen_r;
+  logic [GROUP_W-1:0] norm_seen_r;
+  logic [GROUP_W-1:0] flt_seen_r;
+  logic [GROUP_W-1:0] det_g_seen_r;
+  logic [ELEM_W-1:0] det_e_seen_r;
+  logic [PLANE_W-1:0] win_seen_r;
+  logic loaded;
+  logic [4:0] moved;
+  logic loaded_gram;
+  logic [4:0] loaded_kind;
+  logic load_in_stage;
   logic cmd_in_dir;
   logic window_in_dir;
   logic owner_in_dir;
   logic owner_ok;
 
-  assign picks = {pick_retry, pick_gram, pick_norm, pick_flt, pick_det};
-  assign one_loaded = (picks & (picks - 1'b1)) == '0;
+  // stage pointers and the retry handshake of the previous cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_free_r <= 1'b0;
+      restart_r <= 1'b1;
+      retry_taken_r <= 1'b0;
+      gram_seen_r <= '0;
+      norm_seen_r <= '0;
+      flt_seen_r <= '0;
+      det_g_seen_r <= '0;
+      det_e_seen_r <= '0;
+      win_seen_r <= '0;
+    end else begin
+      cmd_free_r <= !cmd_v_r || i_cmd_ready;
+      restart_r <= i_job_start || i_term;
+      retry_taken_r <= i_retry_valid && o_retry_ready && !i_term;
+      gram_seen_r <= gram_g_r;
+      norm_seen_r <= norm_g_r;
+      flt_seen_r <= flt_g_r;
+      det_g_seen_r <= det_g_r;
+      det_e_seen_r <= det_e_r;
+      win_seen_r <= win_plane_r;
+    end
+  end
+
+  // A command loaded into the register has moved exactly the stage of its own phase, and no
+  // stage moves without one, so two phases picked in one cycle would leave a stage moved.
+  assign loaded = cmd_v_r && cmd_free_r;
+  assign moved = {
+    retry_taken_r,
+    gram_g_r != gram_seen_r,
+    norm_g_r != norm_seen_r,
+    flt_g_r != flt_seen_r,
+    {det_g_r, det_e_r, win_plane_r} != {det_g_seen_r, det_e_seen_r, win_seen_r}
+  };
+  assign loaded_gram = cmd_r.phase == PH_GRAM || cmd_r.phase == PH_DL_GRAM;
+  assign loaded_kind = {
+    loaded_gram && cmd_r.retry,
+    loaded_gram && !cmd_r.retry,
+    cmd_r.phase == PH_DL_FILTER && cmd_dl_r.flt_pass == DLF_NORM,
+    cmd_r.phase == PH_FILTER || cmd_r.phase == PH_DL_FILTER && cmd_dl_r.flt_pass == DLF_WRITE,
+    cmd_r.phase == PH_DETECT || cmd_r.phase == PH_PRECODE
+  };
+  assign load_in_stage = restart_r || moved == (loaded ? loaded_kind : '0);
   assign cmd_in_dir = !cmd_v_r || (dl_r ? (cmd_r.phase == PH_DL_GRAM ||
       cmd_r.phase == PH_DL_FILTER || cmd_r.phase == PH_PRECODE) : (cmd_r.phase == PH_GRAM ||
       cmd_r.phase == PH_FILTER || cmd_r.phase == PH_DETECT));
@@ -718,7 +772,7 @@ module sq_sched
       (i_pass_done.owner == PH_GRAM || i_pass_done.owner == PH_FILTER ||
       i_pass_done.owner == PH_DETECT));
   assign window_in_dir = (win_plane_r == '0) || (dl_r && win_cmd_r.phase == PH_PRECODE);
-  assign owner_ok = one_loaded && cmd_in_dir && window_in_dir;
+  assign owner_ok = load_in_stage && cmd_in_dir && window_in_dir;
 
 `ifdef FORMAL
   formal_one_owner :
@@ -730,7 +784,7 @@ module sq_sched
 `ifndef SYNTHESIS
   one_owner :
   assert property (@(posedge i_clk) !i_rst_n || owner_ok)
-  else $error("two commands loaded at once or a command of the other direction held");
+  else $error("command loaded outside its stage or a command of the other direction held");
 
   // the owner comes from the array, so this one holds only with a correct neighbour
   owner_in_direction :
@@ -738,10 +792,8 @@ module sq_sched
   else $error("array owned by a phase of the other direction");
 
   one_phase_issues :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {pick_retry, pick_gram, pick_norm, pick_flt, pick_det}
-  ))
-  else $error("two phases issued into the array in one cycle");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_in_stage)
+  else $error("array command loaded without moving exactly the stage of its phase");
 
   cmd_phase_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

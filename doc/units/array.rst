@@ -192,9 +192,9 @@ The two counts together must not exceed 2D (32 in the product, 8 at D = 4).
 
 The sequencer takes the shape of the job (N, P, L and the fold counts, layer shift and
 write-pass plane length that follow from them) from ``i_job`` when it accepts a command, and the
-command keeps that shape until its last issue slot. ``i_job`` may already hold the next job while
-the last command of a job is still issuing, and the command still runs with the folds, planes and
-layers of its own job.
+command keeps that shape in the command registers until its last issue slot. ``i_job`` must not
+change while a command is offered or held, because the job queue starts a job only when the
+scheduler, and with it the array, is idle. The assertion ``job_held_while_busy`` checks this.
 
 ``o_pass_done.valid`` is high for one cycle per command, when the last issue slot of the command
 reaches the operand tap. By then every buffer read of the command has returned, so its channel
@@ -519,8 +519,8 @@ Assertions
      - Property
    * - ``cmd_handshake_stable``
      - A command is held unchanged until accepted.
-   * - ``cmd_shape_held``
-     - The job shape of the active command does not change before its last issue slot.
+   * - ``job_held_while_busy``
+     - The shape fields of ``i_job`` do not change while a command is offered, queued or issuing.
    * - ``det_fold_in_range``
      - A detection pass issues no fold beyond its last fold that holds elements, which is below
        its fold count.
@@ -530,8 +530,10 @@ Assertions
      - L <= 2D and L <= 8 in the uplink.
    * - ``shadow_not_overwritten``
      - No shadow copy before the previous drain has read its last beat.
-   * - ``coef_handshake_stable``, ``coef_no_overwrite``
-     - Coefficient beats are held until accepted and never land in a full slot.
+   * - ``coef_handshake_stable``, ``coef_no_overwrite``, ``coef_release_of_load``
+     - Coefficient beats are held until accepted. A count per slot of complete loads (beats with
+       ``last`` taken at the port) less releases is 0 whenever a beat is taken for that slot, and
+       1 whenever the slot is released. ``i_term`` clears the count.
    * - ``smp_addr_in_range``, ``flt_word_in_range``, ``ch_word_in_range``
      - Buffer addresses stay inside their buffer or slot.
    * - ``ch_index_is_layer``
@@ -946,8 +948,10 @@ Assertions
    * - ``shape_supported``
      - L <= 16 in a downlink job.
    * - ``stage_bank_free``
-     - At D = 4 no precoding command starts its staging into a bank that an earlier command
-       still reads.
+     - At D = 4 every precoding operand read finds its transpose bank last written by the staging
+       of its own command. The staging writes and operand reads are replayed at the cycles in
+       which the bank sees them (``HBUF_RD_LAT`` and ``OP_TAP`` cycles after the sequencer
+       output), each with the number of the command that made it.
    * - ``half_hold_pairs``
      - At D = 4 the drain of a second column half follows the drain of the first half of the same
        tile, and a first half never replaces a hold that has not been read.

@@ -146,7 +146,10 @@ A command is loaded whenever the command register is empty or being accepted, wi
 4. Detection pass of the current group, if its filter command has been issued, the samples of
    its elements have landed and an output credit is available.
 
-Exactly one phase is loaded in any cycle (assertion ``one_phase_issues``). A detection pass takes
+Exactly one phase is loaded in any cycle. The assertion ``one_phase_issues`` checks it one cycle
+later from the stage pointers: a command loaded into the command register has moved exactly the
+position of its phase (Gram, norm pass, filter or detection, or the retry handshake for a retry),
+and no position moves without a command. A detection pass takes
 up to 2D elements of the current group. When the group ends before the fourth quadrant, the
 remaining quadrants take the first elements of the next group if its filter has been issued and its
 samples have landed, otherwise they stay empty. A pass never spans three groups. A pass that would
@@ -374,10 +377,14 @@ Termination is the uplink flush, with ``sq_post``'s column-scale state among the
 Ownership
 ~~~~~~~~~
 
-The helper ``owner_ok`` is true when at most one command is loaded in the cycle, when the command
-held for the array belongs to the direction of the running job, and when the window copy is empty
-or holds a precoding command of a downlink job. ``formal_one_owner`` asserts it as one expression
-under ``FORMAL``, and ``one_owner`` is the same property in simulation. The proof
+The helper ``owner_ok`` is true when the command loaded in the previous cycle has moved exactly
+the position of its phase (``load_in_stage``, the property of ``one_phase_issues``, from registered
+copies of the positions), when the command held for the array belongs to the direction of the
+running job, and when the window copy is empty or holds a precoding command of a downlink job.
+``formal_one_owner`` asserts it as one expression under ``FORMAL``, and ``one_owner`` is the same
+property in simulation. The proof adds that the three shape stages hold a zero element count only
+for an empty rest of the group, without which the induction step fails on a detection issue that
+moves no position from a state that no reset sequence reaches. The proof
 (SymbiYosys with ``dv/array/sq_sched.sby``, part of ``make formal``)
 runs ``sq_sched`` at D = 4 together with ``sq_array_seq`` and the operand line that returns its
 completions. It also proves that the owner the array reports is the phase of the operation it

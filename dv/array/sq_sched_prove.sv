@@ -195,6 +195,14 @@ module sq_sched_prove
   one_command_until_its_end :
   assert property (@(posedge i_clk) !i_rst_n || same_command);
 
+  // The shape stages hold a zero count only for an empty rest, so every detection issue moves
+  // the detection position that formal_one_owner compares with the command loaded.
+  shape_counts_consistent :
+  assert property (@(posedge i_clk) !i_rst_n || (
+                   (u_sched.s1_count_r == '0) == (u_sched.s1_rest_r == '0) &&
+                   (u_sched.s2_count_r == '0) == (u_sched.s2_rest_r == '0) &&
+                   (u_sched.det_count_r == '0) == (u_sched.det_rest_r == '0)));
+
   // the commands in the sequencer belong to the running job's direction
   logic dl;
   logic queued_in_dir;
