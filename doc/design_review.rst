@@ -46,7 +46,8 @@ finding.
        drain ended, and the filter store could not absorb the drain rate.
      - No pass copies into the shadow before the previous drain ends. The filter store takes
        one drained word per cycle. The admission cost counts the extra cycles.
-     - Assertion ``shadow_not_overwritten`` in the array drain and ``flt_read_not_written`` on
+     - Assertion ``shadow_not_overwritten`` in the array drain, ``flt_read_after_write`` in the
+       array (every filter read after the write of its word) and ``flt_read_not_written`` on
        the filter store (bound by the top-level testbench, no read of the word written in the
        same cycle),
        top-level tests ``ul_antennas`` (N = 8 to 64), ``case_ul_square_8x8_zf``,

@@ -287,6 +287,58 @@ module sq_array
   assign o_idle = !seq_busy && !op_line_busy && !drain_busy;
 
 `ifndef SYNTHESIS
+  // Filter words written since the filter command that writes each slot began, with commands
+  // numbered from 1 at the sequencer output. A precoding read takes the command number of its slot
+  // along the operand line to its read tap.
+  int unsigned cmd_number_r;
+  int unsigned pre_number_r[PRE_RD_TAP];
+  int unsigned flt_writer_r[FLT_SLOTS];
+  logic [FLT_SLOT_WORDS-1:0] flt_written_r[FLT_SLOTS];
+  int unsigned flt_rd_number;
+
+  assign flt_rd_number = (|pre_flt_en) ? pre_number_r[PRE_RD_TAP-1] : cmd_number_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_number_r <= 1;
+      for (int age = 0; age < int'(PRE_RD_TAP); age++) begin
+        pre_number_r[age] <= 0;
+      end
+      for (int s = 0; s < int'(FLT_SLOTS); s++) begin
+        flt_writer_r[s]  <= 0;
+        flt_written_r[s] <= '0;
+      end
+    end else begin
+      if (op0.valid && op0.cmd_last) begin
+        cmd_number_r <= cmd_number_r + 1;
+      end
+      pre_number_r[0] <= cmd_number_r;
+      for (int age = 1; age < int'(PRE_RD_TAP); age++) begin
+        pre_number_r[age] <= pre_number_r[age-1];
+      end
+      for (int s = 0; s < int'(FLT_SLOTS); s++) begin
+        if (op0.valid && op0.flt_write && op0.group[0] == 1'(s) &&
+            flt_writer_r[s] != cmd_number_r) begin
+          flt_writer_r[s]  <= cmd_number_r;
+          flt_written_r[s] <= '0;
+        end
+      end
+      if (o_flt_wr_en) begin
+        flt_written_r[o_flt_wr_slot][o_flt_wr_word] <= 1'b1;
+      end
+    end
+  end
+
+  // a read of a command after the writer of its slot comes after the write of its word
+  for (genvar p = 0; p < 2; p++) begin : g_flt_read
+    flt_read_after_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_flt_rd_en[p] && flt_writer_r[o_flt_rd_slot[p]] != 0 &&
+        flt_rd_number >= flt_writer_r[o_flt_rd_slot[p]] |->
+        flt_written_r[o_flt_rd_slot[p]][o_flt_rd_word[p]])
+    else $error("filter store read before the write of its word");
+  end
+
   smp_addr_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_smp_rd_en[0] |-> 32'(o_smp_rd_addr[0]) < SMP_WORDS)

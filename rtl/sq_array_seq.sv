@@ -28,6 +28,7 @@ module sq_array_seq
   localparam int unsigned ELEMS = 2 * D;
   localparam int unsigned PAIRS = D;
   localparam int unsigned CNT_W = SLOT_CNT_W + 1;
+  // row k of the last filter plane is presented at tap FLT_TAIL - 2 + k of the last slot
   localparam int unsigned FLT_TAIL = OP_TAP + CELL_STAGES + FLT_DRAIN_LAT + 2;
   localparam bit COL_SPLIT = PLANE_ANT > 4 * Q;
   // below the product size every downlink pass is folded
@@ -246,8 +247,9 @@ module sq_array_seq
 
   // start gates of every pass and filter plane
   // A pass must not copy into the shadows before the previous drain has read them. A detection
-  // pass reads its filters one plane ahead of its operands, so it also waits until the last filter
-  // write into those slots is at most (P - 1) * L cycles away.
+  // pass reads its filters one plane ahead of its operands, so it also waits until row 0 of the
+  // last plane of each filter it reads is at most one window of (P - 1) planes from being written.
+  // Every later word then comes as much later as the pass reads it.
   always_comb begin
     at_start   = 1'b0;
     slot_copy  = '0;

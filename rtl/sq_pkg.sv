@@ -80,7 +80,9 @@ package sq_pkg;
   // a precoding command drains 16 lines in 16 cycles, which four credits cannot cover over the
   // credit loop of about 80 cycles
   localparam int unsigned DL_OUT_CREDITS = 8;
-  // cycles from the last slot of a filter command to its last filter store write
+  // Filter-store gate count loaded as the last slot of a filter command issues. It reaches 1 in
+  // the first cycle in which a read finds row 0 of the last plane written, and row k can be read
+  // k cycles after row 0, so the last row of a plane comes L - 1 cycles later than this.
   localparam int unsigned ARRAY_FLT_TAIL = HBUF_RD_LAT + 25;
 
   // gauss-jordan

@@ -288,11 +288,21 @@ Two gates can hold the start of a fold (or of a filter plane) and so lengthen it
 * Drain gate. The shadow copy of a fold must not come before the last shadow read of the previous
   drain. A fold starts only when its copy slot is no earlier than the end of the previous drain.
   The assertion ``shadow_not_overwritten`` checks it at the drain.
-* Filter-store gate. A detection pass reads a group's filter 16 slots ahead of its operands. It
-  starts only when the last filter write to the slots it reads is at most
-  ``V = (P - 1) * min(F_filter * L, 16)`` cycles away. The last write of a filter command comes
-  27 cycles after its last issue slot, so the gate holds a pass for at most ``max(0, 27 - V)``
-  cycles.
+* Filter-store gate. A detection pass reads a group's filter 16 slots ahead of its operands. Row
+  ``k`` of the last plane of a filter command is presented to the filter store at tap ``25 + k``
+  of the command's last issue slot and can be read from tap ``26 + k``, so the last row of a
+  plane follows row 0 by ``L - 1`` cycles. Each filter slot has a counter that is loaded with
+  ``ARRAY_FLT_TAIL`` (27) as that last slot issues and counts down to 0. It is 1 in the first
+  cycle in which a read finds row 0 of the last plane. A detection pass starts only when the
+  counters of the slots it reads are at most ``V = (P - 1) * min(F_filter * L, 16)``, so the gate
+  holds a pass for at most ``max(0, 27 - V)`` cycles.
+
+  The gate holds word by word. The pass reads word ``(P - 1, k)`` in its slot
+  ``16 * (P - 1) + k``, at least three cycles after that word was presented for writing, and a
+  word of an earlier plane is written at least as much earlier as it is read. A read must come
+  at least one cycle after the write of its word, so detection has two cycles to spare.
+  ``flt_read_after_write`` checks every filter read of the array against the words written since
+  the filter command of its slot began.
 
 A detection pass runs only the folds that hold elements. With ``S`` element slots of ``Q``
 elements in use (those of ``group`` and of ``group_next``, at most 4), it runs folds 0 to
@@ -536,6 +546,9 @@ Assertions
        1 whenever the slot is released. ``i_term`` clears the count.
    * - ``smp_addr_in_range``, ``flt_word_in_range``, ``ch_word_in_range``
      - Buffer addresses stay inside their buffer or slot.
+   * - ``flt_read_after_write``
+     - Every filter store read of a command issued after the filter command of its slot finds its
+       word written since that filter command began (at D = 4, after both column halves).
    * - ``ch_index_is_layer``
      - The index of a channel read is below L and, at N >= 16, is the layer of the word it reads
        in its plane.
@@ -767,10 +780,11 @@ command. A stream of precoding commands therefore takes 16 cycles per command, f
 resource element at N = 64 and L = 16. A filter plane or a Gram pass that follows a precoding
 command lasts at least 16 cycles.
 
-Precoding has one more gate. It reads a filter word two cycles before its operand tap, so a
-command of plane ``p`` starts only when the filter-store write tail of every slot it reads (the
-counter of the uplink filter-store gate, loaded with ``ARRAY_FLT_TAIL`` by the write pass) is at
-most ``17 + (P - 1 - p) * L``. This includes one cycle of margin. A precoding command of the last
+Precoding has one more gate. It reads filter word ``(p, j)`` at tap 16 of its slot ``j``, two
+cycles before its operand tap, so a command of plane ``p`` starts only when the counter of the
+uplink filter-store gate of every slot it reads (loaded with ``ARRAY_FLT_TAIL`` by the write pass)
+is at most ``17 + (P - 1 - p) * L``. Every word is then read at least two cycles after it was
+presented for writing, one cycle more than the store needs. A precoding command of the last
 plane that directly follows the write pass of its own group waits 10 cycles.
 
 Drain
