@@ -710,16 +710,17 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
        (``formal_rd_steps_or_waits``, ``formal_rd_steps_idle``). Simulated as ``rd_flush_in_bound`` (within the slave
        bounds), ``rd_flush_steps_or_waits``, ``rd_flush_steps_idle``.
    * - ``flush_cvt`` (``sq_cvt`` share), depth 2, 4 s
-     - ``sq_cvt`` with the converters reduced to their valid pipelines and the multipliers and RAM wrappers as stubs
+     - ``sq_cvt`` with the converters and multipliers reduced to their valid pipelines and the RAM wrappers as stubs
        with free outputs (``dv/formal/sq_cvt_flush.sby``).
      - The termination holds. ``sq_fpu`` answers every request it takes within 33 cycles (FPU_MAX_LAT) and sends no
        response without a request, and at most 14 requests are open. Every other input is free.
      - From the cycle after the termination, ``sq_cvt`` is idle within 33 cycles: its last operator request is taken in
-       the first cycle of the termination at the latest, and the diagonal converter drains in 3
+       the first cycle of the termination at the latest, the in-flight counts of the element, scale and ``f2fix`` paths
+       equal the valid bits of their pipelines, and the converters and multipliers drain in 3
        (``formal_flush_cvt_idle``, ``formal_cvt_state``). Simulated as ``flush_cvt_idle``.
    * - ``flush_post`` (``sq_post`` share), depth 2, 9 s
-     - ``sq_post`` with the binary32 units and RAM wrappers as stubs with free outputs and the converter reduced to its
-       valid pipeline (``dv/formal/sq_post_flush.sby``).
+     - ``sq_post`` with the binary32 adders and RAM wrappers as stubs with free outputs and the converter and
+       multipliers reduced to their valid pipelines (``dv/formal/sq_post_flush.sby``).
      - The termination holds, and the job register changes only at a job start, which comes only while the factor and
        scale engines are idle. ``sq_fpu`` answers as in the ``sq_cvt`` proof. Every other input is free.
      - From the cycle after the termination, the factor and scale engines, the detection intake and the rounding of

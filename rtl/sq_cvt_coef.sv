@@ -254,11 +254,12 @@ module sq_cvt_coef
       };
   assign row_info = '{fix_shift: row_exp + EXP_ARITH_W'(COEF_BIAS), row_shift: row_shift};
 
+  // products in flight are counted to the multiplier output, which a termination does not clear
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_term) begin
+    if (!i_rst_n) begin
       scale_inflight_r <= '0;
     end else begin
-      scale_inflight_r <= scale_inflight_r + ELEM_COUNT_W'(rd_fire) - ELEM_COUNT_W'(elem_push);
+      scale_inflight_r <= scale_inflight_r + ELEM_COUNT_W'(rd_fire) - ELEM_COUNT_W'(mul_valid_re);
     end
   end
 
@@ -369,10 +370,10 @@ module sq_cvt_coef
       };
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_term) begin
+    if (!i_rst_n) begin
       fix_inflight_r <= '0;
     end else begin
-      fix_inflight_r <= fix_inflight_r + OUT_COUNT_W'(elem_pop) - OUT_COUNT_W'(out_push);
+      fix_inflight_r <= fix_inflight_r + OUT_COUNT_W'(elem_pop) - OUT_COUNT_W'(fix_valid);
     end
   end
 
@@ -459,6 +460,14 @@ module sq_cvt_coef
   scale_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_valid_re == mul_valid_im)
   else $error("sq_cvt_coef: scale multipliers out of step");
+  no_result_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_idle |-> !mul_valid_re && !mul_valid_im && !fix_valid && !fix_im_valid)
+  else $error("sq_cvt_coef: multiplier or converter result while idle");
+  inflight_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(scale_inflight_r) <= FP_MUL_LAT && 32'(fix_inflight_r) <= OUT_DEPTH)
+  else $error("sq_cvt_coef: more results in flight than the pipelines hold");
   fix_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fix_valid == fix_im_valid)
   else $error("sq_cvt_coef: converters out of step");

@@ -536,7 +536,7 @@ module sq_cvt_load
   elem_meta_t read_meta;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_term) begin
+    if (!i_rst_n) begin
       read_valid_r <= 1'b0;
     end else begin
       read_valid_r <= stream_issue;
@@ -581,7 +581,7 @@ module sq_cvt_load
   ) u_real_fix2f (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(read_valid_r && !i_term),
+      .i_valid(read_valid_r),
       .i_value(read_value[ACC_W-1:0]),
       .i_meta(read_meta),
       .o_valid(conv_valid),
@@ -596,7 +596,7 @@ module sq_cvt_load
   ) u_imag_fix2f (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(read_valid_r && !i_term),
+      .i_valid(read_valid_r),
       .i_value(read_value[CPLX_ACC_W-1:ACC_W]),
       .i_meta(1'b0),
       .o_valid(conv_imag_valid),
@@ -619,11 +619,13 @@ module sq_cvt_load
 
   assign out_push = conv_valid && !i_term;
 
+  // An element read before a termination is still converted and dropped at the queue, so the
+  // count runs to the converter output and a termination does not clear it.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_term) begin
+    if (!i_rst_n) begin
       inflight_r <= '0;
     end else begin
-      inflight_r <= inflight_r + OUT_COUNT_W'(stream_issue) - OUT_COUNT_W'(out_push);
+      inflight_r <= inflight_r + OUT_COUNT_W'(stream_issue) - OUT_COUNT_W'(conv_valid);
     end
   end
 
@@ -705,6 +707,13 @@ module sq_cvt_load
       diag_busy_r[DIAG_AHEAD-1]
   ))
   else $error("sq_cvt_load: idle tracker out of step with the diagonal converter");
+  inflight_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(inflight_r) <= OUT_DEPTH)
+  else $error("sq_cvt_load: more elements in flight than the output queue holds");
+  no_result_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_idle |-> !conv_valid && !conv_imag_valid && !diag_valid)
+  else $error("sq_cvt_load: converter result while idle");
   response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fpu_rsp.valid |-> outstanding_r != '0)
   else $error("sq_cvt_load: operator response without a request");

@@ -229,11 +229,17 @@ saturation, and a position below -24 as 0. Both carry a metadata word beside the
 Termination
 -----------
 
-``i_term`` clears every queue, pipeline valid bit and state machine in the cycle it is seen, and
-the unit drops all inputs while it stays high. The header engine counts operator requests in
-flight, at most one per row of the matrix in its diagonal pass, ignores their late responses, and
-``o_idle`` stays low until they have returned. ``i_term`` must stay high until then, because a
-late response would otherwise reach the next matrix.
+``i_term`` clears every queue and state machine in the cycle it is seen, and the unit drops all
+inputs while it stays high. Operations already in the converters and the scale multipliers run to
+their outputs, where the queues drop them, so a termination clears none of their valid bits. The
+header engine counts operator requests in flight, at most one per row of the matrix in its
+diagonal pass, and ignores their late responses. The element path counts reads from the streamer
+to the output of the element converters, and the coefficient path counts read-out beats to the
+output of the scale multipliers and queued elements to the output of the ``f2fix`` converters.
+A termination clears none of these counts, and ``o_idle`` stays low until they are all zero, the
+diagonal converter is empty and every queue is empty. The pipelines empty within three cycles of
+the termination. ``i_term`` must stay high until ``o_idle`` is high, because a late response or
+conversion would otherwise reach the next matrix.
 
 Assertions
 ----------
@@ -259,6 +265,11 @@ Assertions
    * - ``diag_busy_in_step``
      - The idle tracker of the diagonal converter (``CVT_FIX2F_LAT - 1`` stages) runs in step with
        the converter's output.
+   * - ``no_result_when_idle``
+     - No converter or scale multiplier has a result while ``o_idle`` is high.
+   * - ``inflight_bounded``
+     - The in-flight counts of the element, scale and ``f2fix`` paths stay within the queue room
+       they reserve (the scale count within ``FP_MUL_LAT``).
    * - ``factor_matches_row``
      - A read-out beat is taken only with the factor of its own group and row.
    * - ``coef_done_after_last``

@@ -128,26 +128,64 @@ module sq_cvt_flush_prove
   assume property (@(posedge i_clk) !i_rst_n || 32'(open_r) <= MAX_LAYERS);
 
   // The termination resets the header engine, so the last request is taken in its first cycle at
-  // the latest, and only the diagonal converter drains after it.
+  // the latest. After it the diagonal converter, the scale multipliers and the f2fix converters
+  // drain from inputs taken before the termination, and the element converters from one more
+  // element read in its first cycle.
+  // the three register stages of sq_cvt_f2fix, as in its stub
+  localparam int unsigned F2FIX_LAT = 3;
+
   logic [CVT_FIX2F_LAT-1:0] diag_left;
+  logic [CVT_FIX2F_LAT-1:0] elem_left;
+  logic [FP_MUL_LAT-1:0] scale_left;
+  logic [F2FIX_LAT-1:0] fix_left;
+  logic [7:0] elem_stages;
+  logic [7:0] scale_stages;
+  logic [7:0] fix_stages;
 
   always_comb begin
-    diag_left = '0;
+    diag_left   = '0;
+    elem_left   = '0;
+    elem_stages = 8'(u_cvt.u_load.read_valid_r);
     for (int stage = 0; stage < CVT_FIX2F_LAT; stage++) begin
       diag_left[stage] = 32'(term_clock_r) < stage;
+      elem_left[stage] = 32'(term_clock_r) <= stage;
+      elem_stages = elem_stages + 8'(u_cvt.u_load.u_real_fix2f.valid_r[stage]);
+    end
+    scale_left   = '0;
+    scale_stages = '0;
+    for (int stage = 0; stage < FP_MUL_LAT; stage++) begin
+      scale_left[stage] = 32'(term_clock_r) < stage;
+      scale_stages = scale_stages + 8'(u_cvt.u_coef.u_scale_re.valid_r[stage]);
+    end
+    fix_left   = '0;
+    fix_stages = '0;
+    for (int stage = 0; stage < F2FIX_LAT; stage++) begin
+      fix_left[stage] = 32'(term_clock_r) < stage;
+      fix_stages = fix_stages + 8'(u_cvt.u_coef.u_fix_re.valid_r[stage]);
     end
   end
 
+  // the in-flight counts match the valid pipelines they count, termination or not
   formal_cvt_state :
   assert property (@(posedge i_clk) !i_rst_n ||
                    (5'(u_cvt.u_load.outstanding_r) == open_r &&
+                    8'(u_cvt.u_load.inflight_r) == elem_stages &&
+                    8'(u_cvt.u_coef.scale_inflight_r) == scale_stages &&
+                    8'(u_cvt.u_coef.fix_inflight_r) == fix_stages &&
                     (!term_r || (u_cvt.u_load.hdr_state_r == '0 &&
                                  since_fire_r >= term_clock_r && !u_cvt.u_load.read_valid_r &&
                                  (u_cvt.u_load.u_diag_fix2f.valid_r & ~diag_left) == '0 &&
+                                 (u_cvt.u_load.u_real_fix2f.valid_r & ~elem_left) == '0 &&
+                                 (u_cvt.u_coef.u_scale_re.valid_r & ~scale_left) == '0 &&
+                                 (u_cvt.u_coef.u_fix_re.valid_r & ~fix_left) == '0 &&
                                  !u_cvt.u_load.diag_busy_r[0] &&
                                  (term_clock_r == '0 || u_cvt.u_load.diag_busy_r == '0)))));
 
-  localparam int unsigned FLUSH_CVT_MAX = (RSP_MAX > CVT_FIX2F_LAT) ? RSP_MAX : CVT_FIX2F_LAT;
+  // the longest of the operator responses and the four pipelines
+  localparam int unsigned PIPE_MAX = (CVT_FIX2F_LAT > FP_MUL_LAT) ?
+      ((CVT_FIX2F_LAT > F2FIX_LAT) ? CVT_FIX2F_LAT : F2FIX_LAT) :
+      ((FP_MUL_LAT > F2FIX_LAT) ? FP_MUL_LAT : F2FIX_LAT);
+  localparam int unsigned FLUSH_CVT_MAX = (RSP_MAX > PIPE_MAX) ? RSP_MAX : PIPE_MAX;
 
   formal_flush_cvt_idle :
   assert property (@(posedge i_clk) !(i_rst_n && term_r) ||

@@ -47,6 +47,22 @@ module sq_cvt_f2fix
     output logic signed [SAMPLE_W-1:0] o_y,
     output logic [META_W-1:0] o_meta
 );
+
+  // the three register stages of the converter
+  localparam int unsigned LAT = 3;
+
+  logic [LAT-1:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[LAT-2:0], i_valid};
+    end
+  end
+
+  assign o_valid = valid_r[LAT-1];
+
 endmodule
 
 module sq_fp_mul
@@ -60,6 +76,19 @@ module sq_fp_mul
     output logic o_valid,
     output logic [FP_W-1:0] o_y
 );
+
+  logic [FP_MUL_LAT-1:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[FP_MUL_LAT-2:0], i_valid};
+    end
+  end
+
+  assign o_valid = valid_r[FP_MUL_LAT-1];
+
 endmodule
 
 module sq_ram_1r1w #(
