@@ -28,6 +28,7 @@ module sq_array_seq
   localparam int unsigned ELEMS = 2 * D;
   localparam int unsigned PAIRS = D;
   localparam int unsigned CNT_W = SLOT_CNT_W + 1;
+  // row k of the last filter plane is presented at tap FLT_TAIL - 2 + k of the last slot
   localparam int unsigned FLT_TAIL = OP_TAP + CELL_STAGES + FLT_DRAIN_LAT + 2;
   localparam bit COL_SPLIT = PLANE_ANT > 4 * Q;
   // below the product size every downlink pass is folded
@@ -163,7 +164,6 @@ module sq_array_seq
   array_cmd_t active_r;
   array_dl_cmd_t active_dl_r;
   cmd_shape_t active_shape_r;
-  logic [RING_W-1:0] ring_r;
   pos_t active_pos_r;
   logic [MAX_PASS_ELEMS-1:0] active_valid_r;
   logic [QUAD_W-1:0] active_qnext_r;
@@ -247,8 +247,9 @@ module sq_array_seq
 
   // start gates of every pass and filter plane
   // A pass must not copy into the shadows before the previous drain has read them. A detection
-  // pass reads its filters one plane ahead of its operands, so it also waits until the last filter
-  // write into those slots is at most (P - 1) * L cycles away.
+  // pass reads its filters one plane ahead of its operands, so it also waits until row 0 of the
+  // last plane of each filter it reads is at most one window of (P - 1) planes from being written.
+  // Every later word then comes as much later as the pass reads it.
   always_comb begin
     at_start   = 1'b0;
     slot_copy  = '0;
@@ -492,7 +493,7 @@ module sq_array_seq
         ch_rd.early = wide;
         ch_rd.slot = slot_cmd.ch_slot;
         ch_rd.word = n8 ? CH_WORD_W'(pos.step >> 1) : CH_WORD_W'(pos.plane * layers + pos.step);
-        ch_rd.index = wide ? INDEX_W'(ring_r) : INDEX_W'(pos.step);
+        ch_rd.index = INDEX_W'(pos.step);
         ch_rd.n8 = n8;
         op.acc = 1'b1;
         op.first = pos.step == '0;
@@ -682,7 +683,6 @@ module sq_array_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gap_r <= '0;
-      ring_r <= '0;
       gram_bank_r <= 1'b0;
       det_bank_r <= 1'b0;
       for (int s = 0; s < int'(FLT_SLOTS); s++) begin
@@ -695,9 +695,6 @@ module sq_array_seq
         gap_r <= slot_copy + slot_drain - 1;
       end else if (gap_r != '0) begin
         gap_r <= gap_r - 1;
-      end
-      if (emit && slot_phase == PH_DL_FILTER && wide) begin
-        ring_r <= ring_r + 1;
       end
       if (emit && cmd_end && (slot_phase == PH_GRAM || slot_phase == PH_DL_GRAM)) begin
         gram_bank_r <= !op.bank;
@@ -757,6 +754,67 @@ module sq_array_seq
 `endif
 
 `ifndef SYNTHESIS
+  // Staging writes and precoding operand reads replayed at the cycles in which the staging bank
+  // sees them, HBUF_RD_LAT and OP_TAP cycles after they leave the output registers, each with
+  // the number of the command that made it.
+  localparam int unsigned LAND_AGE = HBUF_RD_LAT;
+  localparam int unsigned READ_AGE = OP_TAP;
+
+  int unsigned cmd_number_r;
+  int unsigned stage_owner_r;
+  int unsigned land_owner_r[LAND_AGE+1];
+  logic [LAND_AGE:0] land_v_r;
+  logic [LAND_AGE:0] land_bank_r;
+  int unsigned read_owner_r[READ_AGE+1];
+  logic [READ_AGE:0] read_v_r;
+  logic [READ_AGE:0] read_bank_r;
+  int unsigned bank_writer_r[2];
+  logic [ANT_W+PLANE_W+2*LAYER_W+1:0] job_shape;
+
+  assign job_shape = {i_job.antennas, i_job.planes, i_job.layers, i_job.layers_pad};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_number_r <= 0;
+      stage_owner_r <= 0;
+      land_v_r <= '0;
+      read_v_r <= '0;
+      for (int age = 0; age <= int'(LAND_AGE); age++) begin
+        land_owner_r[age] <= 0;
+      end
+      for (int age = 0; age <= int'(READ_AGE); age++) begin
+        read_owner_r[age] <= 0;
+      end
+      bank_writer_r[0] <= 0;
+      bank_writer_r[1] <= 0;
+    end else begin
+      if (emit && cmd_end) begin
+        cmd_number_r <= cmd_number_r + 1;
+      end
+      if (stage_start) begin
+        stage_owner_r <= cmd_number_r;
+      end
+
+      land_v_r <= {land_v_r[LAND_AGE-1:0], (stage_start || stage_v_r) && pre_rd.smp_en != '0};
+      land_bank_r <= {land_bank_r[LAND_AGE-1:0], pre_rd.bank};
+      land_owner_r[0] <= stage_start ? cmd_number_r : stage_owner_r;
+      for (int age = 1; age <= int'(LAND_AGE); age++) begin
+        land_owner_r[age] <= land_owner_r[age-1];
+      end
+
+      read_v_r <= {read_v_r[READ_AGE-1:0], emit && slot_phase == PH_PRECODE && op.acc};
+      read_bank_r <= {read_bank_r[READ_AGE-1:0], op.bank};
+      read_owner_r[0] <= cmd_number_r;
+      for (int age = 1; age <= int'(READ_AGE); age++) begin
+        read_owner_r[age] <= read_owner_r[age-1];
+      end
+
+      if (land_v_r[LAND_AGE]) begin
+        bank_writer_r[land_bank_r[LAND_AGE]] <= land_owner_r[LAND_AGE];
+      end
+    end
+  end
+
   cmd_handshake_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
@@ -770,10 +828,12 @@ module sq_array_seq
       PH_PRECODE})
   else $error("array command with a phase the array does not run");
 
+  // at D = 16 the banks share one array, which sample_lane_in_place checks
   stage_bank_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage_start |-> !FOLDED_DL || stage_busy_r[det_bank_r] == '0)
-  else $error("symbol staging into a bank that a precoding command still reads");
+      read_v_r[READ_AGE] |->
+      !FOLDED_DL || bank_writer_r[read_bank_r[READ_AGE]] == read_owner_r[READ_AGE])
+  else $error("precoding operands read from a bank that another command staged");
 
   staging_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -787,17 +847,27 @@ module sq_array_seq
       i_cmd.elem_count != '0)
   else $error("precoding command larger than the array");
 
+  // the gram transposes take the index of a channel word as its layer
+  ch_index_is_layer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ch_rd.en |-> 32'(o_ch_rd.index) < 32'(o_op.layers) && (o_ch_rd.n8 ||
+      32'(o_ch_rd.word) == 32'($past(
+      pos.plane
+  )) * 32'(o_op.layers) + 32'(o_ch_rd.index)))
+  else $error("channel read index is not the layer of its word");
+
   det_pass_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && i_cmd.phase == PH_DETECT |->
       32'(i_cmd.elem_count) + 32'(i_cmd.elem_count_next) <= ELEMS && i_cmd.elem_count != '0)
   else $error("detection pass larger than the array");
 
-  // a command keeps the shape of its own job to its end
-  cmd_shape_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      active_v_r |=> !active_v_r || $stable(active_shape_r))
-  else $error("shape of the running command changed");
+  // a job starts only on an idle array, so every command runs under the job it was accepted with
+  job_held_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy || i_cmd_valid |=> $stable(
+      job_shape
+  ))
+  else $error("job shape changed while the array held a command");
 
   det_fold_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
