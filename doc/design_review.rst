@@ -636,3 +636,70 @@ finding.
        the fix, with the assertions on in every case. Top-level tests ``d4_dl_fold_abort``,
        ``dl_abort``, ``abort``, ``dl_err_read``, ``abort_last_record`` and ``abort_retry`` at
        D = 4. ``make lint`` on both builds for the elaboration check.
+   * - V23
+     - low
+     - ``sq_array_seq`` counted ``ring_r`` on every wide downlink filter slot (L > 8) and sent it
+       as the channel read index, which no landing module reads outside a Gram command. The
+       counter was left from a ring position decode that no longer exists.
+     - The counter is removed, and every channel read sends the word's layer in its plane
+       (``pos.step``), which only the Gram transposes use (array chapter). ``ch_index_is_layer``
+       checks it.
+     - Array bench ``tb_array_dl`` at D = 16, which fails with the counter restored.
+   * - V24
+     - low
+     - Several assertions restated the logic that they guarded and could not fail:
+       ``cmd_shape_held``, ``stage_bank_free`` and ``coef_no_overwrite`` in the array,
+       ``one_phase_issues`` and the one-command term of the ownership check in ``sq_sched``,
+       ``retry_event_once`` in ``sq_gj``, ``latency_matches`` and ``flush_empties`` in
+       ``sq_gj_pipe``, and ``ready_only_with_valid`` and ``no_accept_in_reset`` in ``sq_fpu``.
+       Rows V4, V16 and A7 cited some of them as cover.
+     - Each is replaced by a check against independent state: ``job_held_while_busy`` (no shape
+       change while a command is offered, queued or issuing), ``stage_bank_free`` replayed at the
+       landing of each precoding operand, a per-slot count of loads and releases
+       (``coef_no_overwrite``, ``coef_release_of_load``), the stage pointer moved by each loaded
+       command (``one_phase_issues``, ``one_owner``, ``formal_one_owner``),
+       ``retry_event_reloads`` and one event per entry into the retry state, the arrival cycle of
+       every input of the pipe (``output_at_latency``), and a round-robin bound per client
+       (``granted_in_round``, ``accepted_in_bound``). Rows V4, V16 and A7 cite the new checks.
+     - Array, scheduler, Gauss-Jordan and operator unit suites, the ownership proof at depth 4,
+       and both top-level lists. Each new check fired on a fault planted in a copy of the tree
+       that its predecessor missed.
+   * - V25
+     - low
+     - ``ARRAY_FLT_TAIL`` (27) was described as the distance from the last slot of a filter
+       command to its last filter write, while at N = 64 and L = 8 the last word is written 32
+       cycles after that slot (24 + L in general). The gate was correct word by word.
+     - The constant, the comments and the array chapter state the gate per word (row k of the
+       last plane is written at tap 25 + k). ``flt_read_after_write`` in ``sq_array`` checks that
+       no filter read comes before the write of its word. Gate values and admission are unchanged.
+     - Array benches ``tb_core`` and ``tb_array_dl``, top-level lists at D = 4 and D = 16 with
+       unchanged JOB_CYCLES. The check fires with the tail counter lowered by 2 or 3.
+   * - V26
+     - low
+     - After a termination, ``o_idle`` of ``sq_cvt`` rose up to three cycles before its element
+       converters, scale multipliers and converters back to fixed point were empty, and
+       ``o_idle`` of ``sq_post`` ignored the first stage of ``sq_post_round``. No value escaped,
+       because outputs are gated by the termination, but both chapters define idle as nothing
+       buffered or in flight.
+     - The in-flight counts of the conversion pipelines are no longer cleared by a termination,
+       and ``sq_post_round`` reports its own idle state to ``sq_post``. ``no_result_when_idle``,
+       ``inflight_bounded`` and ``idle_round_empty`` check them.
+     - Conversion unit suite, output unit suite (single drain beats into an idle unit), proof of
+       the ``sq_cvt`` flush with the pipelines modelled, top-level termination tests.
+   * - V27
+     - low
+     - The round robin of ``sq_fpu`` wrapped its client index with a modulo on a register, a
+       divide on a signal.
+     - The wrap is an add, a compare and a subtract, proved equivalent to the old unit by Yosys.
+     - Operator unit suite, which also fails on any divide or modulo cell in ``sq_fpu`` and its
+       operators.
+   * - V28
+     - low
+     - Control registers of ``sq_post_record`` (``read_count_r``, ``capture_r``),
+       ``sq_post_factor`` (``ctx_issued_r``, ``ctx_ready_r``, ``row_ctx_r``), ``sq_post_pack``
+       (the per-plane position counters) and ``sq_fpu`` (``issue_unit_r``) had no reset, so they
+       were unknown for a cycle after power-up.
+     - They are reset. Registers left without reset carry payload that is read only behind a reset
+       valid, busy or state bit.
+     - Output unit suite with a one-cycle reset during a record's SINR read, assertions on the reset
+       values, top-level tests ``reset_one_cycle`` and ``reset_random`` at D = 4.
