@@ -36,6 +36,7 @@ proofs=(
   "flush_cvt dv/formal sq_cvt_flush.sby"
   "flush_post dv/formal sq_post_flush.sby"
   "flush_dma_wr dv/formal sq_dma_wr_flush.sby"
+  "flush_post_write dv/formal sq_post_write_flush.sby"
 )
 
 passed=0

@@ -1116,3 +1116,160 @@ bind sq_hbuf sq_tb_hbuf_props u_hbuf_props (
     .i_flt_rd_slot,
     .i_flt_rd_word
 );
+
+module sq_tb_post_write_props
+  import sq_pkg::*;
+#(
+    parameter int unsigned BEAT_DEPTH = 16 * DL_OUT_CREDITS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_term,
+    input logic i_flush_done,
+    input logic i_job_start,
+    input logic i_job_active,
+    input logic i_term_seen,
+    input logic i_round_valid,
+    input logic i_beat_push,
+    input logic [31:0] i_beat_ram_count,
+    input logic [31:0] i_beat_entries,
+    input logic i_take,
+    input logic [31:0] i_take_len,
+    input logic i_latch,
+    input logic i_req_valid,
+    input logic i_req_ready,
+    input logic i_beat_valid,
+    input logic i_beat_ready,
+    input logic i_idle
+);
+
+  // the packer and record writer share of a flush, by the count of its proof at this queue size
+  localparam int unsigned SAMPLES_MAX = BEAT_DEPTH + 1 < 5 * MAX_BURST_BEATS ?
+      BEAT_DEPTH + 1 : 5 * MAX_BURST_BEATS;
+  localparam int unsigned MIXED_MAX = BEAT_DEPTH + 1 < 4 * MAX_BURST_BEATS ?
+      BEAT_DEPTH + 1 + REC_BEATS : 4 * MAX_BURST_BEATS + REC_BEATS;
+  localparam int unsigned OWED_MAX = SAMPLES_MAX > MIXED_MAX ? SAMPLES_MAX : MIXED_MAX;
+  localparam int unsigned WRITE_STEPS = OWED_MAX + 1 + BEAT_DEPTH + 1;
+  localparam int unsigned WRITE_MAX = 3 * OWED_MAX + 3 + BEAT_DEPTH + 1;
+
+  logic done_r;
+  logic flush_r;
+  logic [31:0] clock_r;
+  logic [31:0] waited_r;
+  logic [31:0] owed_r;
+  logic [31:0] steps;
+  logic [31:0] req_stall_r;
+  logic [31:0] beat_stall_r;
+  logic req_valid_r;
+  logic req_held_r;
+  logic in_bounds_r;
+
+  assign steps = owed_r + 32'(i_req_valid) + i_beat_entries;
+
+  // beats owed by the request register and the accepted writes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      owed_r <= owed_r + (i_latch ? REC_BEATS : 0) + (i_take ? i_take_len + 1 : 0) -
+          32'(i_beat_valid && i_beat_ready);
+    end
+  end
+
+  // from the cycle after the termination to the end of the flush
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_term) begin
+      done_r <= 1'b0;
+      flush_r <= 1'b0;
+    end else begin
+      done_r <= done_r || i_flush_done;
+      flush_r <= !done_r && !i_flush_done;
+    end
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+      req_held_r <= 1'b0;
+      req_stall_r <= '0;
+      beat_stall_r <= '0;
+    end else begin
+      req_valid_r <= i_req_valid;
+      req_held_r <= i_req_valid && !i_req_ready;
+      req_stall_r <= (i_req_valid && !i_req_ready) ? req_stall_r + 1 : 0;
+      beat_stall_r <= (i_beat_valid && !i_beat_ready) ? beat_stall_r + 1 : 0;
+    end
+    if (!flush_r) begin
+      clock_r <= '0;
+      waited_r <= '0;
+      in_bounds_r <= 1'b1;
+    end else begin
+      clock_r <= clock_r + 1;
+      waited_r <= waited_r + 32'((i_req_valid && !i_req_ready) || (i_beat_valid && !i_beat_ready));
+      if (req_stall_r > 2 || beat_stall_r > 2) begin
+        in_bounds_r <= 1'b0;
+      end
+    end
+  end
+
+  post_write_steps_or_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_r && steps != 0 |-> clock_r + steps <= WRITE_STEPS + waited_r)
+  else $error("packer and record writer took more steps than their writes in a flush");
+
+  post_write_steps_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_r && steps == 0 |-> i_idle)
+  else $error("packer or record writer busy with nothing owed in a flush");
+
+  // the bound of the proof, while sq_dma stays within the proof's stalls
+  post_write_in_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_r && in_bounds_r && req_stall_r <= 2 && beat_stall_r <= 2 &&
+      clock_r >= WRITE_MAX |-> i_idle)
+  else $error("packer and record writer not idle within the proved flush bound");
+
+  post_write_req_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush_r && i_req_valid |-> req_held_r || clock_r == 0 && !req_valid_r)
+  else $error("write request raised in a flush after its first cycle");
+
+  // the assumptions of the proof
+  post_flush_end_write_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_done |-> i_term && i_idle)
+  else $error("flush ended with the packer or record writer busy");
+
+  post_no_elements_after_term :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_round_valid && !i_term |-> !i_term_seen)
+  else $error("element reached the packer after a termination");
+
+  post_beat_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat_push |-> i_beat_ram_count < BEAT_DEPTH)
+  else $error("beat pushed into a full beat queue");
+
+  post_start_after_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_start |-> !i_job_active)
+  else $error("job started before the record writer ended the previous one");
+
+endmodule
+
+bind sq_post sq_tb_post_write_props u_post_write_props (
+    .i_clk,
+    .i_rst_n,
+    .i_term,
+    .i_flush_done,
+    .i_job_start,
+    .i_job_active(u_record.job_active_r),
+    .i_term_seen(u_record.term_seen_r),
+    .i_round_valid(round_valid),
+    .i_beat_push(u_pack.beat_push || u_pack.phantom_push),
+    .i_beat_ram_count(32'(u_pack.u_beat_queue.ram_count_r)),
+    .i_beat_entries(32'(u_pack.beat_count)),
+    .i_take(req_pop),
+    .i_take_len(32'(req.len)),
+    .i_latch(u_record.rec_latch),
+    .i_req_valid(o_wr_req_valid),
+    .i_req_ready(i_wr_req_ready),
+    .i_beat_valid(o_wr_beat_valid),
+    .i_beat_ready(i_wr_beat_ready),
+    .i_idle(pack_idle && record_idle)
+);
