@@ -37,6 +37,7 @@ proofs=(
   "flush_post dv/formal sq_post_flush.sby"
   "flush_dma_wr dv/formal sq_dma_wr_flush.sby"
   "flush_post_write dv/formal sq_post_write_flush.sby"
+  "flush_dma_fetch dv/formal sq_dma_fetch_flush.sby"
 )
 
 passed=0

@@ -1252,6 +1252,122 @@ module sq_tb_post_write_props
 
 endmodule
 
+module sq_tb_dma_fetch_props
+  import sq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_term,
+    input logic i_job_start,
+    input logic i_fetch_valid,
+    input fetch_req_t i_fetch,
+    input logic i_fetch_ready,
+    input logic [1:0] i_burst_ready,
+    input logic [1:0] i_take,
+    input logic [1:0] i_done,
+    input logic [1:0] i_rd_idle,
+    input logic [1:0] i_rd_err,
+    input logic [1:0] i_port_idle,
+    input logic i_wr_idle,
+    input logic i_rec_err,
+    input logic i_smp_err,
+    input logic i_wr_req_valid,
+    input logic i_drained,
+    input logic i_idle
+);
+
+  // the fetch path share of a flush at the product's table sizes, by the count of its proof
+  localparam int unsigned RANK_MAX = FETCH_CHAN_ENTRIES + FETCH_SMP_ENTRIES + 10 + 6;
+
+  logic term_r;
+  logic [31:0] clock_r;
+  logic [31:0] quiet_r;
+  logic [31:0] wr_quiet_r;
+  logic [1:0][31:0] out_r;
+  logic fetch_held_r;
+  fetch_req_t fetch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      term_r <= 1'b0;
+      out_r <= '0;
+      fetch_held_r <= 1'b0;
+    end else begin
+      term_r <= i_term;
+      for (int m = 0; m < 2; m++) begin
+        out_r[m] <= out_r[m] + 32'(i_take[m]) - 32'(i_done[m]);
+      end
+      fetch_held_r <= i_fetch_valid && !i_fetch_ready;
+    end
+    fetch_r <= i_fetch;
+    if (!(i_term && term_r)) begin
+      clock_r <= '0;
+    end else begin
+      clock_r <= clock_r + 1;
+    end
+    if (!(i_term && term_r) || !(&i_rd_idle)) begin
+      quiet_r <= '0;
+    end else begin
+      quiet_r <= quiet_r + 1;
+    end
+    if (!(i_term && term_r) || !(i_wr_idle && &i_port_idle && !i_wr_req_valid)) begin
+      wr_quiet_r <= '0;
+    end else begin
+      wr_quiet_r <= wr_quiet_r + 1;
+    end
+  end
+
+  dma_fetch_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      term_r && i_term && i_fetch_valid |-> clock_r < 8 || quiet_r < 3)
+  else $error("held fetch not taken within three cycles of idle read managers in a flush");
+
+  dma_fetch_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      term_r && i_term && quiet_r > RANK_MAX |-> i_drained && !i_fetch_valid)
+  else $error("fetch path not empty within its share of the flush");
+
+  dma_idle_after_units :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      term_r && i_term && quiet_r > RANK_MAX + 1 && wr_quiet_r >= 2 |-> i_idle)
+  else $error("sq_dma not idle with its managers and write path idle in a flush");
+
+  // the assumptions of the proof
+  dma_fetch_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      term_r && i_term && i_fetch_valid && clock_r != 0 |-> fetch_held_r && i_fetch == fetch_r)
+  else $error("fetch presented during a flush that was not held from its first cycle");
+
+  dma_no_start_in_term :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) term_r && i_term |-> !i_job_start)
+  else $error("job started during a termination");
+
+  for (genvar m = 0; m < 2; m++) begin : g_manager
+    dma_rd_take_with_tag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_burst_ready[m] |-> out_r[m] <= SMP_RD_TAGS)
+    else $error("read manager ready without a free tag");
+
+    dma_rd_done_outstanding :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done[m] |-> out_r[m] != 0)
+    else $error("read burst landed without one outstanding");
+
+    dma_rd_idle_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_idle[m] |-> out_r[m] == 0)
+    else $error("read manager idle with a burst outstanding");
+
+    dma_rd_error_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_err[m] |-> !i_rd_idle[m])
+    else $error("read error reported by an idle manager");
+  end
+
+  dma_wr_error_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_rec_err || !i_port_idle[1]) && (!i_smp_err || !(&i_port_idle)))
+  else $error("write error reported without a response");
+
+endmodule
+
 bind sq_post sq_tb_post_write_props u_post_write_props (
     .i_clk,
     .i_rst_n,
@@ -1272,4 +1388,26 @@ bind sq_post sq_tb_post_write_props u_post_write_props (
     .i_beat_valid(o_wr_beat_valid),
     .i_beat_ready(i_wr_beat_ready),
     .i_idle(pack_idle && record_idle)
+);
+
+bind sq_dma sq_tb_dma_fetch_props u_fetch_props (
+    .i_clk,
+    .i_rst_n,
+    .i_term,
+    .i_job_start,
+    .i_fetch_valid,
+    .i_fetch,
+    .i_fetch_ready(o_fetch_ready),
+    .i_burst_ready(rd_burst_ready),
+    .i_take(rd_burst_valid & rd_burst_ready),
+    .i_done(done_valid),
+    .i_rd_idle(rd_idle),
+    .i_rd_err(rd_err_valid | rd_err_now),
+    .i_port_idle(port_idle),
+    .i_wr_idle(wr_idle),
+    .i_rec_err(rec_err_valid),
+    .i_smp_err(smp_err_valid),
+    .i_wr_req_valid,
+    .i_drained(gather_idle && tab_empty),
+    .i_idle(o_idle)
 );
