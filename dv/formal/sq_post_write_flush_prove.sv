@@ -3,7 +3,7 @@ module sq_post_write_flush_prove
 #(
     parameter int unsigned BEAT_DEPTH = 8,
     // consecutive cycles a write request or beat may wait for ready
-    parameter int unsigned STALL_MAX = 2
+    parameter int unsigned STALL_MAX  = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
