@@ -593,10 +593,10 @@ registers (``dv/tb/sq_tb_props.sv``) in every top-level test at both sizes. A mi
 failed, undecided or unrun proof and a time-out after 900 seconds (1,800 for ``flush_dma_wr``) fail the target. An inductive
 proof covers every reachable state, so no bound on job length or group count applies. D changes only
 the folds and slots of a command and the lane count only the spread over banks, so the smallest
-built sizes are used, with the product's slot count and 8-bit tags. The 18 proofs of
+built sizes are used, with the product's slot count and 8-bit tags. The 20 proofs of
 ``make formal`` (a proof at two sizes counts twice) are proved (``make formal``).
 Times are on 8 cores shared with other jobs, from one run of ``make formal`` and, for the
-``sq_post`` proof, a run of its own. The first column gives each proof's name in
+``sq_post`` share and the packer, record writer and fetch path proofs, runs of their own. The first column gives each proof's name in
 ``dv/formal/run.sh``.
 
 .. list-table::
@@ -743,12 +743,59 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
        ``formal_wr_current``, ``formal_wr_ports``, ``formal_wr_queues``, ``formal_wr_groups``). Simulated as
        ``wr_flush_in_bound`` (within the slave bounds), and the assumptions on ``sq_post`` as ``wr_req_quiet`` and
        ``wr_beat_gap``.
+   * - ``flush_post_write`` (packer and record writer of ``sq_post``), depth 2, 63 s
+     - ``sq_post_pack`` and ``sq_post_record`` wired as in ``sq_post`` (``dv/formal/sq_post_write_flush.sby``),
+       a beat queue of 8 entries (128 in the product), the product's 64-entry request queue and 16-entry record
+       table.
+     - The termination holds until its job ends, the flush ends only with both units idle, and no job starts
+       during the flush. No element reaches the packer from a termination to
+       the next job start, and no beat enters a full beat queue, which the output credits ensure. ``sq_dma`` takes
+       a write request or beat within 2 cycles. Jobs, the job register and record responses as in the ``records``
+       proof.
+     - From the cycle after the termination, the packer and the record writer are idle within 45 cycles. A beat
+       owed by the request register or the accepted writes costs its wait for ready and its handshake, the request
+       register the same, and every beat queue entry one cycle to leave or to be cleared (``formal_write_rank``,
+       ``formal_write_idle``, ``formal_flush_post_write``). Counting the cycles that wait for ready instead, they
+       are idle once the flush has lasted 21 cycles more than it waited (``formal_write_steps_or_waits``,
+       ``formal_write_steps_idle``). A request raised during the flush is the record latched in the cycle of the
+       termination, with the request register empty in that cycle (``formal_write_req_quiet``), which is the
+       ``req_quiet`` assumption of the write path proof. Helpers keep the packer empty but for its beat queue from
+       a termination to the next job, allow one record in flight exactly while the builder sends it, and let the
+       sample beats of the beat queue cover those owed by the accepted writes, the request queue and the open
+       burst (``formal_write_queues``, ``formal_write_record``, ``formal_write_beats``). Simulated as
+       ``post_write_in_bound`` (within the stall bounds), ``post_write_steps_or_waits``,
+       ``post_write_steps_idle`` and ``post_write_req_quiet``.
+   * - ``flush_dma_fetch`` (fetch table and splitter of ``sq_dma``), depth 2, 40 s
+     - ``sq_dma`` with ``sq_dma_gather`` and ``sq_dma_fetch_tab``, the read managers and the write path as stubs
+       with free outputs (``dv/formal/sq_dma_fetch_flush.sby``, which frees them before the design is optimized),
+       8 channel and 8 sample entries in the fetch table (16 and 32 in the product), 4 read tags per manager.
+     - The termination holds, and no job starts during it. From the cycle after it, ``sq_sched`` presents only
+       the fetch it held then (the ``flush_fetch`` property). A manager takes a burst only with a free tag, so at
+       most 5 are outstanding, lands a burst only while it has one outstanding and the burst's fetch counts one,
+       has none outstanding when idle, and reports a read error only when busy. A write error comes only with the
+       response of a port.
+     - From the cycle after the termination, ``i_fetch_valid`` is low once the termination has lasted 8 cycles
+       and both read managers have been idle for 3, because the gather stages drain one step every cycle and the
+       two rings retire in turn (``formal_dma_fetch_taken``, ``formal_dma_stages``, ``formal_dma_fetch_space``).
+       The gather stages, the fetch table and the held fetch are empty once the managers have been idle for 33
+       cycles, and ``o_idle`` is high once they have been idle for 34 and the write path has been idle without a
+       request for 2 (``formal_dma_fetch_drained``, ``formal_dma_idle``). The rank counts a cycle per ring entry,
+       one to four per gather stage and six for the held fetch, and falls every cycle while the managers are idle
+       (``formal_dma_rank``, ``formal_dma_drained``, ``formal_dma_report``). Helpers place each gather stage on its
+       ring entry in order, close every entry that no stage holds, and tie the bursts that the table counts to
+       those the managers have taken and not landed (``formal_dma_table``). Simulated as ``dma_fetch_taken``,
+       ``dma_fetch_drained`` and ``dma_idle_after_units``, at the product's table sizes 65 and 66 cycles by the
+       same count.
 
 The assumptions are checked in simulation as ``job_start_on_idle``, ``job_held_while_busy``,
 ``term_job_has_groups``, ``term_held_to_end``, ``term_flush_end_idle``, ``retry_only_in_job``,
 ``cmd_handshake_stable``, ``det_pass_fits``, ``det_fold_in_range``, ``precode_fits``,
 ``plane_in_range``, ``cvt_fpu_answers_in_bound``, ``post_fpu_answers_in_bound`` and
-``post_start_on_idle``, and those of the write path as in the table. The channel and slave bounds
+``post_start_on_idle``, and those of the write path as in the table. Those of the packer and record
+writer are checked as ``post_flush_end_write_idle``, ``post_no_elements_after_term``,
+``post_beat_queue_room``, ``post_start_after_end`` and ``term_held_to_end``, and those of the fetch
+path as ``dma_no_start_in_term``, ``dma_fetch_held``, ``dma_rd_take_with_tag``,
+``dma_rd_done_outstanding``, ``dma_rd_idle_empty``, ``dma_rd_error_busy`` and ``dma_wr_error_busy``. The channel and slave bounds
 are much tighter than the testbench's latency of up to 200 cycles, so the bounded assertions apply
 only while a run stays within them. Under the channel bounds a terminated job reaches its status
 report at most 11 R + 9 cycles after the end of its flush. The read manager's bound depends on the
@@ -759,6 +806,18 @@ wrapper, which no tool compares. The write path helpers let the entry of an open
 termination catches retire before the caught request's writes are answered, because no request
 follows to reuse it. The record properties hold for any sequence of ``i_term`` and ``i_flush_done``,
 so they cover the records after an abort.
+
+The shares of ``sq_dma`` are joined by hand. With the read managers idle within 397 cycles and the
+write path within 1,044 cycles of the termination (their proofs, at their sizes and slave bounds),
+the held fetch is taken within 400 cycles, the fetch path is empty within 430 and ``o_idle`` of
+``sq_dma`` is high within 1,046. At the product's 32 read tags, 16 write tags and fetch rings of 16
+and 32 entries the same counts give 3,088, 3,150 and 3,151 cycles, which no proof has checked. The
+product's beat queue of 128 entries gives the packer and record writer 372 cycles by their count
+(211 in the form with the waits), also unchecked. Two neighbour bounds are assumed and not proved:
+the write path proof bounds only its own idle, not the 2 cycles in which the packer and record
+writer proof lets ``sq_dma`` take a write, and the 8-cycle gap that the write path proof allows
+``sq_post`` between the beats of a routed piece depends on the pass-end markers in the beat queue,
+which the output credits bound and no proof models.
 
 Each proof, and a top-level test on its assertion, fails on a tree copy with a planted fault per
 property, such as the refusal comparing ``9 * sum``, the retirement pointer stepping by two,
@@ -775,7 +834,16 @@ cycles ``abort_prefetch`` fails. The write path proof fails on ``formal_wr_port_
 manager that holds BREADY low while all its write tags are in use. No fault was planted in the
 status path itself. The termination tests at D = 4 do not show that ``flush_fetch_steps`` can fail
 (a copy with its comparison made strict passes them) or reach the 8-cycle limit of ``wr_beat_gap``
-(the check held with its limit set to 0).
+(the check held with its limit set to 0). The packer and record writer proof fails with a beat queue
+that is cleared while a sample burst still owes beats, and with that fault ``term_random`` at D = 4
+fails on ``wr_beat_gap`` and, run past it, on ``post_write_steps_or_waits`` and
+``post_write_in_bound``. The fetch path proof fails with a splitter that the stop does not clear,
+with which ``abort`` at D = 4 fails on ``dma_fetch_drained``, and with rings that retire the sample
+ring first whenever it can (not run at the top level). With their bounds set to 0,
+``post_write_steps_or_waits`` fails in ``abort_prefetch`` and ``term_random``, ``dma_fetch_taken``
+in ``term_random``, ``dma_fetch_drained`` in ``abort``, ``dl_abort`` and ``err_sample_read``, and
+``dma_idle_after_units`` in each of these at D = 4, so the termination tests reach them. No test was shown to reach a failure of
+``post_write_req_quiet``.
 
 Mutants
 -------

@@ -60,7 +60,7 @@ Yices and Bitwuzla on the PATH, as on the reference machine image, and fails if 
 | `make test` | every suite of `scripts/run_tests.py`, which are the reference model self-checks, unit testbenches (operators, Gauss-Jordan engine, DMA and buffers, job queue and registers, array and scheduler, conversion, factor and output unit), the SINR measurement, the RAM wrappers on the macro models against their flop branch, and the top-level testbench at D = 16 and its D = 4 list |
 | `make elab` | Yosys with `read_slang` on both builds. It fails on a latch, a combinational loop, an undriven or a multiply driven net. `make elab-faults` (not part of CI) runs the same check on the rows of `dv/tests/cases/elab/faults.tsv`, eight planted faults that must fail it with the expected message and one clean row that must pass (verification chapter, Running) |
 | `make coverage` | line and branch coverage of the RTL and the cover points of the test plan, merged over the top-level lists at D = 16 and D = 4 (`scripts/coverage.sh`). It fails below 90 % lines or branches or on an unhit bin. Exclusions, each with its reason, are in `dv/coverage/exclude.vlt`. Given with `test`, it reads the files of that run |
-| `make formal` | 18 SymbiYosys proofs by k-induction (`dv/formal/run.sh`, which takes proof names to run a subset): one phase of the running job's direction owns the array, admission never accepts a slot over budget, tags retire from the Gauss-Jordan engine in order, one record per group in order across an abort, the records of a terminated job end it within a bound, the job end reaches the status report within a bound, the array takes a command and goes idle within a bound, a retry request is served within a bound, the array and `sq_gj` shares of a flush end within a bound (the last three at D = 4 and D = 16), and so do the `sq_cvt` share, the `sq_post` share but its writes, the outstanding reads of a read manager of `sq_dma` and the outstanding write bursts of its write path, while the fetch register of `sq_sched` is not loaded during a flush; each property also runs as a concurrent assertion in every top-level test |
+| `make formal` | 20 SymbiYosys proofs by k-induction (`dv/formal/run.sh`, which takes proof names to run a subset): one phase of the running job's direction owns the array, admission never accepts a slot over budget, tags retire from the Gauss-Jordan engine in order, one record per group in order across an abort, the records of a terminated job end it within a bound, the job end reaches the status report within a bound, the array takes a command and goes idle within a bound, a retry request is served within a bound, the array and `sq_gj` shares of a flush end within a bound (the last three at D = 4 and D = 16), and so do the `sq_cvt` share, the `sq_post` share but its writes, the outstanding reads of a read manager of `sq_dma`, the outstanding write bursts of its write path, the writes of the packer and record writer of `sq_post`, and the fetch table and splitter of `sq_dma` with the time it takes to accept the held fetch and its idle output, while the fetch register of `sq_sched` is not loaded during a flush; each property also runs as a concurrent assertion in every top-level test |
 | `make mutants` | the 31 one-line RTL faults of `dv/mutants/table.tsv` (32 were drawn, and one row left the table when its line was removed). Each is applied to a copy of the tree and run against its unit's test, or proved equivalent with eqy where the table's `proof` column names a module. The target needs eqy, sby and Yices |
 | `make sinr`, `make sinr-rtl` | post-detection SINR against double-precision MMSE on the model and on the RTL, 1,000 draws per level. Not part of CI |
 | `make fpu-sweep`, `make gj-sweep` | the reciprocal and reciprocal square root over every normal input, and the Gauss-Jordan unit tests with 64 matrices per size, eight more stall seeds and two lanes (binary32 operators and Gauss-Jordan engine chapters). Not part of CI |
@@ -118,7 +118,7 @@ Working and tested at the top level:
 | setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +392.6 ps, `sq_array_drain` at WC) | `make synth` |
 | cells and area at D = 16 (split and glue) | none stated | 3,621,846 cells and 556,198 um2, of which 141 macros take 108,349 um2, the operand staging 42,848 um2 and the drain 30,427 um2 | `make synth` |
 | line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.7 % of lines (1,262 of 1,278), 98.0 % of branches (1,797 of 1,834), 247 of 247 cover bins | `make coverage` |
-| formal proofs at small sizes | ownership, admission, tag order | 18 proofs by k-induction (depth 2 to 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), the status report within 10 cycles of the job end (write channels that stall at most 2 cycles per handshake and answer within 4), a retry request served within 1,050 cycles at D = 4 and 90 at D = 16, the array share of a flush within 3,169 and 289 cycles of the termination, the `sq_cvt` share and the `sq_post` share but its writes within 33 cycles (operator responses within 33 cycles), the outstanding reads of a read manager within 397 cycles at 4 tags (ARREADY within 2 cycles, at most 4 cycles without RVALID between beats, landing writes taken within 8), and the outstanding write bursts of the write path of `sq_dma` within 1,044 cycles at 2 tags per manager, 2 group entries, route depth 2 and the product's 16-beat W queues (AWREADY and WREADY within 2 cycles, at most 4 cycles without BVALID) | `make formal` |
+| formal proofs at small sizes | ownership, admission, tag order | 20 proofs by k-induction (depth 2 to 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), the status report within 10 cycles of the job end (write channels that stall at most 2 cycles per handshake and answer within 4), a retry request served within 1,050 cycles at D = 4 and 90 at D = 16, the array share of a flush within 3,169 and 289 cycles of the termination, the `sq_cvt` share and the `sq_post` share but its writes within 33 cycles (operator responses within 33 cycles), the outstanding reads of a read manager within 397 cycles at 4 tags (ARREADY within 2 cycles, at most 4 cycles without RVALID between beats, landing writes taken within 8), the outstanding write bursts of the write path of `sq_dma` within 1,044 cycles at 2 tags per manager, 2 group entries, route depth 2 and the product's 16-beat W queues (AWREADY and WREADY within 2 cycles, at most 4 cycles without BVALID), the packer and record writer of `sq_post` idle within 45 cycles with an 8-entry beat queue (`sq_dma` taking a write request or beat within 2 cycles), and, with 8-entry fetch rings and 4 read tags, the held fetch taken once both read managers have been idle for 3 cycles and the termination has lasted 8, and the fetch path empty once they have been idle for 33, so that with the bounds of the read manager and write path proofs the held fetch is taken within 400 cycles and `o_idle` of `sq_dma` is high within 1,046 | `make formal` |
 
 CNT_STARVED counts the cycles in which a read burst waits for a free read tag. The cycles in
 which the array waits for samples are counted by the testbench: the array has no command queued
@@ -227,4 +227,4 @@ and the gate-level test of the synthesized netlist, and neither is complete (row
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to a manager with a free write tag and, where both or neither have one, to the one with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.995 to 0.997 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (165,057 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 read beats per cycle against the 1.73 of the budget (`make test`, suite dma, case read bandwidth). The reference uplink job meets its target all the same (`make test`, test `ul_full`). |
-| Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved for its array, `sq_gj` and `sq_cvt` shares and for `sq_post` but its packer and record writer, for the outstanding reads of a read manager of `sq_dma` (at 4 tags and under the slave bounds of the proof, 3,085 cycles at the product's 32 tags by the same count but not proved at that size), and the fetch register of `sq_sched` is shown to wait only for `sq_dma`. The outstanding write bursts of `sq_dma` are proved to complete only at 2 tags per manager, 2 group entries and route depth 2, with the product's 16-beat W queues, under the slave bounds of the proof and its assumptions on `sq_post` (1,656 cycles at the product's 16 tags, 16 group entries and route depth 4 by the same count, but not proved at that size). Not proved: the fetch table and splitter of `sq_dma` and so the time it takes to accept the held fetch, the idle output of `sq_dma` as a whole, and the packer and record writer of `sq_post`, whose writes wait for `sq_dma`. These are bounded only by the testbench watchdog. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached at the top level: a read served from a landing queue of `sq_hbuf`. A queued word reaches its bank after at most three write slots, and the array first reads a newly landed sample word eight cycles after the write that completes its fetch, in a read pattern that leaves the bank free in at least four of eight cycles (a written argument and an enumeration of models of the sequencer's read streams, checked against top-level traces, not a proof). The queue read stays, because it keeps a landed word visible from the next cycle whatever the read pattern, which the DMA testbench checks with reads that find their word in a queue. It is kept although no top-level test can reach it, rather than shown unreachable by an assertion and removed. |
+| Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved for its array, `sq_gj`, `sq_cvt` and `sq_post` shares (the packer and record writer with the limits below), for the outstanding reads of a read manager of `sq_dma` (at 4 tags and under the slave bounds of the proof, 3,085 cycles at the product's 32 tags by the same count but not proved at that size), and the fetch register of `sq_sched` is shown to wait only for `sq_dma`. The outstanding write bursts of `sq_dma` are proved to complete only at 2 tags per manager, 2 group entries and route depth 2, with the product's 16-beat W queues, under the slave bounds of the proof and its assumptions on `sq_post` (1,656 cycles at the product's 16 tags, 16 group entries and route depth 4 by the same count, but not proved at that size). The packer and record writer of `sq_post` are proved only with an 8-entry beat queue and under the assumption that `sq_dma` takes every write request and beat within 2 cycles, which no proof shows (372 cycles at the product's 128-entry queue by the same count, not proved at that size). The fetch table and splitter of `sq_dma` are proved only at 8 channel and 8 sample entries and 4 read tags, and relative to the cycle in which both read managers are idle. A proof at 16 entries per ring needs about 170 s, more than a proof may take in CI, so it runs at 8. The acceptance of the held fetch and the idle output of `sq_dma` as a whole are bounded only by joining that proof with the read manager and write path proofs by hand (400 and 1,046 cycles at their sizes, 3,088 and 3,151 cycles at the product's sizes by the same counts, not proved), and the 8-cycle beat gap that the write path proof assumes of `sq_post` is not proved. Beyond these bounds a flush is bounded only by the testbench watchdog. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached at the top level: a read served from a landing queue of `sq_hbuf`. A queued word reaches its bank after at most three write slots, and the array first reads a newly landed sample word eight cycles after the write that completes its fetch, in a read pattern that leaves the bank free in at least four of eight cycles (a written argument and an enumeration of models of the sequencer's read streams, checked against top-level traces, not a proof). The queue read stays, because it keeps a landed word visible from the next cycle whatever the read pattern, which the DMA testbench checks with reads that find their word in a queue. It is kept although no top-level test can reach it, rather than shown unreachable by an assertion and removed. |
