@@ -748,10 +748,9 @@ Times are on 8 cores shared with other jobs, from one run of ``make formal`` and
        a beat queue of 8 entries (128 in the product), the product's 64-entry request queue and 16-entry record
        table.
      - The termination holds until its job ends, the flush ends only with both units idle, and no job starts
-       during the flush. No element reaches the packer from a termination to
-       the next job start, and no beat enters a full beat queue, which the output credits ensure. ``sq_dma`` takes
-       a write request or beat within 2 cycles. Jobs, the job register and record responses as in the ``records``
-       proof.
+       during the flush. No element reaches the packer from a termination to the next job start, and no beat
+       enters a full beat queue, which the output credits ensure. ``sq_dma`` takes a write request or beat within
+       2 cycles. Jobs, the job register and record responses as in the ``records`` proof.
      - From the cycle after the termination, the packer and the record writer are idle within 45 cycles. A beat
        owed by the request register or the accepted writes costs its wait for ready and its handshake, the request
        register the same, and every beat queue entry one cycle to leave or to be cleared (``formal_write_rank``,
@@ -795,9 +794,9 @@ The assumptions are checked in simulation as ``job_start_on_idle``, ``job_held_w
 writer are checked as ``post_flush_end_write_idle``, ``post_no_elements_after_term``,
 ``post_beat_queue_room``, ``post_start_after_end`` and ``term_held_to_end``, and those of the fetch
 path as ``dma_no_start_in_term``, ``dma_fetch_held``, ``dma_rd_take_with_tag``,
-``dma_rd_done_outstanding``, ``dma_rd_idle_empty``, ``dma_rd_error_busy`` and ``dma_wr_error_busy``. The channel and slave bounds
-are much tighter than the testbench's latency of up to 200 cycles, so the bounded assertions apply
-only while a run stays within them. Under the channel bounds a terminated job reaches its status
+``dma_rd_done_outstanding``, ``dma_rd_idle_empty``, ``dma_rd_error_busy`` and
+``dma_wr_error_busy``. The channel and slave bounds are much tighter than the testbench's latency
+of up to 200 cycles, so the bounded assertions apply only while a run stays within them. Under the channel bounds a terminated job reaches its status
 report at most 11 R + 9 cycles after the end of its flush. The read manager's bound depends on the
 tag count only through the 16 beats per tag that can be outstanding, so the product's 32 tags give
 3,085 cycles by the same count (1,027 in the form with the waits), which no proof has checked. The
