@@ -191,9 +191,9 @@ module sq_dma_fetch_flush_prove
 
   function automatic logic [6:0] count_of(input logic [REF_W-1:0] fetch_ref);
     if (fetch_ref[KIND_BIT]) begin
-      return u_dma.u_fetch_tab.smp_cnt_r[fetch_ref[SMP_W-1:0]];
+      return u_dma.u_fetch_tab.g_ring[FETCH_SMP].cnt_r[fetch_ref[SMP_W-1:0]];
     end
-    return u_dma.u_fetch_tab.chan_cnt_r[fetch_ref[CHAN_W-1:0]];
+    return u_dma.u_fetch_tab.g_ring[FETCH_CHAN].cnt_r[fetch_ref[CHAN_W-1:0]];
   endfunction
 
   function automatic logic same_entry(input logic [REF_W-1:0] a, input logic [REF_W-1:0] b);
@@ -312,27 +312,27 @@ module sq_dma_fetch_flush_prove
       logic [CHAN_W-1:0] position;
       position = CHAN_W'(e) - chan_head;
       if (32'(position) < 32'(chan_count)) begin
-        if (u_dma.u_fetch_tab.chan_closed_r[e] !=
+        if (u_dma.u_fetch_tab.g_ring[FETCH_CHAN].closed_r[e] !=
             (32'(position) < 32'(chan_count) - 32'(chan_stages))) begin
           table_ok = 1'b0;
         end
-      end else if (u_dma.u_fetch_tab.chan_cnt_r[e] != '0) begin
+      end else if (u_dma.u_fetch_tab.g_ring[FETCH_CHAN].cnt_r[e] != '0) begin
         table_ok = 1'b0;
       end
-      cnt_sum = cnt_sum + 13'(u_dma.u_fetch_tab.chan_cnt_r[e]);
+      cnt_sum = cnt_sum + 13'(u_dma.u_fetch_tab.g_ring[FETCH_CHAN].cnt_r[e]);
     end
     for (int e = 0; e < SMP_N; e++) begin
       logic [SMP_W-1:0] position;
       position = SMP_W'(e) - smp_head;
       if (32'(position) < 32'(smp_count)) begin
-        if (u_dma.u_fetch_tab.smp_closed_r[e] !=
+        if (u_dma.u_fetch_tab.g_ring[FETCH_SMP].closed_r[e] !=
             (32'(position) < 32'(smp_count) - 32'(smp_stages))) begin
           table_ok = 1'b0;
         end
-      end else if (u_dma.u_fetch_tab.smp_cnt_r[e] != '0) begin
+      end else if (u_dma.u_fetch_tab.g_ring[FETCH_SMP].cnt_r[e] != '0) begin
         table_ok = 1'b0;
       end
-      cnt_sum = cnt_sum + 13'(u_dma.u_fetch_tab.smp_cnt_r[e]);
+      cnt_sum = cnt_sum + 13'(u_dma.u_fetch_tab.g_ring[FETCH_SMP].cnt_r[e]);
     end
     if (32'(cnt_sum) != 32'(out_r[0]) + 32'(out_r[1])) begin
       table_ok = 1'b0;
