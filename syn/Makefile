@@ -189,6 +189,9 @@ PNR_UTIL_sq_hbuf_read_sample = 3
 PNR_UTIL_sq_hbuf_select_channel = 3
 PNR_UTIL_sq_hbuf_select_sample = 4
 PNR_UTIL_sq_post_record = 30
+# The quad's die is set by its four cells. At 40 % the detailed router needs over 7 GB, and the
+# clock tree has a longer way from the port to the registers around the block of cells.
+PNR_UTIL_sq_array_quad_d4 = 60
 
 # A register-to-register line with no logic between its stages needs a hold buffer on most of its
 # bits; the repair of the delay line aims at 10 ps, so that it stays within the flow's limit of

@@ -110,5 +110,11 @@ export MACRO_ROWS_HALO_Y = 2
 export CORE_MARGIN = 2
 # The cell's own run holds its inputs against a launch at its clock pin, so the clock tree
 # balances the cells' clock pins with the registers and not with the flops inside the cells.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+# The registers lie around the block of cells and the tree's branch points fall on it. Kept off
+# the cells by the tree builder, the buffers land on the block's edge, far from their sinks,
+# so they are placed where the tree puts them and the legalizer moves them off instead.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay -no_obstruction_aware
+ifeq ($(SQ_TOP),sq_array_quad)
+export IO_CONSTRAINTS = $(SQ_SYN_DIR)/quad_pins.tcl
+endif
 endif
