@@ -336,14 +336,18 @@ Setting                                Value and reason
                                        macro grid that connects the cells' M5 pins to the M6 stripes, with
                                        ``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y`` of 2 um
 ``CORE_MARGIN`` (quad)                 2 um, the room that the rings take between core and die
-``CTS_ARGS`` (quad)                    the flow's defaults and ``-no_insertion_delay``, so that the tree
+``CTS_ARGS`` (quad)                    the flow's defaults, ``-no_insertion_delay``, so that the tree
                                        balances the cells' clock pins with the registers, as the cell's run
-                                       meets hold against a launch at its clock pin
+                                       meets hold against a launch at its clock pin, and
+                                       ``-no_obstruction_aware`` (Clock tree of the quad)
+``IO_CONSTRAINTS`` (quad)              ``syn/quad_pins.tcl``, which places the clock port on the right edge
+                                       of the die between 70 and 100 um (Clock tree of the quad)
 ``CORE_UTILIZATION`` (by run)          40 %, and lower where a run's port bits need a longer die edge than
                                        40 % gives (``PNR_UTIL_<run>`` in ``syn/Makefile``: 30 % for
                                        ``sq_post_record``, 20 % for ``sq_array_delay_flt``, 5 % or less for
                                        the plane word builder, the drain and the read ports and bank selects
-                                       of ``sq_hbuf``, with 7,000 to 11,000 port bits each)
+                                       of ``sq_hbuf``, with 7,000 to 11,000 port bits each). The quad, whose
+                                       die its four cells set, takes 60 % (Clock tree of the quad).
 ``VERILOG_FILES`` (quad)               without the cell's RTL, and the cell's LEF and models added to
                                        ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS`` and the corner's
                                        ``*_LIB_FILES``, so that synthesis takes the cell as a black box
@@ -357,6 +361,65 @@ count is not zero, when a worst setup or hold slack is negative at WC or BC, or 
 sources (``5_1_grt.json`` for cells and utilization, ``5_2_route.json`` for DRC and
 ``/usr/bin/time -v`` for wall time and peak memory) or a figure in it is missing.
 
+Clock tree of the quad
+~~~~~~~~~~~~~~~~~~~~~~
+
+The macro placer puts the quad's four cells in a 2 x 2 block in the lower left of its 140 um die,
+4 um apart, with the left column mirrored so that the two columns face each other. The registers
+and port buffers lie in an L along the top and right sides of the block, next to the cells' pins and
+the ports. Every data input of the quad reaches an operand register (``row0_r``, ``col0_r``) or the
+first control register through its input buffer alone, so these 133 registers meet hold against the
+40 ps minimum input delay only with hold buffers, one of about 40 ps at BC for every 40 ps by which
+the tree reaches them later than about 50 ps after the clock port.
+
+The tree's delay is mostly wire. The platform's estimate for clock wires (0.051 kOhm and 0.145 fF
+per um) costs 50 to 60 ps per 100 um at BC, and the sinks span the die. Three settings keep the
+tree short.
+
+* The clock port is placed on the right edge of the die between 70 and 100 um (``syn/quad_pins.tcl``),
+  beside the right side of the block, where the tree's root is placed. The pin placer would put it
+  anywhere along the box of the clock net. At 40 % utilization it chose the left edge, 184 um of
+  unbuffered wire from the root (158 ps at BC).
+* The tree is built with ``-no_obstruction_aware``. The branch points of its upper levels fall on
+  the block of cells, and in the obstruction-aware mode their buffers are moved onto the edge of the
+  block, far from their sinks (one drove a net of 134 um from a corner of the box of its nine leaf
+  buffers). Without it the buffers are placed at the branch points and moved off the cells by
+  detailed placement.
+* The die is set at 60 % utilization, which shortens the way from the port to the far sinks. At
+  40 % the detailed router needs over 7 GB from its first iteration on.
+
+Smaller sink clusters, a fixed distance between buffers or other buffer lists change the arrivals
+by less than 15 ps.
+
+.. table:: Clock arrival in ps after clock-tree synthesis (``clock_tree_synthesis`` on the placed database and ``report_clock_latency``, the last row on the clock-tree database of ``make pnr``)
+
+   ======================================================  ==========  ==========  ==========  ==========  ==========
+   Die, clock port, tree builder                           Operand BC  Regs. BC    Regs. WC    Cells BC    Cells WC
+   ======================================================  ==========  ==========  ==========  ==========  ==========
+   40 %, pin placer, obstruction-aware                     246 to 417  237 to 437  349 to 600  241 to 334  354 to 462
+   40 %, placed, obstruction-aware                         145 to 341  145 to 354  235 to 495  158 to 246  247 to 350
+   40 %, placed, ``-no_obstruction_aware``                 130 to 183  130 to 188  210 to 284  142 to 202  223 to 294
+   60 %, placed, ``-no_obstruction_aware``                 82 to 145   82 to 147   142 to 224  88 to 258   150 to 358
+   ======================================================  ==========  ==========  ==========  ==========  ==========
+
+Operand means ``row0_r`` and ``col0_r``, registers all of the quad's registers and cells the
+clock pins of the four cell macros.
+
+The cells of the left column are clocked last. The cell's run puts its clock pin on the cell's right
+edge, which the mirroring turns to the die's left edge, over 110 um from the root, so at BC these two
+cells are clocked 100 to 175 ps after the registers that feed them, and the hold repair also buffers
+the paths into them. In ``make pnr`` the repair in clock-tree synthesis starts from 295 endpoints below
+the 20 ps margin, the worst at -125.1 ps on ``row0_r``, and inserts 495 hold buffers, 17 % of the
+run's instances against the limit of 20 %.
+
+The routed figures of the quad (Results) are those of ``sta.tcl``, in which OpenROAD's
+``report_parasitic_annotation`` finds 3,064 drivers without wire parasitics, as
+``extract_parasitics`` alone does not annotate the timing (24 once the extraction is read back).
+With the same extraction written as SPEF and read back, as the flow's final report does, the
+routed quad has a setup slack of +547.7 ps at WC and +1,093.3 ps at BC and a hold slack of +76.0 ps
+and +18.5 ps, every TNS 0.0 ps. Its registers are then clocked 70 to 95 ps after the port at BC
+(135 to 167 ps at WC) and the cells' clock pins 74 to 180 ps (140 to 263 ps).
+
 Results
 ~~~~~~~
 
@@ -364,9 +427,9 @@ Cells are standard cells after global route without tap and filler cells. Times 
 flow from scratch on a shared machine with other runs beside it, at ``NUM_CORES=2`` or 3 (4 for
 ``sq_array_seq_d4`` and ``sq_csr``). Every passing run is routed with no DRC violation and a TNS of
 0.0 ps for setup and hold at both corners. ``sq_dma_wr_port`` includes the ten register-file
-macros of its W queue. The runs marked (a) were made with the platform's default
-list of cells out of use, before the hold buffers were allowed, and ``sq_array_seq_d4`` and
-``sq_csr`` with a hold margin of 0 ps. ``sq_dma_wr`` is of the RTL before design review row V19.
+macros of its W queue, and ``sq_array_quad_d4`` its four cell macros. The runs marked (a) were
+made with the platform's default list of cells out of use, before the hold buffers were allowed,
+and ``sq_array_seq_d4`` and ``sq_csr`` with a hold margin of 0 ps. ``sq_dma_wr`` is of the RTL before design review row V19.
 
 .. table:: Passing layout runs, WNS in ps (``make pnr`` for ``sq_array_*``, ``make pnr-units`` for the others)
 
@@ -374,6 +437,7 @@ list of cells out of use, before the hold buffers were allowed, and ``sq_array_s
    Run                        Cells   Util.   Setup WC  Setup BC  Hold WC  Hold BC  DRC  Time, memory
    =========================  ======  ======  ========  ========  =======  =======  ===  ================
    ``sq_array_cell``          8,845   41.3 %  +433.5    +1,209.0  +26.6    +31.0    0    46:44, 2.9 GB
+   ``sq_array_quad_d4``       3,771   61.1 %  +804.2    +1,444.0  +57.3    +35.6    0    19:25, 5.1 GB
    ``sq_array_seq_d4`` (a)    5,379   42.5 %  +685.5    +1,314.7  +9.3     +23.5    0    26:33, 2.9 GB
    ``sq_array_coef_bank_d4``  13,894  41.2 %  +375.5    +747.9    +58.5    +40.0    0    1:18:17, 5.1 GB
    ``sq_array_delay_flt``     6,479   31.2 %  +1,570.2  +1,734.2  +32.2    +29.4    0    27:21, 3.5 GB
@@ -409,16 +473,14 @@ times the delay per area of the smallest ordinary buffer, ``sq_hbuf_land`` (527 
 ``sq_gj_slot`` (694), ``sq_post_record`` (89) and ``sq_dma_wr_port`` (2,134) pass, which failed at
 that limit with ordinary buffers. The delay line of the staging (``sq_array_delay_flt``), a line of
 registers with no logic between its stages, passes with its repair aimed at 10 ps, for which it
-needs fewer buffers than the limit. Two runs still stop at the limit in clock-tree synthesis and
-have no routed figure.
+needs fewer buffers than the limit. The quad passes with the clock tree of its own section. One run
+still stops at the limit in clock-tree synthesis and has no routed figure.
 
-.. table:: Runs that stop at the hold-buffer limit in clock-tree synthesis, as the repair reports them (``make pnr``)
+.. table:: Run that stops at the hold-buffer limit in clock-tree synthesis, as the repair reports it (``make pnr-units``)
 
    ======================  =========================================  =======  ==============  ==============
    Run                     Endpoints missing hold before repair       Buffers  Hold WNS after  Hold TNS after
    ======================  =========================================  =======  ==============  ==============
-   ``sq_array_quad_d4``    201, operand registers ``row0_r``,         812      -108.1 ps       -5,281.8 ps
-                           ``col0_r`` (-448.1 ps)
    ``sq_hbuf_bank``        524, write data and enables of the two     917      -73.7 ps        -11,360.6 ps
                            macros (-144.1 ps)
    ======================  =========================================  =======  ==============  ==============
@@ -426,12 +488,7 @@ have no routed figure.
 The bank's input ports drive the write data, write enable and address pins of its two macros with no
 register between, and the macros ask for 50 ps of hold behind a clock pin that the run's tree
 reaches well after the clock port. In ``sq_hbuf`` these pins are driven from the registers of the
-bank selects, so the miss belongs to the run's boundary. The quad's die is 171 um square for
-its four cell macros, and its clock tree reaches the operand registers about 370 ps after the clock
-port at BC. Balancing the cells' clock pins instead of their inner flops (``-no_insertion_delay``),
-or sink clusters of at most five registers within 15 um, changes the misses before repair by less
-than 35 ps (``clock_tree_synthesis`` and ``report_clock_latency`` on the placed database of the
-run).
+bank selects, so the miss belongs to the run's boundary.
 
 A minimum input delay taken from the clock arrival at the register that each port feeds
 (``set_input_delay -reference_pin``) lets the quad pass, but it takes the run's own clock tree out
