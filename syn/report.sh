@@ -422,6 +422,8 @@ case $mode in
     report_run "$timing" | tee "$timing/summary.txt"
     need "$timing/route.rpt"
     unrouted=$(field "$timing/route.rpt" unrouted_nets)
+    need "$timing/parasitics.rpt"
+    unannotated=$(field "$timing/parasitics.rpt" unannotated_loaded)
     cells=$(metric "$logs/5_1_grt.json" globalroute__design__instance__count__stdcell)
     macros=$(metric "$logs/5_1_grt.json" globalroute__design__instance__count__macros)
     utilization=$(metric "$logs/5_1_grt.json" globalroute__design__instance__utilization)
@@ -433,12 +435,14 @@ case $mode in
       echo "standard cells $cells, macros $macros"
       awk -v u="$utilization" 'BEGIN { printf "utilization %.1f %%\n", 100 * u }'
       echo "unrouted nets $unrouted"
+      echo "loaded drivers without parasitics $unannotated"
       echo "router drc violations $drc"
       echo "flow $flow_use, timing $sta_use"
     } | tee -a "$timing/summary.txt"
     port_budget "$timing" | tee -a "$timing/summary.txt"
     budget_checks "$timing"
     [[ $unrouted -eq 0 ]] || fail "$unrouted nets are not routed"
+    [[ $unannotated -eq 0 ]] || fail "$unannotated loaded drivers have no parasitics"
     [[ $drc -eq 0 ]] || fail "$drc router DRC violations"
     for corner in WC BC; do
       for check in setup_wns hold_wns; do

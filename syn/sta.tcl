@@ -14,6 +14,9 @@ if { $stage == "synth" } {
   set_propagated_clock [all_clocks]
   define_process_corner -ext_model_index 0 X
   extract_parasitics -ext_model_file $::env(RCX_RULES)
+  # The extraction is kept in the database, and the timer takes it only from a parasitics file.
+  write_spef $out_dir/route.spef
+  read_spef $out_dir/route.spef
 } else {
   error "unknown stage $stage"
 }
@@ -196,5 +199,39 @@ if { $stage == "route" } {
   }
   to_file route.rpt {
     puts "unrouted_nets $unrouted"
+  }
+  # Drivers without parasitics are allowed only where nothing loads them (unused input bits and
+  # the clock tree's dummy loads).
+  sta::redirect_file_begin $out_dir/annotation.log
+  report_parasitic_annotation -report_unannotated
+  sta::redirect_file_end
+  set loaded 0
+  set unloaded 0
+  set listing [open $out_dir/annotation.log]
+  foreach line [split [read $listing] "\n"] {
+    if { ![regexp {^ (\S+)$} $line -> name] } {
+      continue
+    }
+    # a port's net carries the port's name
+    set net [get_nets -quiet $name]
+    if { ![llength [get_ports -quiet $name]] } {
+      set net [get_nets -quiet -of_objects [get_pins -quiet $name]]
+    }
+    set loads 0
+    if { [llength $net] } {
+      set loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+      incr loads [llength [get_ports -quiet -of_objects $net -filter "direction == output"]]
+    }
+    if { $loads > 0 } {
+      incr loaded
+      puts "sta: driver $name has $loads loads and no parasitics"
+    } else {
+      incr unloaded
+    }
+  }
+  close $listing
+  to_file parasitics.rpt {
+    puts "unannotated_loaded $loaded"
+    puts "unannotated_unloaded $unloaded"
   }
 }
