@@ -201,8 +201,8 @@ PNR_HOLD_MARGIN_sq_array_delay_flt = 10
 # PNR_INSERTION_WC_<run> and PNR_INSERTION_BC_<run> give the insertion delay in ps of the
 # integrator's clock tree at the registers beyond a run's ports at each corner (default 0), which
 # must lie within the run's own clock arrival range at that corner.
-PNR_INSERTION_WC_sq_hbuf_bank = 155
-PNR_INSERTION_BC_sq_hbuf_bank = 85
+PNR_INSERTION_WC_sq_hbuf_bank = 200
+PNR_INSERTION_BC_sq_hbuf_bank = 120
 
 # the cell's run ends with its abstract, the LEF and a Liberty model per corner
 PNR_GOAL_sq_array_cell = generate_abstract
