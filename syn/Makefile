@@ -203,6 +203,8 @@ PNR_HOLD_MARGIN_sq_array_delay_flt = 10
 # must lie within the run's own clock arrival range at that corner.
 PNR_INSERTION_WC_sq_hbuf_bank = 200
 PNR_INSERTION_BC_sq_hbuf_bank = 120
+PNR_INSERTION_WC_sq_array_stage_sample_d4 = 190
+PNR_INSERTION_BC_sq_array_stage_sample_d4 = 115
 
 # the cell's run ends with its abstract, the LEF and a Liberty model per corner
 PNR_GOAL_sq_array_cell = generate_abstract
