@@ -205,9 +205,10 @@ return the old word, as the flop model does. Areas are from the ``SIZE`` line of
    SINR store (``u_post.u_sinr_ram``)             128 x 32      1         1 fakeregfile_128x64   281
    Beat queue (``u_post.u_pack.u_beat_queue``)    128 x 526     1         9 fakeregfile_128x64   2,528
    Request queue (``u_post.u_pack.u_req_queue``)  64 x 64       1         1 fakeregfile_64x64    234
+   W queues (``u_dma.u_wr_m*.u_w_queue``)         16 x 577      2         20 fakeregfile_64x64   4,682
    =============================================  ============  ========  =====================  ==========
 
-The 141 macros take 108,349 um2, of which the 72 in ``sq_hbuf`` take 91,636 um2. The three 128 x 32
+The 161 macros take 113,031 um2, of which the 72 in ``sq_hbuf`` take 91,636 um2. The three 128 x 32
 stores use half of their macros, because a store of two matrices (1,024 bits) would stay in flops
 and take more area. The request queue needs 32 entries, and 64 is the smallest depth that maps at 64
 bits. Smaller arrays stay in flops (queues of 8 to 64 words, the address stores of ``sq_dma``), and
@@ -241,32 +242,31 @@ its design area, macros included.
 Results
 ~~~~~~~
 
-The figures are of the RTL without design review rows V8 and later, with the operand staging and
-the coefficient store as single modules (their split into sub-units is proved equivalent, array
-chapter, Verification), and with the platform's default list of cells out of use. Row V19 adds a RAM
-of 16 words of 577 bits to each ``sq_dma_wr_port`` (sample DMA chapter, Writes), which the RAM
-wrapper maps to ten 64 x 64 register-file macros, so the delivered RTL maps 20 more macros than
-the RAMs section lists. Every run and the whole design meet setup at WC and BC.
+The figures are of the RTL with design review rows up to V22. Rows V23 to V28 came later. They
+remove an unread counter of the sequencer, reset a few control registers of ``sq_post`` and
+``sq_fpu``, let the idle outputs of ``sq_cvt`` and ``sq_post`` wait for their pipelines and write the
+round-robin wrap of ``sq_fpu`` without a modulo (proved equivalent), and add assertions. Every run and
+the whole design meet setup at WC and BC.
 
 .. table:: Runs of the split, area in um2, slack in ps, peak memory of synthesis / timing (``make synth``)
 
    ==================  ======  =======  =======  ========  ========  =======  ============  ========  ========  =========
    Run                 Copies  Cells    Area     Setup WC  Setup BC  Hold WC  Hold BC       Reg. WC   Reg. BC   Peak GB
    ==================  ======  =======  =======  ========  ========  =======  ============  ========  ========  =========
-   ``sq_csr``          1       5,076    724      +1,408.8  +1,662.2  +49.8    +45.2         +2,114.7  +2,426.2  0.3 / 0.3
-   ``sq_jobq``         1       15,706   2,329    +971.5    +1,456.3  +33.0    +36.4         +1,678.4  +2,216.6  0.3 / 0.4
-   ``sq_dma``          1       61,689   8,759    +575.2    +841.0    +46.8    +44.3         +1,308.6  +2,033.5  0.4 / 0.6
-   ``sq_hbuf``         1       155,141  111,169  +1,084.3  +1,481.7  +17.8    +3.4          +1,847.1  +2,274.2  0.7 / 1.0
-   ``sq_sched``        1       5,583    741      +744.9    +1,008.6  +52.4    +36.7         +1,388.9  +2,074.1  0.3 / 0.3
-   ``sq_array_stage``  1       338,273  42,848   +495.0    +799.2    +28.1    +34.5         +2,221.6  +2,473.0  1.2 / 1.7
-   ``sq_array_quad``   4       541,773  65,791   +1,023.4  +1,850.9  +25.9    +33.7         +1,023.4  +1,916.7  4.1 / 2.5
-   ``sq_array_drain``  1       259,891  30,427   +392.6    +1,002.5  +71.6    +36.7         +392.6    +1,606.6  1.2 / 1.4
-   ``sq_array_coef``   1       45,453   6,038    +518.0    +810.7    +65.9    +50.9         +2,159.0  +2,447.5  0.4 / 0.6
-   ``sq_array_seq``    1       4,956    634      +897.6    +1,414.7  +83.9    +45.2         +1,268.3  +2,019.8  0.3 / 0.3
-   ``sq_cvt``          1       66,135   14,868   +86.3     +834.5    +5.1     -2.8 (-83.4)  +1,343.3  +1,937.2  0.4 / 0.6
-   ``sq_gj``           1       255,716  40,474   +827.3    +959.0    +28.1    +19.7         +1,148.1  +1,968.7  1.1 / 1.3
-   ``sq_fpu``          1       52,516   7,076    +769.0    +932.5    +49.9    +36.7         +1,444.4  +2,101.2  0.4 / 0.5
-   ``sq_post``         1       181,772  25,468   +414.8    +764.8    +25.9    -1.7 (-16.4)  +1,214.7  +2,006.2  1.8 / 1.1
+   ``sq_csr``          1       5,075    717      +1,381.2  +1,645.0  +49.8    +45.2         +2,093.8  +2,415.4  0.3 / 0.3
+   ``sq_jobq``         1       16,179   2,362    +954.2    +1,437.2  +33.0    +36.4         +1,671.7  +2,207.0  0.3 / 0.4
+   ``sq_dma``          1       64,061   13,588   +572.8    +840.2    +17.8    +3.4          +1,398.4  +2,129.6  0.4 / 0.6
+   ``sq_hbuf``         1       152,325  110,778  +1,005.9  +1,445.3  +17.8    +3.4          +1,746.1  +2,231.0  0.7 / 1.0
+   ``sq_sched``        1       5,733    742      +721.4    +1,006.3  +55.5    +45.2         +1,303.4  +2,039.7  0.3 / 0.3
+   ``sq_array_stage``  1       340,720  42,237   +395.0    +756.6    +27.2    +34.2         +2,025.9  +2,372.3  1.4 / 1.7
+   ``sq_array_quad``   4       541,837  65,420   +977.2    +1,850.9  +25.9    +33.7         +977.2    +1,891.2  4.1 / 2.5
+   ``sq_array_drain``  1       259,888  30,076   +392.6    +985.0    +71.6    +36.7         +392.6    +1,604.1  1.2 / 1.4
+   ``sq_array_coef``   1       69,499   8,479    +546.9    +823.4    +69.5    +50.9         +2,152.3  +2,438.3  0.4 / 0.6
+   ``sq_array_seq``    1       4,955    628      +722.8    +1,349.8  +83.9    +45.2         +1,240.3  +2,008.7  0.3 / 0.3
+   ``sq_cvt``          1       66,053   14,779   +146.6    +794.5    +5.1     -2.8 (-88.5)  +1,315.4  +1,932.3  0.4 / 0.6
+   ``sq_gj``           1       256,154  40,144   +717.3    +910.8    +27.2    +18.6         +1,195.6  +1,984.9  1.1 / 1.3
+   ``sq_fpu``          1       51,831   6,961    +675.3    +891.5    +49.9    +36.7         +1,295.6  +2,041.1  0.4 / 0.5
+   ``sq_post``         1       180,382  24,996   +97.0     +630.3    +25.9    -1.7 (-16.4)  +1,240.4  +2,010.1  1.8 / 1.1
    glue                1       6,847    1,479                                                                   0.2 / 3.7
    ==================  ======  =======  =======  ========  ========  =======  ============  ========  ========  =========
 
@@ -274,21 +274,23 @@ Setup and hold are with the port delays, and the register columns give setup bet
 registers and macros, which ``make synth`` judges. Every TNS is 0.0 ps except the two in
 parentheses. The glue row includes the whole-design timing.
 
-The split and the glue come to 3,621,846 cells and 556,198 um2, of which the four quads take
-2,167,092 cells (59.8 %) and 263,164 um2 (47.3 %). The quad's figures leave out the
-``sq_array_cell`` run that it reads (8,401 cells, 1,015 um2, 0.3 GB). No array run has a macro.
+The split and the glue come to 3,647,050 cells and 559,646 um2, of which the four quads take
+2,167,348 cells (59.4 %) and 261,680 um2 (46.8 %). The quad's figures leave out the
+``sq_array_cell`` run that it reads (8,402 cells, 1,010 um2, 0.3 GB). No array run has a macro.
 
-With the port delays the tightest run is ``sq_cvt`` at WC (+86.3 ps), from ``i_gram`` to the write
-address of the Gram-store banks, where one ``AO21x1`` drives 24 macro pins (120 fF, 785 ps). The
+With the port delays the tightest run is ``sq_post`` at WC (+97.0 ps), on a path through the unit
+from a field of ``i_job`` to ``o_fac``, which synthesis buffers for its fanout partly with the
+library's hold buffers (``HB1xp67``). In the whole design the same path starts at a register of
+``sq_jobq`` and keeps +594.1 ps. Next is ``sq_cvt`` (+146.6 ps), from ``i_gram`` to the write
+address of the Gram-store banks, where one ``AO22x1`` drives 24 macro pins (120 fF, 800 ps). The
 tightest register-to-register path is in ``sq_array_drain`` at WC (+392.6 ps), from ``norm_sq_r``
-into ``norm_part_r``, then ``gram_sel_r`` into ``o_gram`` (+416.2 ps). Outside the array it is in
-``sq_gj`` (+1,148.1 ps), from a matrix slot into the pivot search, with the partial products of the
-reciprocal within 0.5 ps.
+into ``norm_part_r``, then ``gram_sel_r`` into ``o_gram`` (+416.0 ps). Outside the array it is in
+``sq_gj`` (+1,195.6 ps), between the partial products of the reciprocal in the pivot search.
 
 Hold before clock-tree synthesis fails only at BC and only at address pins of a register-file macro
 driven straight from a flop. In ``sq_cvt`` these are the tag bits of ``i_fpu_rsp``, whose flop is
-the 40 ps minimum input delay, into the load store (-2.8 ps), and in ``sq_post`` the pointers of the
-request queue (-1.1 to -1.7 ps). The fakeregfile views ask for a flat 50 ps of hold, and a flop
+the 40 ps minimum input delay, into the load store (-2.8 ps, TNS -88.5 ps), and in ``sq_post`` the
+pointers of the request queue (-1.1 to -1.7 ps). The fakeregfile views ask for a flat 50 ps of hold, and a flop
 switches after about 48 ps at BC with ideal clocks. The flow repairs such paths with delay cells
 after clock-tree synthesis, so the RTL is not changed.
 
@@ -297,17 +299,15 @@ after clock-tree synthesis, so the RTL is not changed.
    =============  ============  ==============  ===========  ===========
    Paths          Setup WC      Setup BC        Hold WC      Hold BC
    =============  ============  ==============  ===========  ===========
-   All            +392.6 / 0.0  +1,284.5 / 0.0  +55.3 / 0.0  +14.5 / 0.0
-   Between units  +392.6 / 0.0  +1,379.8 / 0.0  +62.4 / 0.0  +14.5 / 0.0
+   All            +392.6 / 0.0  +986.7 / 0.0    +55.3 / 0.0  +14.5 / 0.0
+   Between units  +392.6 / 0.0  +986.7 / 0.0    +62.4 / 0.0  +14.5 / 0.0
    =============  ============  ==============  ===========  ===========
 
 The first row has the port delays at the ports of ``sq_top``, the second cuts those ports. At WC the
-worst setup path is that of the drain, and the worst between two units runs from ``sq_array_drain``
-into ``sq_cvt`` (+765.7 ps). At BC the worst setup path runs from ``i_m0_awready`` into ``sq_post``,
-and the worst hold path from the write-data registers of ``sq_array_drain`` into ``sq_hbuf``. With
-``sq_post`` and ``sq_csr`` also read as netlists (``make -f syn/Makefile top-timing
-NETLIST_UNITS="sq_array_drain sq_array_stage sq_csr sq_post"``) the path from ``sq_jobq`` into
-``sq_post`` keeps 1,106.9 ps at WC against 1,079.5 ps with the model.
+worst setup path is that of the drain, and the worst between two units runs from the job register
+of ``sq_jobq`` through ``sq_post`` and ``sq_fpu`` back into ``sq_post`` (+594.1 ps). At BC that path
+is also the worst setup path, and the worst hold path runs from the write-data registers of
+``sq_array_drain`` into ``sq_hbuf``.
 
 In the next table, launch is the delay inside the start unit up to its output, between the delay to
 the input of the end unit, and capture the setup that the end unit asks for there, each the largest
@@ -315,20 +315,20 @@ over the pair's paths at WC. The summary lists every pair.
 
 .. table:: Worst pairs of units in ps (``make synth``)
 
-   ==================  ================  ========  ========  ======  =======  =======
-   Start               End               Slack WC  Slack BC  Launch  Between  Capture
-   ==================  ================  ========  ========  ======  =======  =======
-   ``sq_array_drain``  ``sq_cvt``        +765.7    +1,802.6  296.5   0.0      1,812.6
-   ``sq_jobq``         ``sq_post``       +1,079.5  +1,379.8  134.1   993.9    1,405.7
-   ``sq_gj``           ``sq_cvt``        +1,105.8  +1,754.6  407.6   0.0      1,225.9
-   ``sq_gj``           ``sq_post``       +1,184.1  +1,792.1  397.4   0.0      1,153.1
-   ``sq_array_seq``    ``sq_jobq``       +1,234.6  +1,469.5  964.2   142.6    371.3
-   ``sq_array_seq``    ``sq_csr``        +1,243.6  +1,474.8  991.2   184.5    390.3
-   ``sq_array_seq``    ``sq_sched``      +1,280.6  +1,528.9  964.2   68.4     610.4
-   ``sq_jobq``         ``sq_dma``        +1,301.4  +1,975.4  134.1   0.0      1,316.4
-   ``sq_jobq``         ``sq_cvt``        +1,356.4  +1,552.5  134.1   910.1    1,222.2
-   ``sq_sched``        ``sq_dma``        +1,373.0  +2,013.8  109.8   0.0      1,248.8
-   ==================  ================  ========  ========  ======  =======  =======
+   ==================  ============  ========  ========  =======  =======  =======
+   Start               End           Slack WC  Slack BC  Launch   Between  Capture
+   ==================  ============  ========  ========  =======  =======  =======
+   ``sq_jobq``         ``sq_post``   +594.1    +986.7    127.9    1,314.6  1,363.4
+   ``sq_array_drain``  ``sq_cvt``    +819.8    +1,841.8  296.5    0.0      1,752.3
+   ``sq_gj``           ``sq_post``   +986.9    +1,669.6  481.7    0.0      1,276.0
+   ``sq_array_seq``    ``sq_jobq``   +995.7    +1,266.4  1,165.8  89.8     461.4
+   ``sq_jobq``         ``sq_cvt``    +1,016.7  +1,250.8  127.9    1,205.7  1,217.6
+   ``sq_gj``           ``sq_cvt``    +1,031.3  +1,674.4  483.4    0.0      1,220.6
+   ``sq_array_seq``    ``sq_csr``    +1,058.7  +1,294.9  1,165.8  185.9    398.4
+   ``sq_array_seq``    ``sq_sched``  +1,131.3  +1,351.0  1,165.8  33.3     616.0
+   ``sq_jobq``         ``sq_fpu``    +1,149.3  +1,409.1  123.5    995.1    538.5
+   ``sq_post``         ``sq_dma``    +1,272.6  +1,853.8  718.9    0.0      978.3
+   ==================  ============  ========  ========  =======  =======  =======
 
 In the ``sq_array_stage`` run the staging flops take 36.6 % of the area, the write logic of
 ``flt_r``, ``smp_r`` and ``gram_r`` 14.8, 14.6 and 5.3 %, their reads 6.8, 11.1 and 5.6 % and reads

@@ -114,9 +114,9 @@ Working and tested at the top level:
 | downlink ZF inter-layer leakage of `H^H W` on the bit-exact model, condition number up to 100, 200 draws per row | none stated | worst -57.4 dB (condition number 100) | `make -C dv/model test` |
 | downlink RZF column error against the closed-form precoder on the model, condition number up to 100 | none stated | worst -69.3 dB | `make -C dv/model test` |
 | reciprocal, reciprocal square root error over all normal inputs | none stated | 1.98 ulp, 2.16 ulp | `make fpu-sweep` |
-| setup slack of the whole full-size design at 368.64 MHz (2,712.7 ps), before placement, every path between units and the glue of `sq_top` and `sq_array` included | no negative slack at WC and BC | WC +392.6 ps, BC +1,284.5 ps, TNS 0. The worst path is inside `sq_array_drain`, and the worst path between two units (drain to `sq_cvt`) has +765.7 ps | `make synth` |
+| setup slack of the whole full-size design at 368.64 MHz (2,712.7 ps), before placement, every path between units and the glue of `sq_top` and `sq_array` included | no negative slack at WC and BC | WC +392.6 ps, BC +986.7 ps, TNS 0. The worst path is inside `sq_array_drain`, and the worst path between two units (the job register of `sq_jobq` through `sq_post` and `sq_fpu` back into `sq_post`) has +594.1 ps | `make synth` |
 | setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +392.6 ps, `sq_array_drain` at WC) | `make synth` |
-| cells and area at D = 16 (split and glue) | none stated | 3,621,846 cells and 556,198 um2, of which 141 macros take 108,349 um2, the operand staging 42,848 um2 and the drain 30,427 um2 | `make synth` |
+| cells and area at D = 16 (split and glue) | none stated | 3,647,050 cells and 559,646 um2, of which 161 macros take 113,031 um2, the operand staging 42,237 um2 and the drain 30,076 um2 | `make synth` |
 | line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.7 % of lines (1,262 of 1,278), 98.0 % of branches (1,797 of 1,834), 247 of 247 cover bins | `make coverage` |
 | formal proofs at small sizes | ownership, admission, tag order | 20 proofs by k-induction (depth 2 to 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), the status report within 10 cycles of the job end (write channels that stall at most 2 cycles per handshake and answer within 4), a retry request served within 1,050 cycles at D = 4 and 90 at D = 16, the array share of a flush within 3,169 and 289 cycles of the termination, the `sq_cvt` share and the `sq_post` share but its writes within 33 cycles (operator responses within 33 cycles), the outstanding reads of a read manager within 397 cycles at 4 tags (ARREADY within 2 cycles, at most 4 cycles without RVALID between beats, landing writes taken within 8), the outstanding write bursts of the write path of `sq_dma` within 1,044 cycles at 2 tags per manager, 2 group entries, route depth 2 and the product's 16-beat W queues (AWREADY and WREADY within 2 cycles, at most 4 cycles without BVALID), the packer and record writer of `sq_post` idle within 45 cycles with an 8-entry beat queue (`sq_dma` taking a write request or beat within 2 cycles), and, with 8-entry fetch rings and 4 read tags, the held fetch taken once both read managers have been idle for 3 cycles and the termination has lasted 8, and the fetch path empty once they have been idle for 33, so that with the bounds of the read manager and write path proofs the held fetch is taken within 400 cycles and `o_idle` of `sq_dma` is high within 1,046 | `make formal` |
 
@@ -133,17 +133,13 @@ and `make -C dv/model test` run the suites `gj` and `model` of `make test` on th
 figures of the synthesized units and of the whole design are in the implementation chapter
 (`make synth`).
 
-The figures of `make test`, `make coverage` and `make formal` are of the RTL as delivered, apart
-from the write path proof of `sq_dma`. The figures of `make sinr-rtl` and `make fpu-sweep` are of
-the RTL without design review rows V19 to V21 and the split of `sq_hbuf`, which change no
-arithmetic. The figures of `make synth` are of the RTL with the fixes of design review rows V1 to
-V7 only. That RTL lacks the changes of rows V8 and later (the read-out charge of the cost unit, a
-header check and elaboration checks in `sq_gj`, named latencies, dead flops removed from
-`sq_fp_rsqrt`, tag-order helpers left out of synthesis, drain registers removed from `sq_post` and
-the W queues of the sample managers of row V19). It also holds the operand staging, the coefficient
-store and the read ports and bank selects of `sq_hbuf` as single modules. Their splits into
-sub-units are proved equivalent with those modules by eqy, outside the make targets (array chapter,
-Verification, at D = 4 and D = 16, and buffers chapter, Verification).
+The figures of `make test`, `make coverage` and `make formal` are of the RTL as delivered. The
+figures of `make sinr-rtl` and `make fpu-sweep` are of the RTL without design review rows V19 and
+later and the split of `sq_hbuf`, which change no arithmetic. The figures of `make synth` are of the
+RTL with design review rows up to V22. Rows V23 to V28 came later. They remove an unread counter,
+reset a few control registers, let the idle outputs of `sq_cvt` and `sq_post` wait for their
+pipelines, write the round-robin wrap of `sq_fpu` without a modulo (proved equivalent) and add
+assertions.
 
 ## Layout
 
@@ -216,7 +212,7 @@ and the gate-level test of the synthesized netlist, and neither is complete (row
 
 | item | reason |
 | --- | --- |
-| `make synth` figures without design review rows V8 to V21 | The `make synth` figures are of the RTL without design review rows V8 and later and without the splits of the operand staging, the coefficient store and `sq_hbuf` (Measured results). Those rows add a per-shape table to the cost unit, a select on the retry bit in front of `o_mat_ready` of `sq_gj` and the W queues of the sample managers, and remove logic elsewhere. The splits only move logic into sub-units, which eqy shows equivalent to the single modules. The whole-design figures of the delivered RTL are therefore not measured. |
+| `make synth` figures without design review rows V23 to V28 | The `make synth` figures (Measured results and implementation chapter) are of the RTL with design review rows up to V22. Rows V23 to V28 change a counter, resets, two idle outputs and the round-robin wrap of `sq_fpu` and add assertions, and `make synth` was not run again after them. |
 | Downlink capacity at the reset value of RETRY_MAX | Admission charges a retry for every group by default, which doubles the inversion cycles of a 64 x 16 job. A 273-block 64 x 16 downlink job then fits a slot only at G = 4 (S up to 11), and at most 69 groups at G = 1. Software can lower RETRY_MAX to fit larger jobs, and a group that fails beyond the allowance is delivered singular with RETRY_DENIED (interface chapter, Admission). |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, and at 2^-8 it is 0.76 dB (the script of `make sinr` on the model with `--levels=-7,-8,-9`, verification chapter, Accuracy). A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 26 of the 31 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
