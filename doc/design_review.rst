@@ -703,3 +703,17 @@ finding.
        valid, busy or state bit.
      - Output unit suite with a one-cycle reset during a record's SINR read, assertions on the reset
        values, top-level tests ``reset_one_cycle`` and ``reset_random`` at D = 4.
+   * - V29
+     - low
+     - ``sq_post`` reported idle in the cycle in which its record writer latched a record, so the
+       scheduler's flush could end with a record write about to start. The proof of the packer
+       and record writer also assumed that a flush ends while the termination is still high, which
+       a job whose records were all issued before its abort breaks, because the last record
+       response ends the job during the flush.
+     - The record writer counts as idle only in its idle state with no request and no accepted
+       write outstanding. The assumption of the proof and its simulated twin
+       ``post_flush_end_write_idle`` require idle packer and record writer at the end of a flush,
+       whatever the termination does.
+     - Top-level test ``abort_last_record`` at D = 16, which failed the twin before the change,
+       output unit suite, proofs ``flush_post``, ``flush_post_write``, ``records`` and
+       ``termination``.

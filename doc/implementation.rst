@@ -441,13 +441,15 @@ Setting                                Value and reason
 
 ``pnr-run`` runs the flow to ``route`` (to ``generate_abstract`` for the cell), then
 ``pnr-timing``, which runs ``sta.tcl`` on the routed database with parasitics extracted by the
-flow's RC rules and propagated clocks, at WC and BC, with the port delays of the SDC at each
+flow's RC rules, written to a SPEF file and read back into the timer (the extraction alone stays in
+the database and leaves the nets without parasitics), and propagated clocks, at WC and BC, with the port delays of the SDC at each
 corner's insertion delay (Constraints), the reset paths and no timing exception, and then
 ``report.sh pnr``. ``make -f syn/Makefile pnr-timing RUN=<run>`` re-times a routed run in the same
 way without running the flow, with the SDC and the insertion delays of the checkout. The flow writes
 the port delays into its own SDC at synthesis, so ``pnr-run`` takes a run whose insertion delays
 differ from those recorded in its results folder (``insertion.txt``) again from synthesis.
-``report.sh pnr`` fails the run when a net with a driver and a load has no wire, when the detailed
+``report.sh pnr`` fails the run when a net with a driver and a load has no wire or no parasitics
+(``report_parasitic_annotation``, unused input bits and the clock tree's dummy loads excepted), when the detailed
 router's final DRC count is not zero, when a worst setup or hold slack is negative at WC or BC, when
 a rule of the insertion delay is broken, or when one of its sources (``5_1_grt.json`` for cells and
 utilization, ``5_2_route.json`` for DRC, ``/usr/bin/time -v`` for wall time and peak memory and the
@@ -506,13 +508,8 @@ the paths into them. In ``make pnr`` the repair in clock-tree synthesis starts f
 the 20 ps margin, the worst at -125.1 ps on ``row0_r``, and inserts 495 hold buffers, 17 % of the
 run's instances against the limit of 20 %.
 
-The routed figures of the quad (Results) are those of ``sta.tcl``, in which OpenROAD's
-``report_parasitic_annotation`` finds 3,064 drivers without wire parasitics, as
-``extract_parasitics`` alone does not annotate the timing (24 once the extraction is read back).
-With the same extraction written as SPEF and read back, as the flow's final report does, the
-routed quad has a setup slack of +547.7 ps at WC and +1,093.3 ps at BC and a hold slack of +76.0 ps
-and +18.5 ps, every TNS 0.0 ps. Its registers are then clocked 70 to 95 ps after the port at BC
-(135 to 167 ps at WC) and the cells' clock pins 74 to 180 ps (140 to 263 ps).
+Routed with extracted parasitics (Results), the quad's registers are clocked 70 to 102 ps after
+the port at BC (127 to 258 ps at WC, the cells' clock pins included).
 
 Results
 ~~~~~~~

@@ -404,7 +404,8 @@ module sq_post_record
   assign o_record_issued = rec_latch && !term_mode_r;
   assign o_job_end = job_end_r;
   assign o_job_end_flags = flags_or_r;
-  assign o_idle = rec_state_r != REC_SEND && !req_valid_r && acc_count_r == '0;
+  // A record in REC_READY is latched in the cycle it is seen, so idle waits for REC_IDLE.
+  assign o_idle = rec_state_r == REC_IDLE && !req_valid_r && acc_count_r == '0;
 
   // the accepted-write pointers wrap at 2^ACC_PTR_W
   if (ACC_DEPTH < 2 || ACC_DEPTH != 1 << ACC_PTR_W) begin : g_acc_depth_check

@@ -205,6 +205,10 @@ PNR_INSERTION_WC_sq_hbuf_bank = 200
 PNR_INSERTION_BC_sq_hbuf_bank = 120
 PNR_INSERTION_WC_sq_array_stage_sample_d4 = 190
 PNR_INSERTION_BC_sq_array_stage_sample_d4 = 115
+PNR_INSERTION_WC_sq_array_stage_filter_p1 = 195
+PNR_INSERTION_BC_sq_array_stage_filter_p1 = 115
+PNR_INSERTION_WC_sq_sched = 115
+PNR_INSERTION_BC_sq_sched = 65
 
 # the cell's run ends with its abstract, the LEF and a Liberty model per corner
 PNR_GOAL_sq_array_cell = generate_abstract

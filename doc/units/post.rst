@@ -82,7 +82,7 @@ Ports
      - out
      - 1
      - The factor engine, the output path (both stages of ``sq_post_round`` included) and the
-       write port are empty. Records still owed to later groups do not count, so the
+       write port are empty, and the record writer builds no record. Records still owed to later groups do not count, so the
        scheduler's flush can finish before the termination records are written.
 
 Factor engine

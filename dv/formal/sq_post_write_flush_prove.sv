@@ -169,10 +169,10 @@ module sq_post_write_flush_prove
   );
 
   // The scheduler ends the flush only with sq_post idle, a termination holds until its job ends,
-  // and no job starts during a flush.
+  // and no job starts during a flush. A job can end during its flush, so the flush may end after
+  // the termination has fallen.
   flush_when_idle :
-  assume property (@(posedge i_clk) !(i_rst_n && i_flush_done) ||
-                   (i_term && pack_idle && record_idle));
+  assume property (@(posedge i_clk) !(i_rst_n && i_flush_done) || (pack_idle && record_idle));
 
   term_held_to_end :
   assume property (@(posedge i_clk) !(i_rst_n && u_record.term_seen_r && u_record.job_active_r) ||

@@ -1195,9 +1195,10 @@ module sq_tb_post_write_props
       flush_r && i_req_valid |-> req_held_r || clock_r == 0 && !req_valid_r)
   else $error("write request raised in a flush after its first cycle");
 
-  // the assumptions of the proof
+  // the assumptions of the proof; a job whose records were all issued before its termination can
+  // end during the flush, so the termination may have fallen when the flush ends
   post_flush_end_write_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_done |-> i_term && i_idle)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_done |-> i_idle)
   else $error("flush ended with the packer or record writer busy");
 
   post_no_elements_after_term :
