@@ -131,54 +131,8 @@ rules at WC and BC, and also fails a run when the figure in the report is not th
 port delay is not its SDC value moved by the figure on every port, or when the arrival range cannot
 be read.
 
-.. table:: Insertion delays per run and the clock arrival range of the routed run in ps (``make -f syn/Makefile pnr-timing``)
-
-   ============================  =========  ================  =========  ================
-   Run                           WC figure  WC arrival        BC figure  BC arrival
-   ============================  =========  ================  =========  ================
-   ``sq_array_cell``             0          not measured      0          not measured
-   ``sq_array_quad_d4``          0          not measured      0          not measured
-   ``sq_array_seq_d4``           0          not measured      0          not measured
-   ``sq_array_coef_bank_d4``     0          not measured      0          not measured
-   ``sq_array_drain_d4``         0          not measured      0          not measured
-   ``sq_array_stage_sample_d4``  0          not measured      0          not measured
-   ``sq_array_stage_filter_p0``  0          not measured      0          not measured
-   ``sq_array_stage_filter_p1``  0          not measured      0          not measured
-   ``sq_array_stage_gram``       0          not measured      0          not measured
-   ``sq_array_stage_build_d4``   0          not measured      0          not measured
-   ``sq_array_delay_flt``        0          not measured      0          not measured
-   ``sq_csr``                    0          not measured      0          not measured
-   ``sq_sched``                  0          not measured      0          not measured
-   ``sq_jobq``                   0          not measured      0          not measured
-   ``sq_fp_add``                 0          not measured      0          not measured
-   ``sq_fp_mul``                 0          not measured      0          not measured
-   ``sq_fp_recip``               0          not measured      0          not measured
-   ``sq_fp_rsqrt``               0          not measured      0          not measured
-   ``sq_cvt_load``               0          not measured      0          not measured
-   ``sq_cvt_coef``               0          not measured      0          not measured
-   ``sq_dma_fetch_tab``          0          not measured      0          not measured
-   ``sq_dma_gather``             0          not measured      0          not measured
-   ``sq_dma_rd``                 0          not measured      0          not measured
-   ``sq_dma_wr``                 0          not measured      0          not measured
-   ``sq_dma_wr_port``            0          not measured      0          not measured
-   ``sq_hbuf_bank``              155        131.3 to 158.1    85         72.9 to 85.8
-   ``sq_hbuf_land``              0          not measured      0          not measured
-   ``sq_hbuf_read_channel``      0          not measured      0          not measured
-   ``sq_hbuf_read_sample``       0          not measured      0          not measured
-   ``sq_hbuf_select_channel``    0          not measured      0          not measured
-   ``sq_hbuf_select_sample``     0          not measured      0          not measured
-   ``sq_gj_slot``                0          not measured      0          not measured
-   ``sq_gj_store``               0          not measured      0          not measured
-   ``sq_gj_pivot``               0          not measured      0          not measured
-   ``sq_gj_rdout``               0          not measured      0          not measured
-   ``sq_gj_mag2``                0          not measured      0          not measured
-   ``sq_fp_cmsub``               0          not measured      0          not measured
-   ``sq_post_factor``            0          not measured      0          not measured
-   ``sq_post_scale``             0          not measured      0          not measured
-   ``sq_post_round``             0          not measured      0          not measured
-   ``sq_post_pack``              0          not measured      0          not measured
-   ``sq_post_record``            0          not measured      0          not measured
-   ============================  =========  ================  =========  ================
+The figures of every run and its arrival range at each corner are given with its results (Layout,
+Results).
 
 RAMs
 ----
@@ -242,11 +196,11 @@ its design area, macros included.
 Results
 ~~~~~~~
 
-The figures are of the RTL with design review rows up to V22. Rows V23 to V28 came later. They
+The figures are of the RTL with design review rows up to V22. Rows V23 to V29 came later. They
 remove an unread counter of the sequencer, reset a few control registers of ``sq_post`` and
-``sq_fpu``, let the idle outputs of ``sq_cvt`` and ``sq_post`` wait for their pipelines and write the
-round-robin wrap of ``sq_fpu`` without a modulo (proved equivalent), and add assertions. Every run and
-the whole design meet setup at WC and BC.
+``sq_fpu``, let the idle outputs of ``sq_cvt`` and ``sq_post`` wait for their pipelines and record
+writer, write the round-robin wrap of ``sq_fpu`` without a modulo (proved equivalent), and add
+assertions. Every run and the whole design meet setup at WC and BC.
 
 .. table:: Runs of the split, area in um2, slack in ps, peak memory of synthesis / timing (``make synth``)
 
@@ -514,79 +468,84 @@ the port at BC (127 to 258 ps at WC, the cells' clock pins included).
 Results
 ~~~~~~~
 
-Cells are standard cells after global route without tap and filler cells. Times are of the whole
-flow from scratch on a shared machine with other runs beside it, at ``NUM_CORES=2`` or 3 (4 for
-``sq_array_seq_d4`` and ``sq_csr``). Every passing run is routed with no DRC violation and a TNS of
-0.0 ps for setup and hold at both corners. ``sq_dma_wr_port`` includes the ten register-file
-macros of its W queue, and ``sq_array_quad_d4`` its four cell macros. The runs marked (a) were
-made with the platform's default list of cells out of use, before the hold buffers were allowed,
-and ``sq_array_seq_d4`` and ``sq_csr`` with a hold margin of 0 ps. ``sq_dma_wr`` is of the RTL before design review row V19.
-The run marked (b) went through the flow with insertion delays of 230 ps at WC and 150 ps at BC,
-from the placement estimate of its tree, and is timed with those of the insertion delay table
-(``make -f syn/Makefile pnr-timing``). Every other run is at insertion delay 0.
+Cells are standard cells after global route without tap and filler cells, with the macros after
+the plus sign. Times are of the whole flow from scratch on a shared machine with other runs beside
+it, at ``NUM_CORES=2`` or 3. Every run below is routed with no DRC violation, no loaded driver
+without parasitics and a TNS of 0.0 ps for setup and hold at both corners, and passes every rule of
+``report.sh pnr``. The last two columns give the insertion delay of each corner and the run's clock
+arrival range there. The runs marked (b) went through the flow at insertion delay 0 and are timed at
+the figures of ``syn/Makefile`` (``make -f syn/Makefile pnr-timing``), because their worst setup or
+output hold path runs from an input port straight to an output port, which a figure moves by the
+same amount at both ends, while the rule for figure 0 compares it with the latest arrival. The flow
+at figure 0 holds every port but the input setup and the output hold to a stricter constraint than
+the figure. The runs are of the delivered RTL, except ``sq_post_record``, which is of the RTL before
+design review row V29 (one term of its idle output).
 
-.. table:: Passing layout runs, WNS in ps (``make pnr`` for ``sq_array_*``, ``make pnr-units`` for the others)
+.. table:: Routed layout runs, WNS in ps, timed with extracted parasitics (``make pnr`` for ``sq_array_*``, ``make pnr-units`` for the others)
+
+   ================================  ===========  ======  ========  ========  =======  =======  ===  ===============  ===================  ===================
+   Run                               Cells        Util.   Setup WC  Setup BC  Hold WC  Hold BC  DRC  Time, memory     WC figure: arrival   BC figure: arrival
+   ================================  ===========  ======  ========  ========  =======  =======  ===  ===============  ===================  ===================
+   ``sq_array_cell``                 8,845        41.3 %  +356.1    +1,198.0  +45.4    +33.6    0    11:10, 3.2 GB    0: 97.7 to 109.9     0: 52.9 to 61.5
+   ``sq_array_quad_d4``              3,771 + 4    61.1 %  +547.7    +1,093.3  +74.8    +18.5    0    19:25, 5.1 GB    0: 126.9 to 258.4    0: 69.6 to 102.1
+   ``sq_array_seq_d4``               5,802        42.7 %  +845.9    +1,612.5  +32.3    +30.1    0    9:55, 2.6 GB     0: 130.5 to 149.4    0: 66.1 to 77.0
+   ``sq_array_stage_sample_d4`` (b)  27,796       43.4 %  +162.2    +624.4    +104.3   +51.7    0    1:04:07, 8.5 GB  190: 172.6 to 212.6  115: 101.0 to 129.8
+   ``sq_array_stage_filter_p1`` (b)  26,340       45.2 %  +166.3    +602.2    +91.7    +40.7    0    1:33:31, 8.6 GB  195: 177.9 to 211.4  115: 103.6 to 128.5
+   ``sq_array_delay_flt``            6,479        31.2 %  +1,449.5  +1,670.7  +30.4    +13.0    0    10:29, 3.4 GB    0: 145.5 to 184.4    0: 78.3 to 107.3
+   ``sq_sched`` (b)                  5,876        41.9 %  +565.6    +844.0    +46.6    +43.1    0    8:12, 2.6 GB     115: 107.2 to 123.6  65: 59.0 to 69.9
+   ``sq_dma_fetch_tab``              3,728        41.3 %  +1,313.4  +1,625.4  +68.1    +46.6    0    6:30, 2.2 GB     0: 128.6 to 146.9    0: 65.0 to 75.9
+   ``sq_dma_wr``                     4,136        45.2 %  +337.9    +756.5    +29.1    +29.9    0    8:57, 3.5 GB     0: 130.2 to 150.1    0: 65.8 to 76.6
+   ``sq_dma_wr_port``                15,726 + 10  45.7 %  +300.0    +733.8    +90.7    +11.8    0    58:48, 5.8 GB    0: 155.4 to 265.1    0: 108.0 to 186.0
+   ``sq_fp_add``                     2,193        42.7 %  +814.0    +1,408.6  +41.3    +35.1    0    4:42, 1.7 GB     0: 97.9 to 115.5     0: 46.7 to 54.7
+   ``sq_gj_rdout``                   2,920        47.7 %  +699.5    +912.6    +24.0    +27.0    0    5:14, 1.8 GB     0: 123.1 to 142.9    0: 61.9 to 72.5
+   ``sq_hbuf_bank``                  4,887 + 2    42.2 %  +937.2    +1,388.5  +102.9   +39.1    0    15:47, 3.5 GB    200: 165.6 to 231.7  120: 95.5 to 142.3
+   ``sq_post_record``                9,250        36.0 %  +424.2    +790.7    +67.2    +39.0    0    20:23, 3.6 GB    0: 142.1 to 168.8    0: 78.8 to 94.9
+   ================================  ===========  ======  ========  ========  =======  =======  ===  ===============  ===================  ===================
+
+The cell's macro is 52.4 um square (2,744 um2, 203 pins), routed on M2 to M5, and its abstract
+models a clock insertion delay of 99 to 122 ps at WC and 54 to 64 ps at BC. The timing of a routed
+run takes under a minute and under 1 GB.
+
+The runs below passed in the flow and under an earlier ``sta.tcl`` that extracted parasitics but
+did not read them into the timer, so their nets were timed without wire parasitics. Their figures
+are not a pass under ``report.sh pnr`` as it stands, and the runs must be made again. The runs
+marked (a) were also made with the platform's default list of cells out of use, before the hold
+buffers were allowed, and ``sq_csr`` with a hold margin of 0 ps.
+
+.. table:: Earlier layout runs timed without wire parasitics, WNS in ps (``make pnr`` for ``sq_array_*``, ``make pnr-units`` for the others)
 
    =========================  ======  ======  ========  ========  =======  =======  ===  ================
    Run                        Cells   Util.   Setup WC  Setup BC  Hold WC  Hold BC  DRC  Time, memory
    =========================  ======  ======  ========  ========  =======  =======  ===  ================
-   ``sq_array_cell``          8,845   41.3 %  +433.5    +1,209.0  +26.6    +31.0    0    46:44, 2.9 GB
-   ``sq_array_quad_d4``       3,771   61.1 %  +804.2    +1,444.0  +57.3    +35.6    0    19:25, 5.1 GB
-   ``sq_array_seq_d4`` (a)    5,379   42.5 %  +685.5    +1,314.7  +9.3     +23.5    0    26:33, 2.9 GB
    ``sq_array_coef_bank_d4``  13,894  41.2 %  +375.5    +747.9    +58.5    +40.0    0    1:18:17, 5.1 GB
-   ``sq_array_delay_flt``     6,479   31.2 %  +1,570.2  +1,734.2  +32.2    +29.4    0    27:21, 3.5 GB
    ``sq_csr`` (a)             6,075   44.3 %  +809.3    +946.2    +3.8     +17.4    0    24:35, 6.6 GB
-   ``sq_sched`` (a)           5,908   41.4 %  +848.9    +970.3    +30.3    +29.5    0    49:14, 3.6 GB
    ``sq_jobq``                18,622  45.0 %  +623.7    +869.2    +63.0    +32.7    0    45:34, 6.0 GB
-   ``sq_dma_fetch_tab`` (a)   3,302   41.0 %  +1,449.2  +1,688.5  +22.8    +30.2    0    39:09, 3.7 GB
    ``sq_dma_gather`` (a)      5,833   45.3 %  +746.0    +919.1    +28.8    +30.8    0    21:15, 2.5 GB
    ``sq_dma_rd``              20,418  46.1 %  +441.2    +784.1    +75.4    +48.8    0    1:32:28, 6.4 GB
-   ``sq_dma_wr`` (a)          4,220   46.1 %  +640.1    +867.2    +22.1    +28.3    0    18:27, 3.7 GB
-   ``sq_dma_wr_port``         15,259  45.1 %  +552.2    +840.6    +51.6    +7.9     0    48:38, 5.6 GB
-   ``sq_fp_add`` (a)          2,268   43.5 %  +994.7    +1,457.9  +7.8     +23.3    0    13:18, 1.7 GB
    ``sq_fp_mul`` (a)          4,811   41.3 %  +854.8    +1,408.7  +18.2    +25.8    0    20:53, 3.7 GB
    ``sq_fp_recip``            16,853  41.0 %  +1,170.8  +1,566.2  +63.1    +32.5    0    46:32, 5.3 GB
-   ``sq_hbuf_bank`` (b)       4,559   41.8 %  +1,316.2  +1,607.5  +28.0    +8.7     0    15:40, 5.1 GB
    ``sq_hbuf_land``           6,896   51.9 %  +1,257.9  +1,601.0  +69.7    +50.7    0    58:04, 8.2 GB
    ``sq_gj_slot``             10,270  51.0 %  +1,244.2  +1,597.7  +45.6    +34.6    0    53:28, 3.6 GB
-   ``sq_gj_rdout`` (a)        3,184   48.5 %  +866.3    +981.2    +27.2    +30.2    0    10:09, 1.9 GB
    ``sq_gj_mag2``             7,779   42.5 %  +1,382.5  +1,753.0  +61.7    +32.2    0    52:57, 3.6 GB
    ``sq_post_scale``          22,681  41.6 %  +1,178.0  +1,565.0  +65.9    +34.2    0    2:05:27, 6.6 GB
-   ``sq_post_record``         9,271   36.1 %  +573.2    +845.5    +62.1    +37.5    0    50:01, 3.5 GB
    =========================  ======  ======  ========  ========  =======  =======  ===  ================
 
-The cell's macro is 52.4 um square (2,744 um2, 203 pins), routed on M2 to M5, and its abstract
-models a clock insertion delay of 99 to 122 ps at WC and 54 to 64 ps at BC. The timing of a routed
-run takes under a minute and 0.4 GB.
-
 Most runs miss hold before clock-tree synthesis ends at the ports that feed registers or RAM pins
-directly, because the SDC gives every input a minimum delay of 40 ps from the clock edge at the port
-while the run's own clock tree reaches those registers one to several hundred picoseconds later. The
-flow's hold repair closes this with hold buffers, up to its limit of 20 % of the run's instances,
-which the configuration cannot change. With the library's hold buffers, which give about three
-times the delay per area of the smallest ordinary buffer, ``sq_hbuf_land`` (527 buffers),
-``sq_gj_slot`` (694), ``sq_post_record`` (89) and ``sq_dma_wr_port`` (2,134) pass, which failed at
-that limit with ordinary buffers. The delay line of the staging (``sq_array_delay_flt``), a line of
-registers with no logic between its stages, passes with its repair aimed at 10 ps, for which it
-needs fewer buffers than the limit. The quad passes with the clock tree of its own section. One run
-still stops at the limit in clock-tree synthesis and has no routed figure.
-
-.. table:: Run that stops at the hold-buffer limit in clock-tree synthesis, as the repair reports it (``make pnr-units``)
-
-   ======================  =========================================  =======  ==============  ==============
-   Run                     Endpoints missing hold before repair       Buffers  Hold WNS after  Hold TNS after
-   ======================  =========================================  =======  ==============  ==============
-   ``sq_hbuf_bank``        524, write data and enables of the two     917      -73.7 ps        -11,360.6 ps
-                           macros (-144.1 ps)
-   ======================  =========================================  =======  ==============  ==============
+directly, because a minimum input delay of 40 ps from the clock edge at the port meets a tree that
+reaches those registers one to several hundred picoseconds later. The flow's hold repair closes this
+with hold buffers, up to its limit of 20 % of the run's instances, which the configuration cannot
+change. The library's hold buffers give about three times the delay per area of the smallest
+ordinary buffer. The delay line of the staging (``sq_array_delay_flt``), a line of registers with
+no logic between its stages, repairs hold to 10 ps, for which it needs fewer buffers than the limit.
+The quad passes with the clock tree of its own section.
 
 The bank's input ports drive the write data, write enable and address pins of its two macros with no
 register between, and the macros ask for 50 ps of hold behind a clock pin that the run's tree
-reaches well after the clock port. In ``sq_hbuf`` these pins are driven from the registers of the
-bank selects, so the miss belongs to the run's boundary. With the insertion delays of its flow run
-(Results, mark (b)) the flow finds no hold miss to repair, and timed with those of the insertion
-delay table the bank passes with its least hold slack at the macros' address pins (+8.7 ps at BC)
-and its least setup slack from the read register to ``o_rdata`` (+1,316.2 ps at WC).
+reaches 96 to 142 ps after the clock port at BC. In ``sq_hbuf`` these pins are driven from the
+registers of the bank selects. At insertion delay 0 the bank stopped at the hold-buffer limit in
+clock-tree synthesis (hold WNS -73.7 ps after 917 buffers). With its figures of 200 ps at WC and
+120 ps at BC, which lie within its arrival range, it passes with its least hold slack at the
+macros' write-data pins (+39.1 ps at BC).
 
 A minimum input delay taken from the clock arrival at the register that each port feeds
 (``set_input_delay -reference_pin``) lets the quad pass, but it takes the run's own clock tree and

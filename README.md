@@ -136,73 +136,70 @@ figures of the synthesized units and of the whole design are in the implementati
 The figures of `make test`, `make coverage` and `make formal` are of the RTL as delivered. The
 figures of `make sinr-rtl` and `make fpu-sweep` are of the RTL without design review rows V19 and
 later and the split of `sq_hbuf`, which change no arithmetic. The figures of `make synth` are of the
-RTL with design review rows up to V22. Rows V23 to V28 came later. They remove an unread counter,
+RTL with design review rows up to V22. Rows V23 to V29 came later. They remove an unread counter,
 reset a few control registers, let the idle outputs of `sq_cvt` and `sq_post` wait for their
-pipelines, write the round-robin wrap of `sq_fpu` without a modulo (proved equivalent) and add
+pipelines and record writer, write the round-robin wrap of `sq_fpu` without a modulo (proved equivalent) and add
 assertions.
 
 ## Layout
 
 Layout goes by runs, each meant to stay under 40,000 cells, from the config and SDC of synthesis, to
-detailed route and timing at WC and BC with extracted parasitics (implementation chapter, Layout).
-`make pnr` runs the array at 4 by 4 as the first eleven runs below, with the multiply-accumulate cell
-as a hard macro that the quad run places four times and one quad standing for four.
-`make pnr-units` runs the others, each unit whole where it fits and otherwise as its sub-units at
-the parameters that the unit passes to them. `make pnr-unit-<run>` makes one run. Cells are from a
-quick Yosys synthesis (flow synthesis where marked), before layout. A run over 40,000 cells is
-not made (Known issues). The runs of `sq_array_cell`, `sq_array_coef_bank_d4`, `sq_hbuf_land`,
-`sq_gj_slot`, `sq_gj_mag2`, `sq_post_scale`, `sq_post_record`, `sq_dma_wr_port` and `sq_jobq`, and
-those of `sq_array_delay_flt`, `sq_array_quad_d4` and `sq_hbuf_bank`, were made with the library's hold buffers
-allowed, as the configuration has it. The other runs with a result were
-made with the platform's default list of cells out of use (implementation chapter, Layout). The
-figures of `sq_dma_wr` are of the RTL before design review rows V19 and V22, and those of
-`sq_dma_wr_port` before row V22, which adds a registered flag for a free write tag. A run is not
-repeated after a change that only adds resets, assertions or names.
+detailed route and timing at WC and BC with extracted parasitics read back from SPEF
+(implementation chapter, Layout). `make pnr` runs the array at 4 by 4 as the first eleven runs
+below, with the multiply-accumulate cell as a hard macro that the quad run places four times and
+one quad standing for four. `make pnr-units` runs the others, each unit whole where it fits and
+otherwise as its sub-units at the parameters that the unit passes to them. `make pnr-unit-<run>`
+makes one run. Cells in the third column are from a quick Yosys synthesis (flow synthesis where
+marked), before layout, and the result gives the routed count. A run over 40,000 cells is not made
+(Known issues). A run's port delays move by its clock insertion delay at each corner, 0 unless the
+result names the figures at WC / BC (implementation chapter, Constraints). Runs marked "passed
+earlier, timed without wire parasitics" were timed by an earlier script that left the nets without
+parasitics and must be made again (Known issues).
 
 | run | top and parameters | cells | copies | result |
 | --- | --- | --- | --- | --- |
-| `sq_array_cell` | `sq_array_cell`, hard macro | 8,401 (flow) | 16 in the array | passes (`make pnr`): setup +433.5 / +1,209.0 ps, hold +26.6 / +31.0 ps at WC / BC, no DRC, 8,845 cells |
-| `sq_array_quad_d4` | `sq_array_quad`, `Q = 2`, four cell macros | 1,151 and 4 macros (flow) | 4 | stops at the hold-buffer limit in clock-tree synthesis (`make pnr`, hold WNS -108.1 ps after 812 buffers), not routed (known issues) |
-| `sq_array_seq_d4` | `sq_array_seq`, `D = 4` | 3,395 | 1 | passes (`make pnr`): setup +685.5 / +1,314.7 ps, hold +9.3 / +23.5 ps at WC / BC, no DRC, 5,379 cells |
-| `sq_array_coef_bank_d4` | `sq_array_coef_bank` of `sq_array_coef`, `D = 4` | 10,093 | 4 | passes (`make pnr`): setup +375.5 / +747.9 ps, hold +58.5 / +40.0 ps at WC / BC, no DRC, 13,894 cells |
+| `sq_array_cell` | `sq_array_cell`, hard macro | 8,401 (flow) | 16 in the array | passes (`make pnr`): setup +356.1 / +1,198.0 ps, hold +45.4 / +33.6 ps at WC / BC, no DRC, 8,845 cells |
+| `sq_array_quad_d4` | `sq_array_quad`, `Q = 2`, four cell macros | 1,151 and 4 macros (flow) | 4 | passes (`make pnr`): setup +547.7 / +1,093.3 ps, hold +74.8 / +18.5 ps at WC / BC, no DRC, 3,771 cells and 4 macros |
+| `sq_array_seq_d4` | `sq_array_seq`, `D = 4` | 3,395 | 1 | passes (`make pnr`): setup +845.9 / +1,612.5 ps, hold +32.3 / +30.1 ps at WC / BC, no DRC, 5,802 cells |
+| `sq_array_coef_bank_d4` | `sq_array_coef_bank` of `sq_array_coef`, `D = 4` | 10,093 | 4 | passed earlier, timed without wire parasitics (`make pnr`): setup +375.5 / +747.9 ps, hold +58.5 / +40.0 ps at WC / BC, no DRC, 13,894 cells |
 | `sq_array_drain_d4` | `sq_array_drain`, `D = 4` | not measured | 1 | not run |
-| `sq_array_stage_sample_d4` | `sq_array_stage_sample` of `sq_array_stage`, `D = 4`, `PORT = 1` | 22,796 (22,139 at port 0) | 2 | not run |
+| `sq_array_stage_sample_d4` | `sq_array_stage_sample` of `sq_array_stage`, `D = 4`, `PORT = 1` | 22,796 (22,139 at port 0) | 2 | passes (`make pnr`, insertion delays 190 / 115 ps): setup +162.2 / +624.4 ps, hold +104.3 / +51.7 ps at WC / BC, no DRC, 27,796 cells |
 | `sq_array_stage_filter_p0` | `sq_array_stage_filter` of `sq_array_stage`, `PORT = 0`, `BANK = 0` | 18,512 | 2 | not run |
-| `sq_array_stage_filter_p1` | `sq_array_stage_filter` of `sq_array_stage`, `PORT = 1`, `BANK = 1` | 18,206 | 2 | not run |
+| `sq_array_stage_filter_p1` | `sq_array_stage_filter` of `sq_array_stage`, `PORT = 1`, `BANK = 1` | 18,206 | 2 | passes (`make pnr`, insertion delays 195 / 115 ps): setup +166.3 / +602.2 ps, hold +91.7 / +40.7 ps at WC / BC, no DRC, 26,340 cells |
 | `sq_array_stage_gram` | `sq_array_stage_gram` of `sq_array_stage`, `FIRST_ROW = 4` | 22,327 | 2 | not run |
 | `sq_array_stage_build_d4` | `sq_array_stage_build` of `sq_array_stage`, `D = 4` | 12,021 | 1 | no result: detailed route has 7,650 violations after its first iteration (31:39, 9.0 GB) and was not run to its end (known issues) |
-| `sq_array_delay_flt` | `sq_array_delay` of `sq_array_stage`, `WIDTH = 512`, `DEPTH = 4`, no reset | 2,048 | 1 | passes (`make pnr`, hold repair aimed at 10 ps): setup +1,570.2 / +1,734.2 ps, hold +32.2 / +29.4 ps at WC / BC, no DRC, 6,479 cells |
-| `sq_csr` | `sq_csr`, whole | 3,683 | 1 | passes (`make pnr-units`): setup +809.3 / +946.2 ps, hold +3.8 / +17.4 ps at WC / BC, no DRC, 6,075 cells |
-| `sq_sched` | `sq_sched`, whole, `D = 16` | 4,439 | 1 | passes (`make pnr-units`): setup +848.9 / +970.3 ps, hold +30.3 / +29.5 ps at WC / BC, no DRC, 5,908 cells |
-| `sq_jobq` | `sq_jobq`, whole, `D = 16` | 12,636 | 1 | passes (`make pnr-units`): setup +623.7 / +869.2 ps, hold +63.0 / +32.7 ps at WC / BC, no DRC, 18,622 cells |
-| `sq_fp_add` | `sq_fp_add` of `sq_fpu` | 1,314 | 2 | passes (`make pnr-units`): setup +994.7 / +1,457.9 ps, hold +7.8 / +23.3 ps at WC / BC, no DRC, 2,268 cells |
-| `sq_fp_mul` | `sq_fp_mul` of `sq_fpu` | 3,273 | 3 | passes (`make pnr-units`): setup +854.8 / +1,408.7 ps, hold +18.2 / +25.8 ps at WC / BC, no DRC, 4,811 cells |
-| `sq_fp_recip` | `sq_fp_recip` of `sq_fpu` | 16,549 | 1 | passes (`make pnr-units`): setup +1,170.8 / +1,566.2 ps, hold +63.1 / +32.5 ps at WC / BC, no DRC, 16,853 cells |
+| `sq_array_delay_flt` | `sq_array_delay` of `sq_array_stage`, `WIDTH = 512`, `DEPTH = 4`, no reset | 2,048 | 1 | passes (`make pnr`, hold repair aimed at 10 ps): setup +1,449.5 / +1,670.7 ps, hold +30.4 / +13.0 ps at WC / BC, no DRC, 6,479 cells |
+| `sq_csr` | `sq_csr`, whole | 3,683 | 1 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +809.3 / +946.2 ps, hold +3.8 / +17.4 ps at WC / BC, no DRC, 6,075 cells |
+| `sq_sched` | `sq_sched`, whole, `D = 16` | 4,439 | 1 | passes (`make pnr-units`, insertion delays 115 / 65 ps): setup +565.6 / +844.0 ps, hold +46.6 / +43.1 ps at WC / BC, no DRC, 5,876 cells |
+| `sq_jobq` | `sq_jobq`, whole, `D = 16` | 12,636 | 1 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +623.7 / +869.2 ps, hold +63.0 / +32.7 ps at WC / BC, no DRC, 18,622 cells |
+| `sq_fp_add` | `sq_fp_add` of `sq_fpu` | 1,314 | 2 | passes (`make pnr-units`): setup +814.0 / +1,408.6 ps, hold +41.3 / +35.1 ps at WC / BC, no DRC, 2,193 cells |
+| `sq_fp_mul` | `sq_fp_mul` of `sq_fpu` | 3,273 | 3 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +854.8 / +1,408.7 ps, hold +18.2 / +25.8 ps at WC / BC, no DRC, 4,811 cells |
+| `sq_fp_recip` | `sq_fp_recip` of `sq_fpu` | 16,549 | 1 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +1,170.8 / +1,566.2 ps, hold +63.1 / +32.5 ps at WC / BC, no DRC, 16,853 cells |
 | `sq_fp_rsqrt` | `sq_fp_rsqrt` of `sq_fpu` | 23,844 | 1 | not run |
 | `sq_cvt_load` | `sq_cvt_load` of `sq_cvt` | 22,392 | 1 | not run |
 | `sq_cvt_coef` | `sq_cvt_coef` of `sq_cvt` | 33,902 | 1 | not run |
-| `sq_dma_fetch_tab` | `sq_dma_fetch_tab` of `sq_dma` | 2,631 | 1 | passes (`make pnr-units`): setup +1,449.2 / +1,688.5 ps, hold +22.8 / +30.2 ps at WC / BC, no DRC, 3,302 cells |
-| `sq_dma_gather` | `sq_dma_gather` of `sq_dma` | 3,600 | 1 | passes (`make pnr-units`): setup +746.0 / +919.1 ps, hold +28.8 / +30.8 ps at WC / BC, no DRC, 5,833 cells |
-| `sq_dma_rd` | `sq_dma_rd` of `sq_dma` | 14,515 | 2 | passes (`make pnr-units`): setup +441.2 / +784.1 ps, hold +75.4 / +48.8 ps at WC / BC, no DRC, 20,418 cells |
-| `sq_dma_wr` | `sq_dma_wr` of `sq_dma` | 2,738 | 1 | passes (`make pnr-units`): setup +640.1 / +867.2 ps, hold +22.1 / +28.3 ps at WC / BC, no DRC, 4,220 cells |
-| `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma` | 15,259 and 10 macros (flow) | 2 | passes (`make pnr-units`): setup +552.2 / +840.6 ps, hold +51.6 / +7.9 ps at WC / BC, no DRC, 15,259 cells and 10 macros |
-| `sq_hbuf_bank` | `sq_hbuf_bank` of `sq_hbuf` | 2,058 and 2 macros | 28 (16 channel, 12 sample) | stops at the hold-buffer limit in clock-tree synthesis (`make pnr-units`, hold WNS -73.7 ps, TNS -11,360.6 ps after 917 buffers), not routed (known issues) |
-| `sq_hbuf_land` | `sq_hbuf_land` of `sq_hbuf` | 3,687 | 2 | passes (`make pnr-units`): setup +1,257.9 / +1,601.0 ps, hold +69.7 / +50.7 ps at WC / BC, no DRC, 6,896 cells |
+| `sq_dma_fetch_tab` | `sq_dma_fetch_tab` of `sq_dma` | 2,631 | 1 | passes (`make pnr-units`): setup +1,313.4 / +1,625.4 ps, hold +68.1 / +46.6 ps at WC / BC, no DRC, 3,728 cells |
+| `sq_dma_gather` | `sq_dma_gather` of `sq_dma` | 3,600 | 1 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +746.0 / +919.1 ps, hold +28.8 / +30.8 ps at WC / BC, no DRC, 5,833 cells |
+| `sq_dma_rd` | `sq_dma_rd` of `sq_dma` | 14,515 | 2 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +441.2 / +784.1 ps, hold +75.4 / +48.8 ps at WC / BC, no DRC, 20,418 cells |
+| `sq_dma_wr` | `sq_dma_wr` of `sq_dma` | 2,738 | 1 | passes (`make pnr-units`): setup +337.9 / +756.5 ps, hold +29.1 / +29.9 ps at WC / BC, no DRC, 4,136 cells |
+| `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma` | 15,259 and 10 macros (flow) | 2 | passes (`make pnr-units`): setup +300.0 / +733.8 ps, hold +90.7 / +11.8 ps at WC / BC, no DRC, 15,726 cells and 10 macros |
+| `sq_hbuf_bank` | `sq_hbuf_bank` of `sq_hbuf` | 2,058 and 2 macros | 28 (16 channel, 12 sample) | passes (`make pnr-units`, insertion delays 200 / 120 ps): setup +937.2 / +1,388.5 ps, hold +102.9 / +39.1 ps at WC / BC, no DRC, 4,887 cells and 2 macros |
+| `sq_hbuf_land` | `sq_hbuf_land` of `sq_hbuf` | 3,687 | 2 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +1,257.9 / +1,601.0 ps, hold +69.7 / +50.7 ps at WC / BC, no DRC, 6,896 cells |
 | `sq_hbuf_read_channel` | `sq_hbuf_read` of `sq_hbuf`, channel port | 15,821 | 1 | not run |
 | `sq_hbuf_read_sample` | `sq_hbuf_read` of `sq_hbuf`, `BANKS = 12`, `SEL = HBUF_SMP` | 13,383 | 2 | not run |
 | `sq_hbuf_select_channel` | `sq_hbuf_select` of `sq_hbuf`, channel slots | 17,222 | 1 | not run |
 | `sq_hbuf_select_sample` | `sq_hbuf_select` of `sq_hbuf`, `BANKS = 12`, `READS = 2` | 13,135 | 1 | not run |
-| `sq_gj_slot` | `sq_gj_slot` of `sq_gj` | 6,725 | 8 | passes (`make pnr-units`): setup +1,244.2 / +1,597.7 ps, hold +45.6 / +34.6 ps at WC / BC, no DRC, 10,270 cells |
+| `sq_gj_slot` | `sq_gj_slot` of `sq_gj` | 6,725 | 8 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +1,244.2 / +1,597.7 ps, hold +45.6 / +34.6 ps at WC / BC, no DRC, 10,270 cells |
 | `sq_gj_store` | `sq_gj_store` of `sq_gj` | 18,916 | 1 | not run |
 | `sq_gj_pivot` | `sq_gj_pivot` of `sq_gj` | 25,262 | 1 | not run |
-| `sq_gj_rdout` | `sq_gj_rdout` of `sq_gj` | 1,827 | 1 | passes (`make pnr-units`): setup +866.3 / +981.2 ps, hold +27.2 / +30.2 ps at WC / BC, no DRC, 3,184 cells |
-| `sq_gj_mag2` | `sq_gj_mag2` of `sq_gj`, `SIDE_W = 7` | 8,342 | 2 | passes (`make pnr-units`): setup +1,382.5 / +1,753.0 ps, hold +61.7 / +32.2 ps at WC / BC, no DRC, 7,779 cells |
+| `sq_gj_rdout` | `sq_gj_rdout` of `sq_gj` | 1,827 | 1 | passes (`make pnr-units`): setup +699.5 / +912.6 ps, hold +24.0 / +27.0 ps at WC / BC, no DRC, 2,920 cells |
+| `sq_gj_mag2` | `sq_gj_mag2` of `sq_gj`, `SIDE_W = 7` | 8,342 | 2 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +1,382.5 / +1,753.0 ps, hold +61.7 / +32.2 ps at WC / BC, no DRC, 7,779 cells |
 | `sq_fp_cmsub` | `sq_fp_cmsub` of `sq_gj` | 18,624 | 4 | not run |
 | `sq_post_factor` | `sq_post_factor` of `sq_post` | 39,578 | 1 | not run |
-| `sq_post_scale` | `sq_post_scale` of `sq_post` | 17,158 | 1 | passes (`make pnr-units`): setup +1,178.0 / +1,565.0 ps, hold +65.9 / +34.2 ps at WC / BC, no DRC, 22,681 cells |
+| `sq_post_scale` | `sq_post_scale` of `sq_post` | 17,158 | 1 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +1,178.0 / +1,565.0 ps, hold +65.9 / +34.2 ps at WC / BC, no DRC, 22,681 cells |
 | `sq_post_round` | `sq_post_round` of `sq_post`, `LAYERS = 4` (8 in `sq_post`) | 23,175 (46,319 at `LAYERS = 8`) | 1 | not run |
 | `sq_post_pack` | `sq_post_pack` of `sq_post` | 15,330 | 1 | stopped in detailed route, no result (known issues) |
-| `sq_post_record` | `sq_post_record` of `sq_post`, `LAYERS = 16` | 5,378 | 1 | passes (`make pnr-units`): setup +573.2 / +845.5 ps, hold +62.1 / +37.5 ps at WC / BC, no DRC, 9,271 cells |
+| `sq_post_record` | `sq_post_record` of `sq_post`, `LAYERS = 16` | 5,378 | 1 | passes (`make pnr-units`, RTL before design review row V29): setup +424.2 / +790.7 ps, hold +67.2 / +39.0 ps at WC / BC, no DRC, 9,250 cells |
 
 ## Known issues
 
@@ -212,14 +209,15 @@ and the gate-level test of the synthesized netlist, and neither is complete (row
 
 | item | reason |
 | --- | --- |
-| `make synth` figures without design review rows V23 to V28 | The `make synth` figures (Measured results and implementation chapter) are of the RTL with design review rows up to V22. Rows V23 to V28 change a counter, resets, two idle outputs and the round-robin wrap of `sq_fpu` and add assertions, and `make synth` was not run again after them. |
+| `make synth` figures without design review rows V23 to V29 | The `make synth` figures (Measured results and implementation chapter) are of the RTL with design review rows up to V22. Rows V23 to V29 change a counter, resets, two idle outputs and the round-robin wrap of `sq_fpu` and add assertions, and `make synth` was not run again after them. |
 | Downlink capacity at the reset value of RETRY_MAX | Admission charges a retry for every group by default, which doubles the inversion cycles of a 64 x 16 job. A 273-block 64 x 16 downlink job then fits a slot only at G = 4 (S up to 11), and at most 69 groups at G = 1. Software can lower RETRY_MAX to fit larger jobs, and a group that fails beyond the allowance is delivered singular with RETRY_DENIED (interface chapter, Admission). |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, and at 2^-8 it is 0.76 dB (the script of `make sinr` on the model with `--levels=-7,-8,-9`, verification chapter, Accuracy). A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 26 of the 31 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
 | `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
-| Gate-level test of the whole netlist not run | The whole D = 4 netlist (about 1.42 million cells) passes the check from X in Icarus (`make gate-x`, with every control output known from reset and the ID read in the first cycle after reset, compile 3:04 at 14.9 GB). `gate_smoke` is not run on the whole netlist in Verilator, and `sq_array` (624,254 cells at D = 4) is not simulated as a netlist with stimulus: the Verilator build of `make gate` with `GATE_UNITS=sq_array` was still in its front end after 88 minutes at 5.7 GB and was stopped. Every other unit's netlist passes `gate_smoke` in mixed runs (`make gate` with `GATE_UNITS`). The netlists are of the same RTL as the `make synth` figures, without design review rows V8 and later and the splits into sub-units (verification chapter, Gate level). |
-| `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is, so `make pnr` takes it as eleven runs. The cell macro, the sequencer, the coefficient bank and the delay line of the staging pass. The quad stops at the flow's limit of hold buffers (20 % of a run's instances) in clock-tree synthesis after four attempts (best: hold WNS -108.1 ps, TNS -5,281.8 ps after 812 buffers, `make pnr`, with the library's hold buffers allowed), at the operand registers that its input ports feed, which its own clock tree reaches about 370 ps after the clock port against the 40 ps minimum input delay of the SDC. The plane word builder (7,942 port bits on a die of 4 % utilization) has no result after two attempts: its detailed route ends the first iteration with 7,650 violations after 31:39 at 9.0 GB, and the run was not taken to its end. Not run: the drain, the sample transpose, the two filter transpose halves and the Gram staging, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. A minimum input delay referenced to the clock of the register that a port feeds would let the quad pass, but it would take the run's own clock tree out of the check and assume that the staging driving the quad is clocked within 40 ps of it, which no run checks, so the SDC is unchanged (implementation chapter, Layout). |
-| `make pnr-units` incomplete | `sq_csr`, `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_fp_add`, `sq_fp_mul`, `sq_gj_rdout`, `sq_gj_mag2`, `sq_post_scale`, `sq_jobq`, `sq_dma_rd` and `sq_fp_recip` pass at their first attempt, and `sq_hbuf_land`, `sq_gj_slot` and `sq_post_record` at their second, which allowed the library's hold buffers. `sq_hbuf_bank` stops at the hold-buffer limit in clock-tree synthesis after two attempts (best: hold WNS -73.7 ps, TNS -11,360.6 ps after 917 buffers, with the hold buffers allowed), at the macro pins that its input ports drive directly. `sq_dma_wr_port` passes at its second attempt, with the W queue of design review row V19 (ten register-file macros). Not run: `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_fp_cmsub`, `sq_post_factor` and `sq_post_round`, and `sq_post_pack` was stopped in the first iteration of detailed route (7.6 GB) to free the machine for the CI run, so it has no result. The read ports and bank selects of `sq_hbuf` have 7,348 to 10,817 port bits each (a 512-bit word per bank) and are set to 3 or 4 % utilization so that the die edge takes them. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
+| Gate-level test of the whole netlist not run | The whole D = 4 netlist (about 1.42 million cells) passes the check from X in Icarus (`make gate-x`, with every control output known from reset and the ID read in the first cycle after reset, compile 3:04 at 14.9 GB). `gate_smoke` is not run on the whole netlist in Verilator, and `sq_array` (624,254 cells at D = 4) is not simulated as a netlist with stimulus: the Verilator build of `make gate` with `GATE_UNITS=sq_array` was still in its front end after 88 minutes at 5.7 GB and was stopped. Every other unit's netlist passes `gate_smoke` in mixed runs (`make gate` with `GATE_UNITS`). The netlists are of the RTL without design review rows V8 and later and the splits into sub-units, older than that of the `make synth` figures (verification chapter, Gate level). |
+| `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is, so `make pnr` takes it as eleven runs. The cell macro, the quad, the sequencer, the sample transpose, filter transpose half 1 and the delay line of the staging pass with extracted parasitics. The coefficient bank passed under the earlier timing without wire parasitics (next row). The plane word builder (7,942 port bits on a die of 4 % utilization) has no result after two attempts: its detailed route ends the first iteration with 7,650 violations after 31:39 at 9.0 GB, and the run was not taken to its end. Not run: the drain, filter transpose half 0 and the Gram staging, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. |
+| Layout runs timed without wire parasitics | Until this release's timing script, `sta.tcl` extracted parasitics into the routed database but did not read them into the timer, so every routed net was timed without wire parasitics. `sq_array_coef_bank_d4`, `sq_csr`, `sq_jobq`, `sq_dma_gather`, `sq_dma_rd`, `sq_fp_mul`, `sq_fp_recip`, `sq_hbuf_land`, `sq_gj_slot`, `sq_gj_mag2` and `sq_post_scale` passed only under that script and are not a pass until they are made again (`make pnr`, `make pnr-units`). Three routed databases timed both ways lost 127 to 257 ps of setup slack at WC with parasitics (`sq_dma_wr` +465.1 to +337.9 ps, `sq_array_quad_d4` +804.2 to +547.7 ps), and every run made again passes. |
+| `make pnr-units` incomplete | `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_wr`, `sq_dma_wr_port`, `sq_fp_add`, `sq_gj_rdout`, `sq_hbuf_bank` and `sq_post_record` pass with extracted parasitics, `sq_hbuf_bank` with insertion delays of 200 ps at WC and 120 ps at BC within its clock arrival range after it stopped at the hold-buffer limit at figure 0 in two attempts. Eleven runs passed only under the earlier timing without wire parasitics (row above). Not run: `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_fp_cmsub`, `sq_post_factor` and `sq_post_round`. `sq_post_pack` has no result: its detailed route was stopped once to free memory for a CI run and once by the machine's memory limit at 8.0 GB with other runs beside it. The read ports and bank selects of `sq_hbuf` have 7,348 to 10,817 port bits each (a 512-bit word per bank) and are set to 3 or 4 % utilization so that the die edge takes them. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to a manager with a free write tag and, where both or neither have one, to the one with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.995 to 0.997 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (165,057 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 read beats per cycle against the 1.73 of the budget (`make test`, suite dma, case read bandwidth). The reference uplink job meets its target all the same (`make test`, test `ul_full`). |
