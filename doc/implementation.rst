@@ -497,6 +497,7 @@ design review row V29 (one term of its idle output).
    ``sq_dma_wr``                     4,136        45.2 %  +337.9    +756.5    +29.1    +29.9    0    8:57, 3.5 GB     0: 130.2 to 150.1    0: 65.8 to 76.6
    ``sq_dma_wr_port``                15,726 + 10  45.7 %  +300.0    +733.8    +90.7    +11.8    0    58:48, 5.8 GB    0: 155.4 to 265.1    0: 108.0 to 186.0
    ``sq_fp_add``                     2,193        42.7 %  +814.0    +1,408.6  +41.3    +35.1    0    4:42, 1.7 GB     0: 97.9 to 115.5     0: 46.7 to 54.7
+   ``sq_fp_mul``                     4,751        41.1 %  +743.3    +1,373.1  +20.2    +22.9    0    14:04, 6.0 GB    0: 112.2 to 124.7    0: 57.4 to 65.5
    ``sq_gj_rdout``                   2,920        47.7 %  +699.5    +912.6    +24.0    +27.0    0    5:14, 1.8 GB     0: 123.1 to 142.9    0: 61.9 to 72.5
    ``sq_hbuf_bank``                  4,887 + 2    42.2 %  +937.2    +1,388.5  +102.9   +39.1    0    15:47, 3.5 GB    200: 165.6 to 231.7  120: 95.5 to 142.3
    ``sq_post_record``                9,250        36.0 %  +424.2    +790.7    +67.2    +39.0    0    20:23, 3.6 GB    0: 142.1 to 168.8    0: 78.8 to 94.9
@@ -522,7 +523,6 @@ buffers were allowed, and ``sq_csr`` with a hold margin of 0 ps.
    ``sq_jobq``                18,622  45.0 %  +623.7    +869.2    +63.0    +32.7    0    45:34, 6.0 GB
    ``sq_dma_gather`` (a)      5,833   45.3 %  +746.0    +919.1    +28.8    +30.8    0    21:15, 2.5 GB
    ``sq_dma_rd``              20,418  46.1 %  +441.2    +784.1    +75.4    +48.8    0    1:32:28, 6.4 GB
-   ``sq_fp_mul`` (a)          4,811   41.3 %  +854.8    +1,408.7  +18.2    +25.8    0    20:53, 3.7 GB
    ``sq_fp_recip``            16,853  41.0 %  +1,170.8  +1,566.2  +63.1    +32.5    0    46:32, 5.3 GB
    ``sq_hbuf_land``           6,896   51.9 %  +1,257.9  +1,601.0  +69.7    +50.7    0    58:04, 8.2 GB
    ``sq_gj_slot``             10,270  51.0 %  +1,244.2  +1,597.7  +45.6    +34.6    0    53:28, 3.6 GB

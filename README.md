@@ -117,7 +117,7 @@ Working and tested at the top level:
 | setup slack of the whole full-size design at 368.64 MHz (2,712.7 ps), before placement, every path between units and the glue of `sq_top` and `sq_array` included | no negative slack at WC and BC | WC +392.6 ps, BC +986.7 ps, TNS 0. The worst path is inside `sq_array_drain`, and the worst path between two units (the job register of `sq_jobq` through `sq_post` and `sq_fpu` back into `sq_post`) has +594.1 ps | `make synth` |
 | setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +392.6 ps, `sq_array_drain` at WC) | `make synth` |
 | cells and area at D = 16 (split and glue) | none stated | 3,647,050 cells and 559,646 um2, of which 161 macros take 113,031 um2, the operand staging 42,237 um2 and the drain 30,076 um2 | `make synth` |
-| line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.7 % of lines (1,262 of 1,278), 98.0 % of branches (1,797 of 1,834), 247 of 247 cover bins | `make coverage` |
+| line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.8 % of lines (1,281 of 1,297), 98.1 % of branches (1,879 of 1,916), 247 of 247 cover bins | `make coverage` |
 | formal proofs at small sizes | ownership, admission, tag order | 20 proofs by k-induction (depth 2 to 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), the status report within 10 cycles of the job end (write channels that stall at most 2 cycles per handshake and answer within 4), a retry request served within 1,050 cycles at D = 4 and 90 at D = 16, the array share of a flush within 3,169 and 289 cycles of the termination, the `sq_cvt` share and the `sq_post` share but its writes within 33 cycles (operator responses within 33 cycles), the outstanding reads of a read manager within 397 cycles at 4 tags (ARREADY within 2 cycles, at most 4 cycles without RVALID between beats, landing writes taken within 8), the outstanding write bursts of the write path of `sq_dma` within 1,044 cycles at 2 tags per manager, 2 group entries, route depth 2 and the product's 16-beat W queues (AWREADY and WREADY within 2 cycles, at most 4 cycles without BVALID), the packer and record writer of `sq_post` idle within 45 cycles with an 8-entry beat queue (`sq_dma` taking a write request or beat within 2 cycles), and, with 8-entry fetch rings and 4 read tags, the held fetch taken once both read managers have been idle for 3 cycles and the termination has lasted 8, and the fetch path empty once they have been idle for 33, so that with the bounds of the read manager and write path proofs the held fetch is taken within 400 cycles and `o_idle` of `sq_dma` is high within 1,046 | `make formal` |
 
 CNT_STARVED counts the cycles in which a read burst waits for a free read tag. The cycles in
@@ -173,7 +173,7 @@ parasitics and must be made again (Known issues).
 | `sq_sched` | `sq_sched`, whole, `D = 16` | 4,439 | 1 | passes (`make pnr-units`, insertion delays 115 / 65 ps): setup +565.6 / +844.0 ps, hold +46.6 / +43.1 ps at WC / BC, no DRC, 5,876 cells |
 | `sq_jobq` | `sq_jobq`, whole, `D = 16` | 12,636 | 1 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +623.7 / +869.2 ps, hold +63.0 / +32.7 ps at WC / BC, no DRC, 18,622 cells |
 | `sq_fp_add` | `sq_fp_add` of `sq_fpu` | 1,314 | 2 | passes (`make pnr-units`): setup +814.0 / +1,408.6 ps, hold +41.3 / +35.1 ps at WC / BC, no DRC, 2,193 cells |
-| `sq_fp_mul` | `sq_fp_mul` of `sq_fpu` | 3,273 | 3 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +854.8 / +1,408.7 ps, hold +18.2 / +25.8 ps at WC / BC, no DRC, 4,811 cells |
+| `sq_fp_mul` | `sq_fp_mul` of `sq_fpu` | 3,273 | 3 | passes (`make pnr-units`): setup +743.3 / +1,373.1 ps, hold +20.2 / +22.9 ps at WC / BC, no DRC, 4,751 cells |
 | `sq_fp_recip` | `sq_fp_recip` of `sq_fpu` | 16,549 | 1 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +1,170.8 / +1,566.2 ps, hold +63.1 / +32.5 ps at WC / BC, no DRC, 16,853 cells |
 | `sq_fp_rsqrt` | `sq_fp_rsqrt` of `sq_fpu` | 23,844 | 1 | not run |
 | `sq_cvt_load` | `sq_cvt_load` of `sq_cvt` | 22,392 | 1 | not run |
@@ -216,8 +216,8 @@ and the gate-level test of the synthesized netlist, and neither is complete (row
 | `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
 | Gate-level test of the whole netlist not run | The whole D = 4 netlist (about 1.42 million cells) passes the check from X in Icarus (`make gate-x`, with every control output known from reset and the ID read in the first cycle after reset, compile 3:04 at 14.9 GB). `gate_smoke` is not run on the whole netlist in Verilator, and `sq_array` (624,254 cells at D = 4) is not simulated as a netlist with stimulus: the Verilator build of `make gate` with `GATE_UNITS=sq_array` was still in its front end after 88 minutes at 5.7 GB and was stopped. Every other unit's netlist passes `gate_smoke` in mixed runs (`make gate` with `GATE_UNITS`). The netlists are of the RTL without design review rows V8 and later and the splits into sub-units, older than that of the `make synth` figures (verification chapter, Gate level). |
 | `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is, so `make pnr` takes it as eleven runs. The cell macro, the quad, the sequencer, the sample transpose, filter transpose half 1 and the delay line of the staging pass with extracted parasitics. The coefficient bank passed under the earlier timing without wire parasitics (next row). The plane word builder (7,942 port bits on a die of 4 % utilization) has no result after two attempts: its detailed route ends the first iteration with 7,650 violations after 31:39 at 9.0 GB, and the run was not taken to its end. Not run: the drain, filter transpose half 0 and the Gram staging, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. |
-| Layout runs timed without wire parasitics | Until this release's timing script, `sta.tcl` extracted parasitics into the routed database but did not read them into the timer, so every routed net was timed without wire parasitics. `sq_array_coef_bank_d4`, `sq_csr`, `sq_jobq`, `sq_dma_gather`, `sq_dma_rd`, `sq_fp_mul`, `sq_fp_recip`, `sq_hbuf_land`, `sq_gj_slot`, `sq_gj_mag2` and `sq_post_scale` passed only under that script and are not a pass until they are made again (`make pnr`, `make pnr-units`). Three routed databases timed both ways lost 127 to 257 ps of setup slack at WC with parasitics (`sq_dma_wr` +465.1 to +337.9 ps, `sq_array_quad_d4` +804.2 to +547.7 ps), and every run made again passes. |
-| `make pnr-units` incomplete | `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_wr`, `sq_dma_wr_port`, `sq_fp_add`, `sq_gj_rdout`, `sq_hbuf_bank` and `sq_post_record` pass with extracted parasitics, `sq_hbuf_bank` with insertion delays of 200 ps at WC and 120 ps at BC within its clock arrival range after it stopped at the hold-buffer limit at figure 0 in two attempts. Eleven runs passed only under the earlier timing without wire parasitics (row above). Not run: `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_fp_cmsub`, `sq_post_factor` and `sq_post_round`. `sq_post_pack` has no result: its detailed route was stopped once to free memory for a CI run and once by the machine's memory limit at 8.0 GB with other runs beside it. The read ports and bank selects of `sq_hbuf` have 7,348 to 10,817 port bits each (a 512-bit word per bank) and are set to 3 or 4 % utilization so that the die edge takes them. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
+| Layout runs timed without wire parasitics | Until this release's timing script, `sta.tcl` extracted parasitics into the routed database but did not read them into the timer, so every routed net was timed without wire parasitics. `sq_array_coef_bank_d4`, `sq_csr`, `sq_jobq`, `sq_dma_gather`, `sq_dma_rd`, `sq_fp_recip`, `sq_hbuf_land`, `sq_gj_slot`, `sq_gj_mag2` and `sq_post_scale` passed only under that script and are not a pass until they are made again (`make pnr`, `make pnr-units`). Three routed databases timed both ways lost 127 to 257 ps of setup slack at WC with parasitics (`sq_dma_wr` +465.1 to +337.9 ps, `sq_array_quad_d4` +804.2 to +547.7 ps), and every run made again passes. |
+| `make pnr-units` incomplete | `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_wr`, `sq_dma_wr_port`, `sq_fp_add`, `sq_fp_mul`, `sq_gj_rdout`, `sq_hbuf_bank` and `sq_post_record` pass with extracted parasitics, `sq_hbuf_bank` with insertion delays of 200 ps at WC and 120 ps at BC within its clock arrival range after it stopped at the hold-buffer limit at figure 0 in two attempts. Ten runs passed only under the earlier timing without wire parasitics (row above). Not run: `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_fp_cmsub`, `sq_post_factor` and `sq_post_round`. `sq_post_pack` has no result: its detailed route was stopped once to free memory for a CI run and once by the machine's memory limit at 8.0 GB with other runs beside it. The read ports and bank selects of `sq_hbuf` have 7,348 to 10,817 port bits each (a 512-bit word per bank) and are set to 3 or 4 % utilization so that the die edge takes them. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to a manager with a free write tag and, where both or neither have one, to the one with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.995 to 0.997 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (165,057 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 read beats per cycle against the 1.73 of the budget (`make test`, suite dma, case read bandwidth). The reference uplink job meets its target all the same (`make test`, test `ul_full`). |
