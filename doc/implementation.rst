@@ -494,11 +494,16 @@ design review row V29 (one term of its idle output).
    ``sq_array_delay_flt``            6,479        31.2 %  +1,449.5  +1,670.7  +30.4    +13.0    0    10:29, 3.4 GB    0: 145.5 to 184.4    0: 78.3 to 107.3
    ``sq_sched`` (b)                  5,876        41.9 %  +565.6    +844.0    +46.6    +43.1    0    8:12, 2.6 GB     115: 107.2 to 123.6  65: 59.0 to 69.9
    ``sq_dma_fetch_tab``              3,728        41.3 %  +1,313.4  +1,625.4  +68.1    +46.6    0    6:30, 2.2 GB     0: 128.6 to 146.9    0: 65.0 to 75.9
+   ``sq_dma_gather``                 5,295        44.5 %  +439.9    +790.4    +28.4    +29.4    0    8:56, 3.3 GB     0: 122.9 to 144.9    0: 62.3 to 75.1
    ``sq_dma_wr``                     4,136        45.2 %  +337.9    +756.5    +29.1    +29.9    0    8:57, 3.5 GB     0: 130.2 to 150.1    0: 65.8 to 76.6
    ``sq_dma_wr_port``                15,726 + 10  45.7 %  +300.0    +733.8    +90.7    +11.8    0    58:48, 5.8 GB    0: 155.4 to 265.1    0: 108.0 to 186.0
+   ``sq_csr``                        5,979        44.7 %  +592.6    +848.9    +35.2    +30.1    0    10:08, 3.3 GB    0: 139.0 to 164.1    0: 70.5 to 84.4
+   ``sq_jobq``                       18,807       44.9 %  +517.7    +857.2    +60.4    +28.0    0    22:48, 5.9 GB    0: 154.3 to 194.4    0: 88.1 to 113.8
    ``sq_fp_add``                     2,193        42.7 %  +814.0    +1,408.6  +41.3    +35.1    0    4:42, 1.7 GB     0: 97.9 to 115.5     0: 46.7 to 54.7
    ``sq_fp_mul``                     4,751        41.1 %  +743.3    +1,373.1  +20.2    +22.9    0    14:04, 6.0 GB    0: 112.2 to 124.7    0: 57.4 to 65.5
    ``sq_gj_rdout``                   2,920        47.7 %  +699.5    +912.6    +24.0    +27.0    0    5:14, 1.8 GB     0: 123.1 to 142.9    0: 61.9 to 72.5
+   ``sq_gj_mag2``                    7,779        42.5 %  +1,301.5  +1,724.6  +51.9    +22.4    0    20:26, 3.4 GB    0: 117.9 to 143.5    0: 64.8 to 83.0
+   ``sq_gj_slot``                    10,270       51.0 %  +1,124.5  +1,536.5  +58.2    +35.5    0    21:05, 3.3 GB    0: 124.2 to 147.7    0: 69.3 to 83.9
    ``sq_hbuf_bank``                  4,887 + 2    42.2 %  +937.2    +1,388.5  +102.9   +39.1    0    15:47, 3.5 GB    200: 165.6 to 231.7  120: 95.5 to 142.3
    ``sq_post_record``                9,250        36.0 %  +424.2    +790.7    +67.2    +39.0    0    20:23, 3.6 GB    0: 142.1 to 168.8    0: 78.8 to 94.9
    ================================  ===========  ======  ========  ========  =======  =======  ===  ===============  ===================  ===================
@@ -509,9 +514,7 @@ run takes under a minute and under 1 GB.
 
 The runs below passed in the flow and under an earlier ``sta.tcl`` that extracted parasitics but
 did not read them into the timer, so their nets were timed without wire parasitics. Their figures
-are not a pass under ``report.sh pnr`` as it stands, and the runs must be made again. The runs
-marked (a) were also made with the platform's default list of cells out of use, before the hold
-buffers were allowed, and ``sq_csr`` with a hold margin of 0 ps.
+are not a pass under ``report.sh pnr`` as it stands, and the runs must be made again.
 
 .. table:: Earlier layout runs timed without wire parasitics, WNS in ps (``make pnr`` for ``sq_array_*``, ``make pnr-units`` for the others)
 
@@ -519,14 +522,9 @@ buffers were allowed, and ``sq_csr`` with a hold margin of 0 ps.
    Run                        Cells   Util.   Setup WC  Setup BC  Hold WC  Hold BC  DRC  Time, memory
    =========================  ======  ======  ========  ========  =======  =======  ===  ================
    ``sq_array_coef_bank_d4``  13,894  41.2 %  +375.5    +747.9    +58.5    +40.0    0    1:18:17, 5.1 GB
-   ``sq_csr`` (a)             6,075   44.3 %  +809.3    +946.2    +3.8     +17.4    0    24:35, 6.6 GB
-   ``sq_jobq``                18,622  45.0 %  +623.7    +869.2    +63.0    +32.7    0    45:34, 6.0 GB
-   ``sq_dma_gather`` (a)      5,833   45.3 %  +746.0    +919.1    +28.8    +30.8    0    21:15, 2.5 GB
    ``sq_dma_rd``              20,418  46.1 %  +441.2    +784.1    +75.4    +48.8    0    1:32:28, 6.4 GB
    ``sq_fp_recip``            16,853  41.0 %  +1,170.8  +1,566.2  +63.1    +32.5    0    46:32, 5.3 GB
    ``sq_hbuf_land``           6,896   51.9 %  +1,257.9  +1,601.0  +69.7    +50.7    0    58:04, 8.2 GB
-   ``sq_gj_slot``             10,270  51.0 %  +1,244.2  +1,597.7  +45.6    +34.6    0    53:28, 3.6 GB
-   ``sq_gj_mag2``             7,779   42.5 %  +1,382.5  +1,753.0  +61.7    +32.2    0    52:57, 3.6 GB
    ``sq_post_scale``          22,681  41.6 %  +1,178.0  +1,565.0  +65.9    +34.2    0    2:05:27, 6.6 GB
    =========================  ======  ======  ========  ========  =======  =======  ===  ================
 

@@ -169,9 +169,9 @@ parasitics and must be made again (Known issues).
 | `sq_array_stage_gram` | `sq_array_stage_gram` of `sq_array_stage`, `FIRST_ROW = 4` | 22,327 | 2 | not run |
 | `sq_array_stage_build_d4` | `sq_array_stage_build` of `sq_array_stage`, `D = 4` | 12,021 | 1 | no result: detailed route has 7,650 violations after its first iteration (31:39, 9.0 GB) and was not run to its end (known issues) |
 | `sq_array_delay_flt` | `sq_array_delay` of `sq_array_stage`, `WIDTH = 512`, `DEPTH = 4`, no reset | 2,048 | 1 | passes (`make pnr`, hold repair aimed at 10 ps): setup +1,449.5 / +1,670.7 ps, hold +30.4 / +13.0 ps at WC / BC, no DRC, 6,479 cells |
-| `sq_csr` | `sq_csr`, whole | 3,683 | 1 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +809.3 / +946.2 ps, hold +3.8 / +17.4 ps at WC / BC, no DRC, 6,075 cells |
+| `sq_csr` | `sq_csr`, whole | 3,683 | 1 | passes (`make pnr-units`): setup +592.6 / +848.9 ps, hold +35.2 / +30.1 ps at WC / BC, no DRC, 5,979 cells |
 | `sq_sched` | `sq_sched`, whole, `D = 16` | 4,439 | 1 | passes (`make pnr-units`, insertion delays 115 / 65 ps): setup +565.6 / +844.0 ps, hold +46.6 / +43.1 ps at WC / BC, no DRC, 5,876 cells |
-| `sq_jobq` | `sq_jobq`, whole, `D = 16` | 12,636 | 1 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +623.7 / +869.2 ps, hold +63.0 / +32.7 ps at WC / BC, no DRC, 18,622 cells |
+| `sq_jobq` | `sq_jobq`, whole, `D = 16` | 12,636 | 1 | passes (`make pnr-units`): setup +517.7 / +857.2 ps, hold +60.4 / +28.0 ps at WC / BC, no DRC, 18,807 cells |
 | `sq_fp_add` | `sq_fp_add` of `sq_fpu` | 1,314 | 2 | passes (`make pnr-units`): setup +814.0 / +1,408.6 ps, hold +41.3 / +35.1 ps at WC / BC, no DRC, 2,193 cells |
 | `sq_fp_mul` | `sq_fp_mul` of `sq_fpu` | 3,273 | 3 | passes (`make pnr-units`): setup +743.3 / +1,373.1 ps, hold +20.2 / +22.9 ps at WC / BC, no DRC, 4,751 cells |
 | `sq_fp_recip` | `sq_fp_recip` of `sq_fpu` | 16,549 | 1 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +1,170.8 / +1,566.2 ps, hold +63.1 / +32.5 ps at WC / BC, no DRC, 16,853 cells |
@@ -179,7 +179,7 @@ parasitics and must be made again (Known issues).
 | `sq_cvt_load` | `sq_cvt_load` of `sq_cvt` | 22,392 | 1 | not run |
 | `sq_cvt_coef` | `sq_cvt_coef` of `sq_cvt` | 33,902 | 1 | not run |
 | `sq_dma_fetch_tab` | `sq_dma_fetch_tab` of `sq_dma` | 2,631 | 1 | passes (`make pnr-units`): setup +1,313.4 / +1,625.4 ps, hold +68.1 / +46.6 ps at WC / BC, no DRC, 3,728 cells |
-| `sq_dma_gather` | `sq_dma_gather` of `sq_dma` | 3,600 | 1 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +746.0 / +919.1 ps, hold +28.8 / +30.8 ps at WC / BC, no DRC, 5,833 cells |
+| `sq_dma_gather` | `sq_dma_gather` of `sq_dma` | 3,600 | 1 | passes (`make pnr-units`): setup +439.9 / +790.4 ps, hold +28.4 / +29.4 ps at WC / BC, no DRC, 5,295 cells |
 | `sq_dma_rd` | `sq_dma_rd` of `sq_dma` | 14,515 | 2 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +441.2 / +784.1 ps, hold +75.4 / +48.8 ps at WC / BC, no DRC, 20,418 cells |
 | `sq_dma_wr` | `sq_dma_wr` of `sq_dma` | 2,738 | 1 | passes (`make pnr-units`): setup +337.9 / +756.5 ps, hold +29.1 / +29.9 ps at WC / BC, no DRC, 4,136 cells |
 | `sq_dma_wr_port` | `sq_dma_wr_port` of `sq_dma` | 15,259 and 10 macros (flow) | 2 | passes (`make pnr-units`): setup +300.0 / +733.8 ps, hold +90.7 / +11.8 ps at WC / BC, no DRC, 15,726 cells and 10 macros |
@@ -189,11 +189,11 @@ parasitics and must be made again (Known issues).
 | `sq_hbuf_read_sample` | `sq_hbuf_read` of `sq_hbuf`, `BANKS = 12`, `SEL = HBUF_SMP` | 13,383 | 2 | not run |
 | `sq_hbuf_select_channel` | `sq_hbuf_select` of `sq_hbuf`, channel slots | 17,222 | 1 | not run |
 | `sq_hbuf_select_sample` | `sq_hbuf_select` of `sq_hbuf`, `BANKS = 12`, `READS = 2` | 13,135 | 1 | not run |
-| `sq_gj_slot` | `sq_gj_slot` of `sq_gj` | 6,725 | 8 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +1,244.2 / +1,597.7 ps, hold +45.6 / +34.6 ps at WC / BC, no DRC, 10,270 cells |
+| `sq_gj_slot` | `sq_gj_slot` of `sq_gj` | 6,725 | 8 | passes (`make pnr-units`): setup +1,124.5 / +1,536.5 ps, hold +58.2 / +35.5 ps at WC / BC, no DRC, 10,270 cells |
 | `sq_gj_store` | `sq_gj_store` of `sq_gj` | 18,916 | 1 | not run |
 | `sq_gj_pivot` | `sq_gj_pivot` of `sq_gj` | 25,262 | 1 | not run |
 | `sq_gj_rdout` | `sq_gj_rdout` of `sq_gj` | 1,827 | 1 | passes (`make pnr-units`): setup +699.5 / +912.6 ps, hold +24.0 / +27.0 ps at WC / BC, no DRC, 2,920 cells |
-| `sq_gj_mag2` | `sq_gj_mag2` of `sq_gj`, `SIDE_W = 7` | 8,342 | 2 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +1,382.5 / +1,753.0 ps, hold +61.7 / +32.2 ps at WC / BC, no DRC, 7,779 cells |
+| `sq_gj_mag2` | `sq_gj_mag2` of `sq_gj`, `SIDE_W = 7` | 8,342 | 2 | passes (`make pnr-units`): setup +1,301.5 / +1,724.6 ps, hold +51.9 / +22.4 ps at WC / BC, no DRC, 7,779 cells |
 | `sq_fp_cmsub` | `sq_fp_cmsub` of `sq_gj` | 18,624 | 4 | not run |
 | `sq_post_factor` | `sq_post_factor` of `sq_post` | 39,578 | 1 | not run |
 | `sq_post_scale` | `sq_post_scale` of `sq_post` | 17,158 | 1 | passed earlier, timed without wire parasitics (`make pnr-units`): setup +1,178.0 / +1,565.0 ps, hold +65.9 / +34.2 ps at WC / BC, no DRC, 22,681 cells |
@@ -216,8 +216,8 @@ and the gate-level test of the synthesized netlist, and neither is complete (row
 | `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
 | Gate-level test of the whole netlist not run | The whole D = 4 netlist (about 1.42 million cells) passes the check from X in Icarus (`make gate-x`, with every control output known from reset and the ID read in the first cycle after reset, compile 3:04 at 14.9 GB). `gate_smoke` is not run on the whole netlist in Verilator, and `sq_array` (624,254 cells at D = 4) is not simulated as a netlist with stimulus: the Verilator build of `make gate` with `GATE_UNITS=sq_array` was still in its front end after 88 minutes at 5.7 GB and was stopped. Every other unit's netlist passes `gate_smoke` in mixed runs (`make gate` with `GATE_UNITS`). The netlists are of the RTL without design review rows V8 and later and the splits into sub-units, older than that of the `make synth` figures (verification chapter, Gate level). |
 | `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is, so `make pnr` takes it as eleven runs. The cell macro, the quad, the sequencer, the sample transpose, filter transpose half 1 and the delay line of the staging pass with extracted parasitics. The coefficient bank passed under the earlier timing without wire parasitics (next row). The plane word builder (7,942 port bits on a die of 4 % utilization) has no result after two attempts: its detailed route ends the first iteration with 7,650 violations after 31:39 at 9.0 GB, and the run was not taken to its end. Not run: the drain, filter transpose half 0 and the Gram staging, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. |
-| Layout runs timed without wire parasitics | Until this release's timing script, `sta.tcl` extracted parasitics into the routed database but did not read them into the timer, so every routed net was timed without wire parasitics. `sq_array_coef_bank_d4`, `sq_csr`, `sq_jobq`, `sq_dma_gather`, `sq_dma_rd`, `sq_fp_recip`, `sq_hbuf_land`, `sq_gj_slot`, `sq_gj_mag2` and `sq_post_scale` passed only under that script and are not a pass until they are made again (`make pnr`, `make pnr-units`). Three routed databases timed both ways lost 127 to 257 ps of setup slack at WC with parasitics (`sq_dma_wr` +465.1 to +337.9 ps, `sq_array_quad_d4` +804.2 to +547.7 ps), and every run made again passes. |
-| `make pnr-units` incomplete | `sq_sched`, `sq_dma_fetch_tab`, `sq_dma_wr`, `sq_dma_wr_port`, `sq_fp_add`, `sq_fp_mul`, `sq_gj_rdout`, `sq_hbuf_bank` and `sq_post_record` pass with extracted parasitics, `sq_hbuf_bank` with insertion delays of 200 ps at WC and 120 ps at BC within its clock arrival range after it stopped at the hold-buffer limit at figure 0 in two attempts. Ten runs passed only under the earlier timing without wire parasitics (row above). Not run: `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_fp_cmsub`, `sq_post_factor` and `sq_post_round`. `sq_post_pack` has no result: its detailed route was stopped once to free memory for a CI run and once by the machine's memory limit at 8.0 GB with other runs beside it. The read ports and bank selects of `sq_hbuf` have 7,348 to 10,817 port bits each (a 512-bit word per bank) and are set to 3 or 4 % utilization so that the die edge takes them. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
+| Layout runs timed without wire parasitics | Until this release's timing script, `sta.tcl` extracted parasitics into the routed database but did not read them into the timer, so every routed net was timed without wire parasitics. `sq_array_coef_bank_d4`, `sq_dma_rd`, `sq_fp_recip`, `sq_hbuf_land` and `sq_post_scale` passed only under that script and are not a pass until they are made again (`make pnr`, `make pnr-units`). Three routed databases timed both ways lost 127 to 257 ps of setup slack at WC with parasitics (`sq_dma_wr` +465.1 to +337.9 ps, `sq_array_quad_d4` +804.2 to +547.7 ps), and every run made again passes. |
+| `make pnr-units` incomplete | `sq_csr`, `sq_sched`, `sq_jobq`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_dma_wr_port`, `sq_fp_add`, `sq_fp_mul`, `sq_gj_rdout`, `sq_gj_mag2`, `sq_gj_slot`, `sq_hbuf_bank` and `sq_post_record` pass with extracted parasitics, `sq_hbuf_bank` with insertion delays of 200 ps at WC and 120 ps at BC within its clock arrival range after it stopped at the hold-buffer limit at figure 0 in two attempts. Four runs passed only under the earlier timing without wire parasitics (row above). Not run: `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_fp_cmsub`, `sq_post_factor` and `sq_post_round`. `sq_post_pack` has no result: its detailed route was stopped once to free memory for a CI run and once by the machine's memory limit at 8.0 GB with other runs beside it. The read ports and bank selects of `sq_hbuf` have 7,348 to 10,817 port bits each (a 512-bit word per bank) and are set to 3 or 4 % utilization so that the die edge takes them. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
 | Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to a manager with a free write tag and, where both or neither have one, to the one with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.995 to 0.997 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (165,057 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 read beats per cycle against the 1.73 of the budget (`make test`, suite dma, case read bandwidth). The reference uplink job meets its target all the same (`make test`, test `ul_full`). |
