@@ -207,8 +207,13 @@ if { $stage == "route" } {
   sta::redirect_file_end
   set loaded 0
   set unloaded 0
+  set found 0
   set listing [open $out_dir/annotation.log]
   foreach line [split [read $listing] "\n"] {
+    if { [regexp {^Found (\d+) (partially )?unannotated drivers} $line -> count] } {
+      incr found $count
+      continue
+    }
     if { ![regexp {^ (\S+)$} $line -> name] } {
       continue
     }
@@ -230,6 +235,10 @@ if { $stage == "route" } {
     }
   }
   close $listing
+  # every driver that the report counts must have been read from its listing
+  if { $loaded + $unloaded != $found } {
+    error "$found drivers without parasitics counted, [expr {$loaded + $unloaded}] listed"
+  }
   to_file parasitics.rpt {
     puts "unannotated_loaded $loaded"
     puts "unannotated_unloaded $unloaded"
