@@ -325,17 +325,19 @@ module sq_csr
 
 `ifndef SYNTHESIS
   // apb protocol
+  // the apb manager is reset two cycles before this unit, so a transfer may break off only
+  // when this unit's reset follows
   apb_enable_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_psel && !i_penable |=> i_psel && i_penable)
+      i_psel && !i_penable ##1 !(i_psel && i_penable) |=> !i_rst_n)
   else $error("sq_csr: setup phase not followed by access phase");
 
   apb_stable_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && !o_pready |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && !o_pready ##1 !($stable(
       i_paddr
   ) && $stable(
       i_pwrite
-  ))
+  )) |=> !i_rst_n)
   else $error("sq_csr: address or direction changed during a transfer");
 
   pready_one_wait_state :

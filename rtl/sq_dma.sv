@@ -542,7 +542,8 @@ module sq_dma
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       starved_r <= 1'b0;
-      idle_r <= 1'b0;
+      // nothing is outstanding after a reset, and STATUS can be read in the first cycle after it
+      idle_r <= 1'b1;
     end else begin
       starved_r <= burst_valid && !(|rd_tag_free);
       idle_r <= gather_idle && tab_empty && &rd_idle && wr_idle && &port_idle

@@ -61,5 +61,6 @@ rtl/sq_post_round.sv
 rtl/sq_post_scale.sv
 rtl/sq_ram_1r1w.sv
 rtl/sq_ram_sp.sv
+rtl/sq_reset.sv
 rtl/sq_sched.sv
 rtl/sq_top.sv

@@ -127,6 +127,42 @@ module sq_top
     output logic o_irq
 );
 
+  // reset copy of each unit
+  localparam int unsigned RST_CSR = 0;
+  localparam int unsigned RST_JOBQ = 1;
+  localparam int unsigned RST_DMA = 2;
+  localparam int unsigned RST_HBUF = 3;
+  localparam int unsigned RST_SCHED = 4;
+  localparam int unsigned RST_ARRAY = 5;
+  localparam int unsigned RST_CVT = 6;
+  localparam int unsigned RST_GJ = 7;
+  localparam int unsigned RST_FPU = 8;
+  localparam int unsigned RST_POST = 9;
+  localparam int unsigned RST_COPIES = 10;
+
+  logic [RST_COPIES-1:0] rst_n;
+  logic port_rst_n;
+
+  // handshake outputs of the units, closed at the top from the first edge of a reset
+  logic pready_unit;
+  logic pslverr_unit;
+  logic irq_unit;
+  logic dm_awvalid_unit;
+  logic dm_wvalid_unit;
+  logic dm_arvalid_unit;
+  logic dm_bready_unit;
+  logic dm_rready_unit;
+  logic m0_awvalid_unit;
+  logic m0_wvalid_unit;
+  logic m0_arvalid_unit;
+  logic m0_bready_unit;
+  logic m0_rready_unit;
+  logic m1_awvalid_unit;
+  logic m1_wvalid_unit;
+  logic m1_arvalid_unit;
+  logic m1_bready_unit;
+  logic m1_rready_unit;
+
   // configuration and job
   cfg_t cfg;
   logic abort;
@@ -239,9 +275,40 @@ module sq_top
   logic wr_beat_ready;
   wr_ack_t wr_ack;
 
-  sq_csr u_csr (
+  sq_reset #(
+      .COPIES(RST_COPIES)
+  ) u_reset (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .o_port_rst_n(port_rst_n),
+      .o_rst_n(rst_n)
+  );
+
+  // The units close these outputs with their own copies, which come a cycle after the port stage,
+  // so the port stage closes them for that cycle.
+  assign o_pready = pready_unit && port_rst_n;
+  assign o_pslverr = pslverr_unit && port_rst_n;
+  assign o_irq = irq_unit && port_rst_n;
+  assign o_dm_awvalid = dm_awvalid_unit && port_rst_n;
+  assign o_dm_wvalid = dm_wvalid_unit && port_rst_n;
+  assign o_dm_arvalid = dm_arvalid_unit && port_rst_n;
+  assign o_dm_bready = dm_bready_unit && port_rst_n;
+  assign o_dm_rready = dm_rready_unit && port_rst_n;
+  assign o_m0_awvalid = m0_awvalid_unit && port_rst_n;
+  assign o_m0_wvalid = m0_wvalid_unit && port_rst_n;
+  assign o_m0_arvalid = m0_arvalid_unit && port_rst_n;
+  assign o_m0_bready = m0_bready_unit && port_rst_n;
+  assign o_m0_rready = m0_rready_unit && port_rst_n;
+  assign o_m1_awvalid = m1_awvalid_unit && port_rst_n;
+  assign o_m1_wvalid = m1_wvalid_unit && port_rst_n;
+  assign o_m1_arvalid = m1_arvalid_unit && port_rst_n;
+  assign o_m1_bready = m1_bready_unit && port_rst_n;
+  assign o_m1_rready = m1_rready_unit && port_rst_n;
+
+
+  sq_csr u_csr (
+      .i_clk(i_clk),
+      .i_rst_n(rst_n[RST_CSR]),
       .i_psel(i_psel),
       .i_penable(i_penable),
       .i_pwrite(i_pwrite),
@@ -250,8 +317,8 @@ module sq_top
       .i_pstrb(i_pstrb),
       .i_pprot(i_pprot),
       .o_prdata(o_prdata),
-      .o_pready(o_pready),
-      .o_pslverr(o_pslverr),
+      .o_pready(pready_unit),
+      .o_pslverr(pslverr_unit),
       .o_cfg(cfg),
       .o_abort(abort),
       .i_jobq_stat(jobq_stat),
@@ -263,7 +330,7 @@ module sq_top
       .i_retry_event(gj_retry_event),
       .i_read_starved(read_starved),
       .i_out_backpressure(out_backpressure),
-      .o_irq(o_irq)
+      .o_irq(irq_unit)
   );
 
   sq_jobq #(
@@ -271,7 +338,7 @@ module sq_top
       .GJ_LANES(GJ_LANES)
   ) u_jobq (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n[RST_JOBQ]),
       .o_dm_awid(o_dm_awid),
       .o_dm_awaddr(o_dm_awaddr),
       .o_dm_awlen(o_dm_awlen),
@@ -279,17 +346,17 @@ module sq_top
       .o_dm_awburst(o_dm_awburst),
       .o_dm_awcache(o_dm_awcache),
       .o_dm_awprot(o_dm_awprot),
-      .o_dm_awvalid(o_dm_awvalid),
+      .o_dm_awvalid(dm_awvalid_unit),
       .i_dm_awready(i_dm_awready),
       .o_dm_wdata(o_dm_wdata),
       .o_dm_wstrb(o_dm_wstrb),
       .o_dm_wlast(o_dm_wlast),
-      .o_dm_wvalid(o_dm_wvalid),
+      .o_dm_wvalid(dm_wvalid_unit),
       .i_dm_wready(i_dm_wready),
       .i_dm_bid(i_dm_bid),
       .i_dm_bresp(i_dm_bresp),
       .i_dm_bvalid(i_dm_bvalid),
-      .o_dm_bready(o_dm_bready),
+      .o_dm_bready(dm_bready_unit),
       .o_dm_arid(o_dm_arid),
       .o_dm_araddr(o_dm_araddr),
       .o_dm_arlen(o_dm_arlen),
@@ -297,14 +364,14 @@ module sq_top
       .o_dm_arburst(o_dm_arburst),
       .o_dm_arcache(o_dm_arcache),
       .o_dm_arprot(o_dm_arprot),
-      .o_dm_arvalid(o_dm_arvalid),
+      .o_dm_arvalid(dm_arvalid_unit),
       .i_dm_arready(i_dm_arready),
       .i_dm_rid(i_dm_rid),
       .i_dm_rdata(i_dm_rdata),
       .i_dm_rresp(i_dm_rresp),
       .i_dm_rlast(i_dm_rlast),
       .i_dm_rvalid(i_dm_rvalid),
-      .o_dm_rready(o_dm_rready),
+      .o_dm_rready(dm_rready_unit),
       .i_cfg(cfg),
       .i_abort(abort),
       .o_stat(jobq_stat),
@@ -322,7 +389,7 @@ module sq_top
 
   sq_dma u_dma (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n[RST_DMA]),
       .o_m0_awid(o_m0_awid),
       .o_m0_awaddr(o_m0_awaddr),
       .o_m0_awlen(o_m0_awlen),
@@ -330,17 +397,17 @@ module sq_top
       .o_m0_awburst(o_m0_awburst),
       .o_m0_awcache(o_m0_awcache),
       .o_m0_awprot(o_m0_awprot),
-      .o_m0_awvalid(o_m0_awvalid),
+      .o_m0_awvalid(m0_awvalid_unit),
       .i_m0_awready(i_m0_awready),
       .o_m0_wdata(o_m0_wdata),
       .o_m0_wstrb(o_m0_wstrb),
       .o_m0_wlast(o_m0_wlast),
-      .o_m0_wvalid(o_m0_wvalid),
+      .o_m0_wvalid(m0_wvalid_unit),
       .i_m0_wready(i_m0_wready),
       .i_m0_bid(i_m0_bid),
       .i_m0_bresp(i_m0_bresp),
       .i_m0_bvalid(i_m0_bvalid),
-      .o_m0_bready(o_m0_bready),
+      .o_m0_bready(m0_bready_unit),
       .o_m0_arid(o_m0_arid),
       .o_m0_araddr(o_m0_araddr),
       .o_m0_arlen(o_m0_arlen),
@@ -348,14 +415,14 @@ module sq_top
       .o_m0_arburst(o_m0_arburst),
       .o_m0_arcache(o_m0_arcache),
       .o_m0_arprot(o_m0_arprot),
-      .o_m0_arvalid(o_m0_arvalid),
+      .o_m0_arvalid(m0_arvalid_unit),
       .i_m0_arready(i_m0_arready),
       .i_m0_rid(i_m0_rid),
       .i_m0_rdata(i_m0_rdata),
       .i_m0_rresp(i_m0_rresp),
       .i_m0_rlast(i_m0_rlast),
       .i_m0_rvalid(i_m0_rvalid),
-      .o_m0_rready(o_m0_rready),
+      .o_m0_rready(m0_rready_unit),
       .o_m1_awid(o_m1_awid),
       .o_m1_awaddr(o_m1_awaddr),
       .o_m1_awlen(o_m1_awlen),
@@ -363,17 +430,17 @@ module sq_top
       .o_m1_awburst(o_m1_awburst),
       .o_m1_awcache(o_m1_awcache),
       .o_m1_awprot(o_m1_awprot),
-      .o_m1_awvalid(o_m1_awvalid),
+      .o_m1_awvalid(m1_awvalid_unit),
       .i_m1_awready(i_m1_awready),
       .o_m1_wdata(o_m1_wdata),
       .o_m1_wstrb(o_m1_wstrb),
       .o_m1_wlast(o_m1_wlast),
-      .o_m1_wvalid(o_m1_wvalid),
+      .o_m1_wvalid(m1_wvalid_unit),
       .i_m1_wready(i_m1_wready),
       .i_m1_bid(i_m1_bid),
       .i_m1_bresp(i_m1_bresp),
       .i_m1_bvalid(i_m1_bvalid),
-      .o_m1_bready(o_m1_bready),
+      .o_m1_bready(m1_bready_unit),
       .o_m1_arid(o_m1_arid),
       .o_m1_araddr(o_m1_araddr),
       .o_m1_arlen(o_m1_arlen),
@@ -381,14 +448,14 @@ module sq_top
       .o_m1_arburst(o_m1_arburst),
       .o_m1_arcache(o_m1_arcache),
       .o_m1_arprot(o_m1_arprot),
-      .o_m1_arvalid(o_m1_arvalid),
+      .o_m1_arvalid(m1_arvalid_unit),
       .i_m1_arready(i_m1_arready),
       .i_m1_rid(i_m1_rid),
       .i_m1_rdata(i_m1_rdata),
       .i_m1_rresp(i_m1_rresp),
       .i_m1_rlast(i_m1_rlast),
       .i_m1_rvalid(i_m1_rvalid),
-      .o_m1_rready(o_m1_rready),
+      .o_m1_rready(m1_rready_unit),
       .i_job(job),
       .i_job_start(job_start),
       .i_term(term),
@@ -414,7 +481,7 @@ module sq_top
 
   sq_hbuf u_hbuf (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n[RST_HBUF]),
       .i_dma_wr_valid(hbuf_wr_valid),
       .i_dma_wr(hbuf_wr),
       .o_dma_wr_ready(hbuf_wr_ready),
@@ -439,7 +506,7 @@ module sq_top
       .D(D)
   ) u_sched (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n[RST_SCHED]),
       .i_job(job),
       .i_job_start(job_start),
       .i_job_active(job_active),
@@ -476,7 +543,7 @@ module sq_top
       .D(D)
   ) u_array (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n[RST_ARRAY]),
       .i_job(job),
       .i_term(term),
       .i_cmd_valid(cmd_valid),
@@ -520,7 +587,7 @@ module sq_top
 
   sq_cvt u_cvt (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n[RST_CVT]),
       .i_job(job),
       .i_job_start(job_start),
       .i_cfg(cfg),
@@ -559,7 +626,7 @@ module sq_top
       .LANES(GJ_LANES)
   ) u_gj (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n[RST_GJ]),
       .i_term(term),
       .i_job(job),
       .i_job_start(job_start),
@@ -586,7 +653,7 @@ module sq_top
 
   sq_fpu u_fpu (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n[RST_FPU]),
       .i_req_valid(fpu_req_valid),
       .i_req(fpu_req),
       .o_req_ready(fpu_req_ready),
@@ -595,7 +662,7 @@ module sq_top
 
   sq_post u_post (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n[RST_POST]),
       .i_job(job),
       .i_job_start(job_start),
       .i_cfg(cfg),
@@ -662,9 +729,9 @@ module sq_top
     o_irq
   };
 
-  // the outputs are gated with i_rst_n, so they are low in every cycle of reset
+  // closed from the first edge of a reset by the port stage, and a cycle later by the copies
   control_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> control_out == '0)
+  assert property (@(posedge i_clk) !i_rst_n |=> control_out == '0 ##1 control_out == '0)
   else $error("sq_top: control output high during reset");
 
   control_known :

@@ -62,9 +62,14 @@ package sq_tb_env_pkg;
       sys.rst_n = 1'b0;
       apb.idle();
       repeat (cycles) @(negedge sys.i_clk);
+      release_reset();
+    endtask
+
+    function automatic void release_reset();
       sys.rst_n = 1'b1;
       reset_release = cycle;
-    endtask
+      apb.release_cycle = cycle;
+    endfunction
 
     task automatic reset_then_write(input int cycles, input bit [11:0] addr, input bit [31:0] data,
                                     output bit err);

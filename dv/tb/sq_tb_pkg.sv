@@ -1082,6 +1082,8 @@ package sq_tb_pkg;
     bit [31:0] last_rdata;
     bit last_err;
     int last_waits;
+    // cycle in which the reset last rose; an access set up in it takes one more wait state
+    longint unsigned release_cycle = '1;
 
     function new(virtual sq_tb_apb_if bus);
       this.bus = bus;
@@ -1098,6 +1100,8 @@ package sq_tb_pkg;
     endfunction
 
     task automatic access(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+      int waits_expected;
+      waits_expected = cycle == release_cycle ? 3 : 2;
       bus.psel = 1'b1;
       bus.penable = 1'b0;
       bus.pwrite = write;
@@ -1118,9 +1122,9 @@ package sq_tb_pkg;
       bus.psel = 1'b0;
       bus.penable = 1'b0;
       bus.pwrite = 1'b0;
-      if (last_waits != 2)
-        fail($sformatf("apb 0x%03h: pready after %0d access cycles, expected one wait state", addr,
-                       last_waits));
+      if (last_waits != waits_expected)
+        fail($sformatf("apb 0x%03h: pready after %0d access cycles, expected %0d", addr, last_waits,
+                       waits_expected));
     endtask
 
     task automatic write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, output bit err);

@@ -910,7 +910,7 @@ bind sq_sched sq_tb_owner_props u_owner_props (
 
 bind sq_top sq_tb_start_props u_start_props (
     .i_clk,
-    .i_rst_n,
+    .i_rst_n(rst_n[RST_JOBQ]),
     .i_job_start(job_start),
     .i_job(job),
     .i_sched_idle(sched_idle)
@@ -1041,7 +1041,7 @@ bind sq_dma_rd sq_tb_dma_rd_flush_props #(
 
 bind sq_top sq_tb_fpu_flush_props u_fpu_flush_props (
     .i_clk,
-    .i_rst_n,
+    .i_rst_n(rst_n[RST_FPU]),
     .i_term(term),
     .i_fpu_fire(fpu_req_valid & fpu_req_ready),
     .i_fpu_rsp({fpu_rsp[1].valid, fpu_rsp[0].valid}),
@@ -1055,7 +1055,7 @@ bind sq_top sq_tb_fpu_flush_props u_fpu_flush_props (
 
 bind sq_top sq_tb_dma_wr_flush_props u_wr_flush_props (
     .i_clk,
-    .i_rst_n,
+    .i_rst_n(rst_n[RST_DMA]),
     .i_term(term),
     .i_flush_done(flush_done),
     .i_req_valid(wr_req_valid),

@@ -104,6 +104,7 @@
         if (dim < 16) jobs.push_back(ul_job(MODE_MMSE, 64, 8, 40 * attempt, 40 * attempt + 5, 1, 14));
         else jobs.push_back(ul_job(MODE_MMSE, 64, 8, 40 * attempt, 40 * attempt + 23, 1, 14));
         jobs[0].layout();
+        sb_clear();
         run_batch(jobs, $sformatf("heavy backpressure, attempt %0d", attempt));
         $display("heavy backpressure, attempt %0d: %0d R stalls on the sample managers", attempt,
                  sample_r_stalls() - stalls);

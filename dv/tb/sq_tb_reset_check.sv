@@ -48,28 +48,28 @@ module sq_tb_reset_check (
     traffic_r <= i_rst_n && traffic;
   end
 
-  // every reset cycle, the power-on reset and the first cycle of each reset included
+  // the two cycles after every reset edge
   apb_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_pslverr && !o_irq)
+  assert property (@(posedge i_clk) !i_rst_n |=> (!o_pready && !o_pslverr && !o_irq) ##1 (!o_pready && !o_pslverr && !o_irq))
   else
     sq_tb_pkg::fail(
         $sformatf(
-        "reset: pready %0d pslverr %0d irq %0d while i_rst_n is low", o_pready, o_pslverr, o_irq));
+        "reset: pready %0d pslverr %0d irq %0d after a reset edge", o_pready, o_pslverr, o_irq));
   dm_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> dm_side == '0)
+  assert property (@(posedge i_clk) !i_rst_n |=> (dm_side == '0) ##1 (dm_side == '0))
   else
     sq_tb_pkg::fail($sformatf(
-                    "reset: dm aw/w/ar valid, b/r ready %05b while i_rst_n is low", dm_side));
+                    "reset: dm aw/w/ar valid, b/r ready %05b after a reset edge", dm_side));
   m0_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> m0_side == '0)
+  assert property (@(posedge i_clk) !i_rst_n |=> (m0_side == '0) ##1 (m0_side == '0))
   else
     sq_tb_pkg::fail($sformatf(
-                    "reset: m0 aw/w/ar valid, b/r ready %05b while i_rst_n is low", m0_side));
+                    "reset: m0 aw/w/ar valid, b/r ready %05b after a reset edge", m0_side));
   m1_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> m1_side == '0)
+  assert property (@(posedge i_clk) !i_rst_n |=> (m1_side == '0) ##1 (m1_side == '0))
   else
     sq_tb_pkg::fail($sformatf(
-                    "reset: m1 aw/w/ar valid, b/r ready %05b while i_rst_n is low", m1_side));
+                    "reset: m1 aw/w/ar valid, b/r ready %05b after a reset edge", m1_side));
 
 endmodule
 

@@ -390,8 +390,7 @@
       apb.bus.penable = 1'b1;
       repeat (cycles - 1) @(negedge sys.i_clk);
       apb.idle();
-      sys.rst_n = 1'b1;
-      reset_release = cycle;
+      release_reset();
       if (first_write) apb_write(first_addr, first_data, 4'hf, err);
       else apb_read(first_addr, value, err);
       if (err) fail($sformatf("0x%03h in the first cycle after reset: pslverr", first_addr));

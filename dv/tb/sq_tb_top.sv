@@ -390,11 +390,20 @@ module sq_tb_top #(
     sq_tb_pkg::cycle = cycle + 1;
   end
 
-  // reset pins checked from the second reset edge
-  logic rst_seen;
+  // reset pins checked in the two cycles after every reset edge
+  logic [1:0] rst_history = '0;
   always @(posedge clk) begin
-    rst_seen <= !rst_n;
-    if (!rst_n && rst_seen && (apb_bus.pready || irq)) fail("pready or irq high during reset");
+    rst_history <= {rst_history[0], !rst_n};
+    if (|rst_history && (apb_bus.pready || irq)) fail("pready or irq high during reset");
+  end
+
+  // The block's two reset stages hold unknown values until the second clock edge of the first
+  // reset, so the assertions start after it.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    if (!rst_n) $asserton;
+    else fail("first reset shorter than two cycles");
   end
 
   initial begin
