@@ -87,6 +87,14 @@ $(GLUE_NETLIST): $(wildcard $(RTL_DIR)/*.sv) $(SYN_DIR)/config.mk $(SYN_DIR)/con
 	$(MEASURE) -o $(TOP_TIMING)/time_synth.txt $(FLOW) SQ_BLACKBOXES="$(UNITS)" \
 	  WORK_HOME=$(BUILD)/units $(GLUE_NETLIST)
 
+# Delay in ps charged in the whole-design timing to each stage of the reset's way across the die,
+# which its netlists without wires leave out: a buffered net from the centre of a die of 1,190 um
+# to a corner (make reset-tree).
+RESET_REACH_WC ?= 1171.7
+RESET_REACH_BC ?= 743.7
+RESET_COPIES = $(shell sed -n 's/^ *localparam int unsigned RST_COPIES = \([0-9]*\);/\1/p' \
+                 $(RTL_DIR)/sq_top.sv)
+
 # whole design at WC and BC in OpenSTA, which links the models to the black boxes by name
 synth-top: top-timing
 	$(SYN_DIR)/report.sh top $(BUILD)/units
@@ -96,7 +104,8 @@ top-timing: synth-glue
 	$(MEASURE) -o $(TOP_TIMING)/time_sta.txt $(FLOW) SQ_BLACKBOXES="$(UNITS)" \
 	  WORK_HOME=$(BUILD)/units OPENROAD_EXE=$$(command -v sta) run RUN_SCRIPT=$(SYN_DIR)/top.tcl \
 	  RUN_LOG_NAME_STEM=sta_top SQ_MODEL_DIR=$(BUILD)/units/timing SQ_TIMING_DIR=$(TOP_TIMING) \
-	  SQ_UNIT_RESULTS=$(BUILD)/units/results/asap7
+	  SQ_UNIT_RESULTS=$(BUILD)/units/results/asap7 SQ_RESET_COPIES=$(RESET_COPIES) \
+	  SQ_RESET_REACH_WC=$(RESET_REACH_WC) SQ_RESET_REACH_BC=$(RESET_REACH_BC)
 
 # Netlists of the D = 4 build for the gate-level simulations, in the work folder of make synth. The
 # units without a size parameter are the runs of make synth. The units that take D, and the logic of

@@ -119,7 +119,62 @@ top_checks() {
     slack=$(field "$1/slack_$corner.rpt" setup_wns)
     awk -v s="$slack" 'BEGIN { exit !(s < 0) }' && fail "whole design setup_wns $slack at $corner"
   done
+  reset_checks "$1"
   return 0
+}
+
+# The reset must reach every unit instance through a timed path and meet setup and hold there, at
+# both corners, so a reset cut by an exception or lost at a link fails.
+reset_checks() {
+  local corner file count check slack instance setup hold
+  for corner in WC BC; do
+    file=$1/reset_$corner.rpt
+    need "$file"
+    count=$(field "$file" reset_setup_endpoints)
+    if ((count == 0)); then
+      fail "no timed path from i_rst_n at $corner"
+      continue
+    fi
+    for check in setup hold; do
+      slack=$(field "$file" reset_${check}_wns)
+      awk -v s="$slack" 'BEGIN { exit !(s < 0) }' && fail "reset ${check}_wns $slack at $corner"
+    done
+    for instance in $(awk '$1 == "model" || $1 == "netlist" { print $2 }' "$1/design.rpt"); do
+      read -r setup hold < <(awk -v i="$instance" '$1 == "reset_pin" && $2 == i { print $3, $4 }' \
+        "$file") || true
+      if [[ -z $hold ]]; then
+        fail "no reset pin of $instance in $file"
+      elif [[ $setup == none || $hold == none ]]; then
+        fail "no timed reset path through $instance at $corner"
+      else
+        for slack in "$setup" "$hold"; do
+          number "reset of $instance" "$slack" > /dev/null
+          awk -v s="$slack" 'BEGIN { exit !(s < 0) }' &&
+            fail "reset of $instance has slack $slack at $corner"
+        done
+      fi
+    done
+  done
+  return 0
+}
+
+# endpoints and worst slack of the reset, then its worst path through every unit instance
+reset_rows() {
+  local corner file
+  echo "reset from i_rst_n with its distribution tree charged at the port (ps)"
+  printf '%-6s %9s %10s %10s  %s\n' corner endpoints setup_wns hold_wns 'worst setup path'
+  for corner in WC BC; do
+    file=$1/reset_$corner.rpt
+    need "$file"
+    printf '%-6s %9s %10s %10s  %s\n' "$corner" "$(field "$file" reset_setup_endpoints)" \
+      "$(field "$file" reset_setup_wns)" "$(field "$file" reset_hold_wns)" \
+      "$(awk '$1 == "reset_setup_worst" { print $2, "->", $3 }' "$file")"
+  done
+  echo
+  printf '%-28s %10s %10s %10s %10s\n' instance setup_WC hold_WC setup_BC hold_BC
+  join <(awk '$1 == "reset_pin" { print $2, $3, $4 }' "$1/reset_WC.rpt" | sort) \
+    <(awk '$1 == "reset_pin" { print $2, $3, $4 }' "$1/reset_BC.rpt" | sort) |
+    awk '{ printf "%-28s %10s %10s %10s %10s\n", $1, $2, $3, $4, $5 }'
 }
 
 # A figure is taken into a variable before it is printed, so that a missing one stops the script.
@@ -303,6 +358,8 @@ report_top() {
     echo "pairs of units at $corner from the worst path of every endpoint (ps)"
     pairs "$timing/inter_$corner.rpt"
   done
+  echo
+  reset_rows "$timing"
   synth_use=$(usage "$timing/time_synth.txt")
   sta_use=$(usage "$timing/time_sta.txt")
   echo

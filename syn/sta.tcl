@@ -1,4 +1,5 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] reset.tcl]
 
 # stage selects the database, synth or route
 set stage $::env(SQ_STAGE)
@@ -7,8 +8,6 @@ file mkdir $out_dir
 
 if { $stage == "synth" } {
   load_design 1_synth.odb 1_synth.sdc
-  # The reset net is not buffered before placement, so its paths are timed only after layout.
-  set_false_path -from [get_ports i_rst_n]
 } elseif { $stage == "route" } {
   load_design 5_route.odb 5_route.sdc
   set_propagated_clock [all_clocks]
@@ -143,6 +142,12 @@ foreach corner $::env(CORNERS) {
       -group_path_count 1]
     if { [llength $worst] == 1 } {
       puts "output_hold_wns [sta::format_time [$worst slack] 1]"
+    }
+  }
+  # paths from the reset port, which the whole-design timing takes from the run's model
+  if { $stage == "synth" && [llength [get_ports -quiet i_rst_n]] } {
+    to_file reset_$corner.rpt {
+      reset_figures $corner [get_ports i_rst_n]
     }
   }
   to_file setup_paths_$corner.rpt {

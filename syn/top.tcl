@@ -1,3 +1,5 @@
+source [file join [file dirname [info script]] reset.tcl]
+
 set out_dir $::env(SQ_TIMING_DIR)
 set model_dir $::env(SQ_MODEL_DIR)
 set units $::env(SQ_BLACKBOXES)
@@ -62,8 +64,71 @@ if { $missing == {} } {
 }
 read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
 
-# The reset net is not buffered before placement, as in every run of the split.
-set_false_path -from [get_ports i_rst_n]
+# The netlists have no wires, so the reset's way across the die is charged to the nets of its
+# stages: from the port to the first stage, from it to the copies and the closing gates at the
+# ports, and from each copy to its unit. The layout places the first stage at the centre of the die
+# and each copy at its unit, so none of these ways is longer than from the centre of the die to a
+# corner, the delay of a buffered net measured by make reset-tree (SQ_RESET_REACH_<corner>, ps).
+proc reset_stage { pattern count } {
+  set cells {}
+  foreach cell [get_cells *] {
+    if { [regexp $pattern [get_full_name $cell]] } {
+      lappend cells $cell
+    }
+  }
+  if { [llength $cells] != $count } {
+    error "[llength $cells] reset registers match $pattern, expected $count"
+  }
+  return $cells
+}
+
+# leaf loads of a net, through the hierarchical pins of the units read as netlists
+proc leaf_loads { net } {
+  set loads {}
+  foreach pin [get_pins -of_objects $net -filter "direction == input"] {
+    if { [get_property $pin is_hierarchical] } {
+      set inside [get_nets -quiet [get_full_name $pin]]
+      if { ![llength $inside] } {
+        error "no net inside [get_full_name $pin]"
+      }
+      lappend loads {*}[leaf_loads $inside]
+    } else {
+      lappend loads $pin
+    }
+  }
+  return $loads
+}
+
+proc charge_reset_net { driver net } {
+  set loads [leaf_loads $net]
+  if { ![llength $loads] } {
+    error "reset driver [get_full_name $driver] has no loads"
+  }
+  foreach corner $::env(CORNERS) {
+    set reach $::env(SQ_RESET_REACH_$corner)
+    if { ![string is double -strict $reach] || $reach <= 0 } {
+      error "no reach of the reset at $corner ($reach)"
+    }
+    foreach load $loads {
+      set_assigned_delay -net -max -scene $corner -from $driver -to $load $reach
+    }
+  }
+}
+
+# the first stage is the one register that the port drives
+set port_loads [get_pins -of_objects [get_nets i_rst_n] -filter "direction == input"]
+if { [llength $port_loads] != 1 } {
+  error "i_rst_n drives [llength $port_loads] pins, expected the first reset stage alone"
+}
+charge_reset_net [get_ports i_rst_n] [get_nets i_rst_n]
+foreach cell [concat [get_cells -of_objects $port_loads] \
+                [reset_stage {^u_reset\.g_copy\[[0-9]+\]\.rst_n_r} $::env(SQ_RESET_COPIES)]] {
+  set driver [get_pins -of_objects $cell -filter "direction == output"]
+  if { [llength $driver] != 1 } {
+    error "reset register [get_full_name $cell] has [llength $driver] outputs"
+  }
+  charge_reset_net $driver [get_nets -of_objects $driver]
+}
 
 set start [clock seconds]
 
@@ -233,6 +298,23 @@ foreach corner $::env(CORNERS) {
   to_file hold_paths_$corner.rpt {
     report_checks -path_delay min -scenes $corner -group_path_count 20 \
       -endpoint_path_count 1 -digits 1
+  }
+}
+
+# The reset from its port, and through the reset pin of every unit instance, so that a unit that
+# the reset does not reach in one cycle, or reaches through no timed path, shows by name.
+foreach corner $::env(CORNERS) {
+  to_file reset_$corner.rpt {
+    reset_figures $corner [get_ports i_rst_n]
+    foreach pin [get_pins */i_rst_n] {
+      set figures {}
+      foreach delay {max min} {
+        set worst [find_timing_paths -path_delay $delay -through $pin -scenes $corner \
+                     -group_path_count 1 -endpoint_path_count 1]
+        lappend figures [expr {[llength $worst] ? [format %.1f [get_property $worst slack]] : "none"}]
+      }
+      puts "reset_pin [get_full_name [get_cells -of_objects $pin]] [join $figures]"
+    }
   }
 }
 
