@@ -90,6 +90,10 @@ synth synth-unit synth-units synth-top pnr pnr-units:
 pnr-unit-%:
 	$(MAKE) -f syn/Makefile $@
 
+.PHONY: reset-tree
+reset-tree:
+	$(MAKE) -f syn/Makefile $@
+
 # gate-level simulations of the D = 4 build's netlists, outside CI
 GATE_NETLISTS := build/syn/gate/netlists.f
 

@@ -261,5 +261,18 @@ pnr-units:
 	  $(MAKE) --no-print-directory -f $(SYN_DIR)/Makefile pnr-run RUN=$$run; \
 	done
 
+# Delay of the reset from a port at a die corner to flops at the other three corners and the centre
+# of a die RESET_TREE_SIDE um on a side, buffered by the resizer on estimated wires. Outside CI.
+RESET_TREE_SIDE ?= 1190
+RESET_TREE = $(BUILD)/reset_tree
+.PHONY: reset-tree
+reset-tree: check-flow
+	mkdir -p $(RESET_TREE)
+	rm -f $(RESET_TREE)/reset_tree.rpt
+	$(MEASURE) -o $(RESET_TREE)/time_reset_tree.txt $(FLOW) SQ_RUN=reset_tree WORK_HOME=$(RESET_TREE) \
+	  run RUN_SCRIPT=$(SYN_DIR)/reset_tree.tcl RUN_LOG_NAME_STEM=reset_tree \
+	  SQ_RESET_TREE_SIDE=$(RESET_TREE_SIDE) SQ_RESET_TREE_REPORT=$(RESET_TREE)/reset_tree.rpt
+	test -s $(RESET_TREE)/reset_tree.rpt
+
 clean:
 	rm -rf $(BUILD)/pnr $(BUILD)/units
