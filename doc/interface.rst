@@ -127,9 +127,11 @@ Registers
 ---------
 
 All registers are 32 bits. An access to an address not listed below completes with
-``o_pslverr`` high. A read of such an address returns 0 and a write has no effect. ``i_pstrb``
-applies to every writable field and is ignored by a read. The APB interface inserts one wait state
-(``o_pready`` is high in the second cycle of the access phase).
+``o_pslverr`` high. A read of such an address returns 0 and a write has no effect. A write to a
+read-only register has no effect and completes without error. Bits not listed read as 0, and
+writes to them are ignored. ``i_pstrb`` applies to every writable field and is ignored by a read.
+The APB interface inserts one wait state (``o_pready`` is high in the second cycle of the access
+phase).
 
 .. list-table::
    :header-rows: 1
@@ -221,8 +223,8 @@ applies to every writable field and is ignored by a read. The APB interface inse
      - RETRY_MAX
      - RW
      - 511
-     - bits 8:0 retries a job may take (Admission). Bits 31:9 read as 0. At the reset value every
-       group that fails its first inversion is retried, since no job has more than 511 groups.
+     - bits 8:0 retries a job may take (Admission). At the reset value every group that fails its
+       first inversion is retried, since no job has more than 511 groups.
    * - 0x040
      - LAST_TAG
      - RO
@@ -271,8 +273,8 @@ but are read one at a time, so two reads can return fields of different jobs whi
 complete. Software must take the result of each job from the status word in its descriptor and
 use these registers for monitoring only.
 
-The running counters are 32 bits wide, count from reset and wrap. Writes have no effect, and each
-counter lags its event by two cycles.
+The running counters are 32 bits wide, count from reset and wrap. Each counter lags its event by
+two cycles.
 
 .. list-table::
    :header-rows: 1
