@@ -255,8 +255,11 @@ phase).
      - JOB_CYCLES
      - RO
      - 0
-     - Cycles from the start of the last completed job to its completion. It reads 0 after an
-       INVALID or REFUSED job, which never starts.
+     - Cycles of the last completed job, from its start to two cycles after the B handshake of its
+       status write. A job starts 11 cycles after the last beat of its descriptor read or 3 cycles
+       after the B handshake of the previous status write, whichever is later, and not before the
+       array has finished the previous job. JOB_CYCLES reads 0 after an INVALID or REFUSED job,
+       which never starts.
    * - 0x080 to 0x0fc
      - counters
      - RO
