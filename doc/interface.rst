@@ -367,6 +367,11 @@ Concurrent events
        ABORTED, and every record already issued stays as written.
    * - ABORT while no job runs
      - ENABLE is cleared and any fetched descriptor is discarded. Nothing else changes.
+   * - ABORT or ENABLE clear that takes effect before a job starts
+     - The descriptor is discarded and fetched again after ENABLE is set. A CTRL write takes
+       effect in the cycle after its ``o_pready``, so when the descriptor read sets the start
+       (JOB_CYCLES), a write with ``o_pready`` up to 9 cycles after the last beat of the read
+       discards the descriptor, and from 10 cycles on the job runs.
    * - ABORT after the cycle of the last record's write response, before the status write
      - Either status ABORTED or the status the job has without the abort, depending on when the
        end of the job is seen inside the block, which is at least two cycles before the status
@@ -392,6 +397,8 @@ Concurrent events
        admission decision. A value written before the fetch starts applies, and a value written
        after the decision applies to later descriptors only. A job uses the one sampled value
        for its charge and for its grants.
+   * - APB write of PIVOT_THRESH, RETRY_LOAD, MMSE_FLOOR or REF_FLOOR while STATUS.BUSY is set
+     - The results of the running job are undefined. Software writes them while no job runs.
    * - Write of RING_HEAD in the cycle the block compares it with RING_TAIL
      - The comparison uses the old value, and the new value is used from the next cycle.
    * - Two managers writing overlapping addresses
