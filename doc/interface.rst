@@ -462,7 +462,7 @@ A descriptor is 64 bytes, little-endian, 64-byte aligned.
      - Written by the block at completion: bits 7:0 status code, bits 15:8 cause or flags,
        bits 24:16 number of groups (0 for INVALID and REFUSED). Software writes 0 before posting.
 
-Reserved bits must be 0. All addresses and strides must be multiples of 64.
+Reserved bits must be 0. All addresses and strides must be multiples of 64. Strides are unsigned.
 
 Field checks
 ~~~~~~~~~~~~
