@@ -792,7 +792,8 @@ Status codes
    * - 4
      - BUS_ERROR
      - A bus error terminated the job or a record write failed. Bits 15:8 hold the OR of the
-       flags of every record written (records of groups that did not run carry no flags).
+       flags of every record issued, a record whose write failed included (records of groups that
+       did not run carry no flags).
    * - 5
      - ABORTED
      - Software aborted the job. Bits 15:8 as for BUS_ERROR.

@@ -177,7 +177,7 @@
 #define SQ_INV_NOISE 0x00004000u
 #define SQ_INV_MODE 0x00008000u
 
-/* record flags as one byte, bits 31:24 of a record and bits 15:8 of a DONE status word */
+/* record flags, bits 31:24 of a record and 15:8 of a DONE, BUS_ERROR or ABORTED status word */
 #define SQ_FLAG_RETRIED 0x01u
 #define SQ_FLAG_SINGULAR 0x02u
 #define SQ_FLAG_REF_FLOOR 0x04u
