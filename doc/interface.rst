@@ -322,7 +322,8 @@ two cycles.
        tag (read-starved cycles).
    * - 0x0ac
      - CNT_BACKPRESSURE
-     - Cycles in which output writes are held back by the sample managers.
+     - Cycles in which an output write request, or a beat of an output or record write, waits on
+       the sample managers, for the memory or for their own queues.
 
 Ring operation
 ~~~~~~~~~~~~~~
@@ -594,11 +595,11 @@ issued. At the reset value of RETRY_MAX every failing group is retried. A smalle
 jobs fit at the cost of RETRY_DENIED groups beyond the allowance.
 
 Admission charges array and inversion cycles only. A cycle in which the array has no command
-because a sample read has not landed or an output write is held by the memory is not charged
-(CNT_STARVED and CNT_BACKPRESSURE count these causes), so an accepted job ends within its slot only
-while the memory keeps up with the block. At D = 16 a downlink job writes one 512-bit output beat
-per array cycle while it precodes, whatever N and L, and the two sample managers together must
-accept that rate.
+because a sample read has not landed or an output write waits on the sample managers is not
+charged (CNT_STARVED and CNT_BACKPRESSURE count these causes), so an accepted job ends within its
+slot only while the memory keeps up with the block. At D = 16 a downlink job writes one 512-bit
+output beat per array cycle while it precodes, whatever N and L, and the two sample managers
+together must accept that rate.
 
 Consecutive accepted jobs with the same slot number share a slot, and their costs add up. A job
 with a different slot number than the previous accepted job starts a new sum, and so does the first
