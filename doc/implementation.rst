@@ -117,10 +117,10 @@ SDC again for each corner with that corner's figure alone, so the routed result 
 its own figure on every port. It reports the figure with the port delays that the timer holds
 (``ports_<corner>.rpt``), and the run's clock arrival range, the earliest and the latest arrival of
 the rising edge at its registers and macro clock pins with propagated clocks
-(``clock_<corner>.rpt``). The figures are taken from this routed range. The placement estimate after
-clock-tree synthesis puts the tree 50 to 100 ps later (``sq_hbuf_bank``: 205 to 257 ps at WC and 127
-to 181 ps at BC, against 131 to 158 ps and 73 to 86 ps routed, ``report_clock_latency`` on the
-database after clock-tree synthesis).
+(``clock_<corner>.rpt``). The figures are taken from this routed range and not from the placement
+estimate after clock-tree synthesis. ``sq_hbuf_bank``, for example, is clocked 165.6 to 231.7 ps
+after ``i_clk`` at WC and 95.5 to 142.3 ps at BC, ranges that contain its figures of 200 and
+120 ps (``make pnr-units``).
 
 A figure other than 0 must lie within the run's own arrival range at its corner. A launch at the
 clock port (figure 0) is stricter than the integrator's tree for hold at the inputs and for setup at
