@@ -353,10 +353,10 @@ Test                          What it checks                                    
                               record, or both. The first cause decides the status (either within 16
                               cycles), ERR_CODE and ERR_ADDR hold the first bus error of the job and
                               ERR_CODE is 0 after an ABORTED job without one, status flags are the OR
-                              of the records written, an abort before the job starts only discards the
-                              descriptor, then an exact job of the other direction. A third of the
-                              rounds hold AW, W and B at 10 to 30 %. Forty jobs take the job epoch
-                              round twice.
+                              of the records written plus at most those of failed records, an abort
+                              before the job starts only discards the descriptor, then an exact job of
+                              the other direction. A third of the rounds hold AW, W and B at 10 to
+                              30 %. Forty jobs take the job epoch round twice.
 ``reset_random``              Ten rounds, a reset of 1 to 6 cycles at a random point of a UL or DL job,   R8, S4
                               an APB write driven into it in half of them, a random access in its first
                               cycle, every register and counter at reset (after a failed job in odd
