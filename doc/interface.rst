@@ -127,9 +127,11 @@ Registers
 ---------
 
 All registers are 32 bits. An access to an address not listed below completes with
-``o_pslverr`` high. A read of such an address returns 0 and a write has no effect. ``i_pstrb``
-applies to every writable field and is ignored by a read. The APB interface inserts one wait state
-(``o_pready`` is high in the second cycle of the access phase).
+``o_pslverr`` high. A read of such an address returns 0 and a write has no effect. A write to a
+read-only register has no effect and completes without error. Bits not listed read as 0, and
+writes to them are ignored. ``i_pstrb`` applies to every writable field and is ignored by a read.
+The APB interface inserts one wait state (``o_pready`` is high in the second cycle of the access
+phase).
 
 .. list-table::
    :header-rows: 1
@@ -221,8 +223,8 @@ applies to every writable field and is ignored by a read. The APB interface inse
      - RETRY_MAX
      - RW
      - 511
-     - bits 8:0 retries a job may take (Admission). Bits 31:9 read as 0. At the reset value every
-       group that fails its first inversion is retried, since no job has more than 511 groups.
+     - bits 8:0 retries a job may take (Admission). At the reset value every group that fails its
+       first inversion is retried, since no job has more than 511 groups.
    * - 0x040
      - LAST_TAG
      - RO
@@ -253,8 +255,11 @@ applies to every writable field and is ignored by a read. The APB interface inse
      - JOB_CYCLES
      - RO
      - 0
-     - Cycles from the start of the last completed job to its completion. It reads 0 after an
-       INVALID or REFUSED job, which never starts.
+     - Cycles of the last completed job, from its start to two cycles after the B handshake of its
+       status write. A job starts 11 cycles after the last beat of its descriptor read or 3 cycles
+       after the B handshake of the previous status write, whichever is later, and not before the
+       array has finished the previous job. JOB_CYCLES reads 0 after an INVALID or REFUSED job,
+       which never starts.
    * - 0x080 to 0x0fc
      - counters
      - RO
@@ -271,8 +276,8 @@ but are read one at a time, so two reads can return fields of different jobs whi
 complete. Software must take the result of each job from the status word in its descriptor and
 use these registers for monitoring only.
 
-The running counters are 32 bits wide, count from reset and wrap. Writes have no effect, and each
-counter lags its event by two cycles.
+The running counters are 32 bits wide, count from reset and wrap. Each counter lags its event by
+two cycles.
 
 .. list-table::
    :header-rows: 1
@@ -317,7 +322,8 @@ counter lags its event by two cycles.
        tag (read-starved cycles).
    * - 0x0ac
      - CNT_BACKPRESSURE
-     - Cycles in which output writes are held back by the sample managers.
+     - Cycles in which an output write request, or a beat of an output or record write, waits on
+       the sample managers, for the memory or for their own queues.
 
 Ring operation
 ~~~~~~~~~~~~~~
@@ -362,6 +368,11 @@ Concurrent events
        ABORTED, and every record already issued stays as written.
    * - ABORT while no job runs
      - ENABLE is cleared and any fetched descriptor is discarded. Nothing else changes.
+   * - ABORT or ENABLE clear that takes effect before a job starts
+     - The descriptor is discarded and fetched again after ENABLE is set. A CTRL write takes
+       effect in the cycle after its ``o_pready``, so when the descriptor read sets the start
+       (JOB_CYCLES), a write with ``o_pready`` up to 9 cycles after the last beat of the read
+       discards the descriptor, and from 10 cycles on the job runs.
    * - ABORT after the cycle of the last record's write response, before the status write
      - Either status ABORTED or the status the job has without the abort, depending on when the
        end of the job is seen inside the block, which is at least two cycles before the status
@@ -387,6 +398,8 @@ Concurrent events
        admission decision. A value written before the fetch starts applies, and a value written
        after the decision applies to later descriptors only. A job uses the one sampled value
        for its charge and for its grants.
+   * - APB write of PIVOT_THRESH, RETRY_LOAD, MMSE_FLOOR or REF_FLOOR while STATUS.BUSY is set
+     - The results of the running job are undefined. Software writes them while no job runs.
    * - Write of RING_HEAD in the cycle the block compares it with RING_TAIL
      - The comparison uses the old value, and the new value is used from the next cycle.
    * - Two managers writing overlapping addresses
@@ -450,7 +463,7 @@ A descriptor is 64 bytes, little-endian, 64-byte aligned.
      - Written by the block at completion: bits 7:0 status code, bits 15:8 cause or flags,
        bits 24:16 number of groups (0 for INVALID and REFUSED). Software writes 0 before posting.
 
-Reserved bits must be 0. All addresses and strides must be multiples of 64.
+Reserved bits must be 0. All addresses and strides must be multiples of 64. Strides are unsigned.
 
 Field checks
 ~~~~~~~~~~~~
@@ -582,11 +595,11 @@ issued. At the reset value of RETRY_MAX every failing group is retried. A smalle
 jobs fit at the cost of RETRY_DENIED groups beyond the allowance.
 
 Admission charges array and inversion cycles only. A cycle in which the array has no command
-because a sample read has not landed or an output write is held by the memory is not charged
-(CNT_STARVED and CNT_BACKPRESSURE count these causes), so an accepted job ends within its slot only
-while the memory keeps up with the block. At D = 16 a downlink job writes one 512-bit output beat
-per array cycle while it precodes, whatever N and L, and the two sample managers together must
-accept that rate.
+because a sample read has not landed or an output write waits on the sample managers is not
+charged (CNT_STARVED and CNT_BACKPRESSURE count these causes), so an accepted job ends within its
+slot only while the memory keeps up with the block. At D = 16 a downlink job writes one 512-bit
+output beat per array cycle while it precodes, whatever N and L, and the two sample managers
+together must accept that rate.
 
 Consecutive accepted jobs with the same slot number share a slot, and their costs add up. A job
 with a different slot number than the previous accepted job starts a new sum, and so does the first
@@ -780,7 +793,8 @@ Status codes
    * - 4
      - BUS_ERROR
      - A bus error terminated the job or a record write failed. Bits 15:8 hold the OR of the
-       flags of every record written (records of groups that did not run carry no flags).
+       flags of every record issued, a record whose write failed included (records of groups that
+       did not run carry no flags).
    * - 5
      - ABORTED
      - Software aborted the job. Bits 15:8 as for BUS_ERROR.
