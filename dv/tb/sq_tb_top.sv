@@ -398,10 +398,11 @@ module sq_tb_top #(
   end
 
   // The block's two reset stages hold unknown values until the second clock edge of the first
-  // reset, so the assertions start after it.
+  // reset, and the units run from unknown state up to it, so the assertions start after it.
   initial begin
     $assertoff;
     repeat (2) @(posedge clk);
+    @(negedge clk);
     if (!rst_n) $asserton;
     else fail("first reset shorter than two cycles");
   end
