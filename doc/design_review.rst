@@ -198,7 +198,7 @@ finding.
        the queue and precoding falls to about seven cycles per element.
      - One precoding command per plane, one credit each. A credit returns about 80 cycles after
        its command, so downlink jobs get eight output credits and the beat queue 128 entries.
-     - Top-level test ``dl_budget``: the largest accepted 64 x 16 job in 164,956 cycles
+     - Top-level test ``dl_budget``: the largest accepted 64 x 16 job in 165,095 cycles
        (JOB_CYCLES, seed 1), 4.001 precoding cycles per element from CNT_PRECODE.
    * - D4
      - high
@@ -579,7 +579,7 @@ finding.
        outstanding limits, burst split and acknowledgement order are unchanged. The path takes
        at most the packer's one beat per cycle, against the 1.4 of the two buses. With the same
        bus it takes 0.995 to 0.997 beats per cycle, against 0.92 with queues of 8 beats (seed 1),
-       and the 64 x 16 job ends in 165,057 cycles (JOB_CYCLES, seed 1). The 64 x 1 job of row V18
+       and the 64 x 16 job ends in 164,964 cycles (JOB_CYCLES, seed 1). The 64 x 1 job of row V18
        ends in 139,796 cycles under the same bus (the ``job`` test with ``+dl``, seed 1, run
        outside CI).
      - Unit suite ``dma``, case write bandwidth (fails below 0.9 beats per cycle), top-level
@@ -717,3 +717,22 @@ finding.
      - Top-level test ``abort_last_record`` at D = 16, which failed the twin before the change,
        output unit suite, proofs ``flush_post``, ``flush_post_write``, ``records`` and
        ``termination``.
+   * - V30
+     - medium
+     - ``i_rst_n`` went from its port straight to all ten units and was cut from every timing run
+       before layout, so the full-size design timed it nowhere. A buffered net of the platform's
+       wires needs 2,214.1 ps at WC to cross a die of 1,190 um (``make reset-tree``), so after the
+       port's input delay of 813.8 ps a unit on the far side could leave reset a cycle after its
+       neighbours. A registered reset alone would let a one-cycle reset fail: the interconnect,
+       reset by the same port, could complete a transfer in the cycle after the reset that the block
+       then forgets. STATUS read at the first edge after such a delayed reset showed IDLE low,
+       because the idle register of ``sq_dma`` reset to busy.
+     - Two reset stages (``sq_reset``): the first, placed at the centre of the die, closes the
+       handshake outputs from the first edge of a reset, and a copy per unit resets the unit a
+       cycle later. The reset is timed in every run and in the whole design with the wire delay of
+       the centre of the die to a corner charged to each stage, and a unit without a timed reset
+       path fails ``make synth``. The idle register of ``sq_dma`` resets to idle. The port-side
+       stability assertions allow a transfer to vanish when the unit's reset follows a cycle later.
+     - ``make synth`` (Reset distribution of the implementation chapter), top-level tests
+       ``reset_one_cycle``, ``reset_random``, ``reset_first_cycle``, ``reset_mid_job`` and
+       ``regs`` with the reset checker and the APB driver's wait-state check at both sizes.

@@ -82,14 +82,12 @@ timing they stand only at the ports of ``sq_top``.
 
 The SDC has no timing exception, and the clock period is never changed. The configuration sets no
 constraint, as its hold margin (Layout) is only the target of the flow's hold repair. The timing
-scripts add the following exceptions.
+scripts add the following exceptions. The reset has none, and the whole-design timing charges its
+nets with a wire delay (Reset distribution).
 
 ===========================  =================================  ==================================================
 Exception                    Where                              Reason
 ===========================  =================================  ==================================================
-false path from ``i_rst_n``  ``sta.tcl`` and ``top.tcl`` on     Before placement the reset net drives every control
-                             synthesized netlists and models    register unbuffered, and its slope would set every
-                                                                unit's worst slack. Routed runs time it.
 ports of a run cut           ``sta.tcl``, after the models are  A run is judged on its internal paths, and its port
                              written                            paths are timed in the whole design.
 ports of ``sq_top`` cut      ``top.tcl``, second report only    It reports the paths between units on their own.
@@ -133,6 +131,51 @@ be read.
 
 The figures of every run and its arrival range at each corner are given with its results (Layout,
 Results).
+
+Reset distribution
+------------------
+
+``i_rst_n`` reaches every unit of the full-size design, whose cells and macros take 559,712 um2
+(``make synth``), a die about 1,183 um on a side at 40 % utilization. A buffered net of the
+platform's wires takes 2,214.1 ps at WC (1,416.4 ps at BC) from one corner of a die of 1,190 um to
+the opposite corner, and 1,171.7 ps at WC (743.7 ps at BC) to its centre (``make reset-tree``, a
+test net of 64 flops in five places buffered by the resizer with the platform's average signal
+wire, without blockages, congestion or detailed route). After the 813.8 ps input delay of the port,
+a reset that crossed the die in one cycle would arrive 3,027.9 ps after the clock edge at WC, later
+than the next edge.
+
+The reset is therefore registered twice (``sq_reset``). The first stage must be placed at the centre
+of the die, and it drives the ten copies and the gates of ``sq_top`` that close the 18 handshake
+outputs. Each copy must be placed at its unit, whose control registers it resets. No stage then
+spans more than the way from the centre of the die to a corner. The copies carry ``keep``, so
+synthesis does not merge them. The behaviour at the ports is given in the interface chapter (Reset).
+
+The netlists of ``make synth`` have no wires, so ``top.tcl`` charges 1,171.7 ps at WC and 743.7 ps
+at BC (``RESET_REACH_WC`` and ``RESET_REACH_BC`` in ``syn/Makefile``) as a maximum wire delay
+(``set_assigned_delay -net``) from the driver to every leaf load of three kinds of net: the port's
+net, the first stage's net and each copy's net. It finds the first stage as the one register that
+the port drives and the copies by name, and stops when either count is wrong. Hold is timed without
+the charge. The runs write their models with the reset's arcs, which hold the buffer tree that
+synthesis built in the unit. ``report.sh`` fails the whole design when a unit instance has no timed
+path through its reset pin or when a path from the reset has negative setup or hold slack.
+
+.. table:: Reset at D = 16 in ps, worst slack with the wire delays charged (``make synth``)
+
+   ======================================  ========  ========  =======  =======
+   Path                                    Setup WC  Setup BC  Hold WC  Hold BC
+   ======================================  ========  ========  =======  =======
+   port to the first stage                 +708.7    +1,148.3  +25.9    +33.7
+   through ``u_dma`` (copy to output)      +233.2    +733.8    +79.6    +39.7
+   through ``u_csr`` (copy to output)      +273.1    +773.0    +217.0   +105.7
+   through ``u_jobq`` (copy to output)     +307.1    +809.0    +145.8   +70.5
+   through ``u_fpu``                       +503.3    +1,301.5  +146.2   +73.6
+   through the other unit instances        +961.2    +1,703.7  +123.7   +63.6
+   ======================================  ========  ========  =======  =======
+
+The tightest paths run from the copy of ``sq_dma``, ``sq_csr`` or ``sq_jobq`` through the unit's own
+gating of its handshake outputs to a port of ``sq_top``, where the output delay of 813.8 ps applies.
+Each routed run times its reset from its own port with the full input delay of 813.8 ps and no
+wire charge (Layout).
 
 RAMs
 ----
@@ -196,92 +239,89 @@ its design area, macros included.
 Results
 ~~~~~~~
 
-The figures are of the RTL with design review rows up to V22. Rows V23 to V29 came later. They
-remove an unread counter of the sequencer, reset a few control registers of ``sq_post`` and
-``sq_fpu``, let the idle outputs of ``sq_cvt`` and ``sq_post`` wait for their pipelines and record
-writer, write the round-robin wrap of ``sq_fpu`` without a modulo (proved equivalent), and add
-assertions. Every run and the whole design meet setup at WC and BC.
+The figures are of the delivered RTL. Every run meets setup between its own registers and macros,
+and the whole design meets setup at WC and BC, its reset included (Reset distribution).
 
 .. table:: Runs of the split, area in um2, slack in ps, peak memory of synthesis / timing (``make synth``)
 
-   ==================  ======  =======  =======  ========  ========  =======  ============  ========  ========  =========
-   Run                 Copies  Cells    Area     Setup WC  Setup BC  Hold WC  Hold BC       Reg. WC   Reg. BC   Peak GB
-   ==================  ======  =======  =======  ========  ========  =======  ============  ========  ========  =========
-   ``sq_csr``          1       5,075    717      +1,381.2  +1,645.0  +49.8    +45.2         +2,093.8  +2,415.4  0.3 / 0.3
-   ``sq_jobq``         1       16,179   2,362    +954.2    +1,437.2  +33.0    +36.4         +1,671.7  +2,207.0  0.3 / 0.4
-   ``sq_dma``          1       64,061   13,588   +572.8    +840.2    +17.8    +3.4          +1,398.4  +2,129.6  0.4 / 0.6
-   ``sq_hbuf``         1       152,325  110,778  +1,005.9  +1,445.3  +17.8    +3.4          +1,746.1  +2,231.0  0.7 / 1.0
-   ``sq_sched``        1       5,733    742      +721.4    +1,006.3  +55.5    +45.2         +1,303.4  +2,039.7  0.3 / 0.3
-   ``sq_array_stage``  1       340,720  42,237   +395.0    +756.6    +27.2    +34.2         +2,025.9  +2,372.3  1.4 / 1.7
-   ``sq_array_quad``   4       541,837  65,420   +977.2    +1,850.9  +25.9    +33.7         +977.2    +1,891.2  4.1 / 2.5
-   ``sq_array_drain``  1       259,888  30,076   +392.6    +985.0    +71.6    +36.7         +392.6    +1,604.1  1.2 / 1.4
-   ``sq_array_coef``   1       69,499   8,479    +546.9    +823.4    +69.5    +50.9         +2,152.3  +2,438.3  0.4 / 0.6
-   ``sq_array_seq``    1       4,955    628      +722.8    +1,349.8  +83.9    +45.2         +1,240.3  +2,008.7  0.3 / 0.3
-   ``sq_cvt``          1       66,053   14,779   +146.6    +794.5    +5.1     -2.8 (-88.5)  +1,315.4  +1,932.3  0.4 / 0.6
-   ``sq_gj``           1       256,154  40,144   +717.3    +910.8    +27.2    +18.6         +1,195.6  +1,984.9  1.1 / 1.3
-   ``sq_fpu``          1       51,831   6,961    +675.3    +891.5    +49.9    +36.7         +1,295.6  +2,041.1  0.4 / 0.5
-   ``sq_post``         1       180,382  24,996   +97.0     +630.3    +25.9    -1.7 (-16.4)  +1,240.4  +2,010.1  1.8 / 1.1
-   glue                1       6,847    1,479                                                                   0.2 / 3.7
-   ==================  ======  =======  =======  ========  ========  =======  ============  ========  ========  =========
+   ==================  ======  =======  =======  ==================  ========  =======  =============  ========  ========  =========
+   Run                 Copies  Cells    Area     Setup WC            Setup BC  Hold WC  Hold BC        Reg. WC   Reg. BC   Peak GB
+   ==================  ======  =======  =======  ==================  ========  =======  =============  ========  ========  =========
+   ``sq_csr``          1       5,075    717      +756.9              +934.3    +49.8    +45.2          +2,093.8  +2,415.4  0.3 / 0.3
+   ``sq_jobq``         1       16,179   2,362    +795.2              +950.6    +33.0    +36.4          +1,671.7  +2,207.0  0.3 / 0.4
+   ``sq_dma``          1       63,796   13,578   +583.4              +847.4    +17.8    +3.4           +1,364.8  +2,060.3  0.4 / 0.6
+   ``sq_hbuf``         1       152,325  110,778  +1,005.9            +1,445.3  +17.8    +3.4           +1,746.1  +2,231.0  0.7 / 1.0
+   ``sq_sched``        1       5,672    738      +728.3              +949.4    +57.2    +45.2          +1,378.4  +2,074.3  0.3 / 0.3
+   ``sq_array_stage``  1       340,720  42,237   +395.0              +756.6    +27.2    +34.2          +2,025.9  +2,372.3  1.4 / 1.7
+   ``sq_array_quad``   4       541,837  65,420   +977.2              +1,829.1  +25.9    +33.7          +977.2    +1,891.2  4.1 / 2.5
+   ``sq_array_drain``  1       259,888  30,076   +392.6              +985.0    +71.6    +36.7          +392.6    +1,604.1  1.2 / 1.4
+   ``sq_array_coef``   1       69,499   8,479    +546.9              +823.4    +48.8    +45.0          +2,152.3  +2,438.3  0.4 / 0.6
+   ``sq_array_seq``    1       4,989    628      +832.9              +1,404.4  +83.9    +45.2          +1,246.2  +2,009.9  0.3 / 0.3
+   ``sq_cvt``          1       66,423   14,803   +90.9               +829.6    +5.1     -2.8 (-102.8)  +1,321.7  +1,935.0  0.4 / 0.6
+   ``sq_gj``           1       256,154  40,144   +717.3              +910.8    +27.2    +18.6          +1,195.6  +1,984.9  1.1 / 1.3
+   ``sq_fpu``          1       52,057   6,984    +658.6              +875.9    +50.8    +36.7          +1,357.8  +2,068.8  0.4 / 0.5
+   ``sq_post``         1       180,500  25,023   -43.3 (-3,023.6)    +568.6    +25.9    -1.7 (-16.5)   +1,021.9  +1,918.3  1.8 / 1.1
+   glue                1       6,877    1,485                                                                                  0.2 / 3.7
+   ==================  ======  =======  =======  ==================  ========  =======  =============  ========  ========  =========
 
-Setup and hold are with the port delays, and the register columns give setup between the run's own
-registers and macros, which ``make synth`` judges. Every TNS is 0.0 ps except the two in
+Setup and hold are with the port delays of the SDC on the run's own ports, and the register columns
+give setup between the run's own registers and macros, which ``make synth`` judges, as the paths
+through a run's ports are judged in the whole design. Every TNS is 0.0 ps except the three in
 parentheses. The glue row includes the whole-design timing.
 
-The split and the glue come to 3,647,050 cells and 559,646 um2, of which the four quads take
+The split and the glue come to 3,647,502 cells and 559,712 um2, of which the four quads take
 2,167,348 cells (59.4 %) and 261,680 um2 (46.8 %). The quad's figures leave out the
 ``sq_array_cell`` run that it reads (8,402 cells, 1,010 um2, 0.3 GB). No array run has a macro.
 
-With the port delays the tightest run is ``sq_post`` at WC (+97.0 ps), on a path through the unit
-from a field of ``i_job`` to ``o_fac``, which synthesis buffers for its fanout partly with the
-library's hold buffers (``HB1xp67``). In the whole design the same path starts at a register of
-``sq_jobq`` and keeps +594.1 ps. Next is ``sq_cvt`` (+146.6 ps), from ``i_gram`` to the write
-address of the Gram-store banks, where one ``AO22x1`` drives 24 macro pins (120 fF, 800 ps). The
-tightest register-to-register path is in ``sq_array_drain`` at WC (+392.6 ps), from ``norm_sq_r``
-into ``norm_part_r``, then ``gram_sel_r`` into ``o_gram`` (+416.0 ps). Outside the array it is in
+With the port delays of the SDC on both of its ends, a path of ``sq_post`` from a field of
+``i_job`` to ``o_fac`` misses setup at WC (-43.3 ps, TNS -3,023.6 ps over the bits of ``o_fac`` and
+``o_fpu_req``). Synthesis buffers its fanout with a chain of nine of the library's hold buffers
+(``HB1xp67``, 84 to 143 ps each). In the whole design the field comes from a register of
+``sq_jobq``, and the pair keeps +1,030.5 ps at WC. Next is ``sq_cvt`` (+90.9 ps), from ``i_gram``
+to the write address of the Gram-store banks, where one gate drives 24 macro pins. The tightest
+register-to-register path is in ``sq_array_drain`` at WC (+392.6 ps), from ``norm_sq_r`` into
+``norm_part_r``, then ``gram_sel_r`` into ``o_gram`` (+416.0 ps). Outside the array it is in
 ``sq_gj`` (+1,195.6 ps), between the partial products of the reciprocal in the pivot search.
 
 Hold before clock-tree synthesis fails only at BC and only at address pins of a register-file macro
 driven straight from a flop. In ``sq_cvt`` these are the tag bits of ``i_fpu_rsp``, whose flop is
-the 40 ps minimum input delay, into the load store (-2.8 ps, TNS -88.5 ps), and in ``sq_post`` the
-pointers of the request queue (-1.1 to -1.7 ps). The fakeregfile views ask for a flat 50 ps of hold, and a flop
-switches after about 48 ps at BC with ideal clocks. The flow repairs such paths with delay cells
-after clock-tree synthesis, so the RTL is not changed.
+the 40 ps minimum input delay, into the load store (-2.8 ps, TNS -102.8 ps), and in ``sq_post`` the
+pointers of the request queue (-1.1 to -1.7 ps). The fakeregfile views ask for a flat 50 ps of
+hold, and a flop switches after about 48 ps at BC with ideal clocks. The flow repairs such paths
+with delay cells after clock-tree synthesis, so the RTL is not changed.
 
 .. table:: Whole design in ps, WNS / TNS (``make synth``)
 
    =============  ============  ==============  ===========  ===========
    Paths          Setup WC      Setup BC        Hold WC      Hold BC
    =============  ============  ==============  ===========  ===========
-   All            +392.6 / 0.0  +986.7 / 0.0    +55.3 / 0.0  +14.5 / 0.0
-   Between units  +392.6 / 0.0  +986.7 / 0.0    +62.4 / 0.0  +14.5 / 0.0
+   All            +233.2 / 0.0  +733.8 / 0.0    +25.9 / 0.0  +14.5 / 0.0
+   Between units  +392.6 / 0.0  +874.8 / 0.0
    =============  ============  ==============  ===========  ===========
 
-The first row has the port delays at the ports of ``sq_top``, the second cuts those ports. At WC the
-worst setup path is that of the drain, and the worst between two units runs from the job register
-of ``sq_jobq`` through ``sq_post`` and ``sq_fpu`` back into ``sq_post`` (+594.1 ps). At BC that path
-is also the worst setup path, and the worst hold path runs from the write-data registers of
-``sq_array_drain`` into ``sq_hbuf``.
+The first row has the port delays at the ports of ``sq_top``, the second cuts those ports and is
+timed for setup only. At WC the worst setup paths run from the reset copy of ``sq_dma`` to its
+read-address valid outputs, and the worst path between two units is that of the drain. At BC the
+worst path between two units runs from the job register of ``sq_jobq`` into ``sq_post`` (+874.8
+ps). The worst hold path at WC runs from the reset port to the first reset stage.
 
 In the next table, launch is the delay inside the start unit up to its output, between the delay to
 the input of the end unit, and capture the setup that the end unit asks for there, each the largest
-over the pair's paths at WC. The summary lists every pair.
+over the pair's paths at WC. ``sq_top`` as a start is a reset copy, whose between column holds the
+charged wire delay. The summary lists every pair.
 
 .. table:: Worst pairs of units in ps (``make synth``)
 
    ==================  ============  ========  ========  =======  =======  =======
    Start               End           Slack WC  Slack BC  Launch   Between  Capture
    ==================  ============  ========  ========  =======  =======  =======
-   ``sq_jobq``         ``sq_post``   +594.1    +986.7    127.9    1,314.6  1,363.4
-   ``sq_array_drain``  ``sq_cvt``    +819.8    +1,841.8  296.5    0.0      1,752.3
-   ``sq_gj``           ``sq_post``   +986.9    +1,669.6  481.7    0.0      1,276.0
-   ``sq_array_seq``    ``sq_jobq``   +995.7    +1,266.4  1,165.8  89.8     461.4
-   ``sq_jobq``         ``sq_cvt``    +1,016.7  +1,250.8  127.9    1,205.7  1,217.6
-   ``sq_gj``           ``sq_cvt``    +1,031.3  +1,674.4  483.4    0.0      1,220.6
-   ``sq_array_seq``    ``sq_csr``    +1,058.7  +1,294.9  1,165.8  185.9    398.4
-   ``sq_array_seq``    ``sq_sched``  +1,131.3  +1,351.0  1,165.8  33.3     616.0
-   ``sq_jobq``         ``sq_fpu``    +1,149.3  +1,409.1  123.5    995.1    538.5
-   ``sq_post``         ``sq_dma``    +1,272.6  +1,853.8  718.9    0.0      978.3
+   ``sq_top``          ``sq_dma``    +418.9    +1,418.2  90.4     1,171.7  1,031.7
+   ``sq_top``          ``sq_post``   +503.3    +1,734.8  106.6    1,507.5  595.2
+   ``sq_array_drain``  ``sq_cvt``    +774.7    +1,812.4  296.5    0.0      1,808.0
+   ``sq_top``          ``sq_cvt``    +883.7    +1,770.0  106.6    1,394.4  335.8
+   ``sq_gj``           ``sq_post``   +908.6    +1,630.9  487.5    0.0      1,381.2
+   ``sq_jobq``         ``sq_fpu``    +1,013.0  +1,271.6  125.2    1,124.1  521.7
+   ``sq_jobq``         ``sq_post``   +1,030.5  +874.8    125.2    323.7    1,557.0
    ==================  ============  ========  ========  =======  =======  =======
 
 In the ``sq_array_stage`` run the staging flops take 36.6 % of the area, the write logic of
@@ -311,7 +351,11 @@ of the filter transpose, which land different words, are a run each. ``make pnr-
 parameters that the unit passes to them. Not laid out is the logic of a split unit outside its
 sub-units: 1,050 cells for ``sq_array_stage`` and 1,207 for ``sq_array_coef`` at D = 4, 1,339 for
 ``sq_hbuf`` (the landing arbitration and the output register of the filter store), 35,909 for ``sq_gj``, 20,445 for ``sq_post``,
-and the glue of ``sq_array`` and ``sq_fpu``.
+and the glue of ``sq_array`` and ``sq_fpu``. The logic of ``sq_top`` (the reset stages and the
+closing gates of the handshake outputs) and the logic of ``sq_dma`` outside its sub-units are in no
+layout run either. The reset stages and the reset value of the idle register of ``sq_dma``
+therefore change no layout run, and the units' other changes that came with them are assertions,
+which synthesis does not read. Each run times its reset from its own port.
 
 The cell counts below are from a quick Yosys synthesis mapped to the slow-corner ASAP7 cells,
 flattened for a run without sub-units and hierarchical for a split unit, and run 21 to 30 % below
@@ -564,3 +608,6 @@ Known limitations
   outside the wrappers, which shows up only as flops in the unit's area.
 * The fakeregfile Liberty files have one typical characterisation (25 C), used at both corners,
   and the fake macros' timing is not physical.
+* The reset's wire delay in the whole design is the figure of a test net (``make reset-tree``) on
+  the platform's average signal wire, without blockages, macros or congestion, and it holds only if
+  the layout places the first reset stage at the centre of the die and each copy at its unit.

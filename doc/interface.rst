@@ -25,8 +25,8 @@ Ports
    * - ``i_rst_n``
      - in
      - 1
-     - Synchronous active-low reset. It is also PRESETn of the APB interface and ARESETn of all
-       three AXI interfaces.
+     - Synchronous active-low reset (Reset). It is also PRESETn of the APB interface and ARESETn
+       of all three AXI interfaces.
    * - ``i_psel``, ``i_penable``, ``i_pwrite``
      - in
      - 1
@@ -107,17 +107,25 @@ crosses a 4 KB boundary. Every address issued is aligned to the bus width.
 Reset
 -----
 
-``i_rst_n`` resets every software-visible register and all control state of the block in the cycle
-it is sampled low. Datapath registers that are always written before they are read are not reset.
-While it is low
-``o_pready`` is low, no AXI ``valid`` is asserted, ``bready`` and ``rready`` are low, and ``o_irq``
-is low. These outputs are gated with ``i_rst_n``, so they are low from the cycle in which
-``i_rst_n`` falls and not only from the first clock edge that samples it, which the assertions of
-``sq_top`` check. Because the same reset is
-ARESETn of the AXI interfaces, the interconnect and memory must be reset with the block. An APB
-access or a ring enable in the first cycle after ``i_rst_n`` rises is served normally. A job
-interrupted by reset leaves the descriptor status and the output memory in an undefined but
-written-only-inside-its-regions state.
+``i_rst_n`` is registered twice on its way into the block. The first stage closes the ports, and
+one copy of it per unit, a cycle later, resets the unit (implementation chapter, Reset
+distribution). Every software-visible register and all control state are reset at each clock edge
+at which ``i_rst_n`` was sampled low two edges before, so one cycle low is a complete reset.
+Datapath registers that are always written before they are read are not reset.
+
+``o_pready``, ``o_pslverr`` and ``o_irq`` are low, no AXI ``valid`` is asserted, and ``bready`` and
+``rready`` are low from the first clock edge that samples ``i_rst_n`` low until two clock edges
+after the first edge that samples it high. The assertions of ``sq_top`` check this. In the cycle in
+which ``i_rst_n`` falls these outputs still follow the block's state, and the block can complete a
+transfer at that edge. The interconnect and memory must therefore be reset with the block, which is
+why the same reset is ARESETn of the AXI interfaces and PRESETn. After power-on the outputs are
+unknown until the first clock edge with ``i_rst_n`` low.
+
+An APB access or a ring enable in the first cycle after ``i_rst_n`` rises is served normally. An
+access whose setup phase is sampled at the first clock edge with ``i_rst_n`` high gets one more wait
+state (``o_pready`` high in the third cycle of its access phase), and an access that starts one
+cycle later or after has the usual single wait state. A job interrupted by reset leaves the
+descriptor status and the output memory in an undefined but written-only-inside-its-regions state.
 
 For a clean stop without reset, software clears ENABLE, sets ABORT if a job runs, and waits for
 STATUS.IDLE. IDLE means that no job runs, no descriptor fetch or status write is pending and no
@@ -131,7 +139,7 @@ All registers are 32 bits. An access to an address not listed below completes wi
 read-only register has no effect and completes without error. Bits not listed read as 0, and
 writes to them are ignored. ``i_pstrb`` applies to every writable field and is ignored by a read.
 The APB interface inserts one wait state (``o_pready`` is high in the second cycle of the access
-phase).
+phase), and one more for an access set up at the first clock edge after a reset (Reset).
 
 .. list-table::
    :header-rows: 1
@@ -277,7 +285,7 @@ complete. Software must take the result of each job from the status word in its 
 use these registers for monitoring only.
 
 The running counters are 32 bits wide, count from reset and wrap. Each counter lags its event by
-two cycles.
+two cycles, CNT_BACKPRESSURE by three.
 
 .. list-table::
    :header-rows: 1

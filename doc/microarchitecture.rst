@@ -1,8 +1,11 @@
 Microarchitecture
 =================
 
-Suqian-MIMO is built from ten units on one clock. ``sq_top`` instantiates them and contains only
-wiring. The array dimension ``D`` and the Gauss-Jordan lane count are its parameters.
+Suqian-MIMO is built from ten units on one clock. ``sq_top`` instantiates them and, besides
+wiring, holds only the two register stages of the reset (``sq_reset``) and the gates with which the
+first stage closes the handshake outputs, so that no path of the reset spans the die within one
+cycle (interface chapter, Reset). The array dimension ``D`` and the Gauss-Jordan lane count are
+its parameters.
 
 .. list-table::
    :header-rows: 1

@@ -78,10 +78,13 @@ memory, the job class, error injection, the write log, the scoreboard, the APB d
 groups and the AXI memory model. The tests are class methods of ``sq_tb_env.sv``
 (``sq_tb_tests.svh`` and the files it includes). The simulator is built with
 ``--x-assign unique --x-initial unique`` and run with ``+verilator+rand+reset+2``, so every register
-starts random. A watchdog expiry (each test sets its cycle limit) and an assertion fail the test.
+starts random. The reset stages of the block then hold random values until the second clock edge of
+the first reset, and the units run from random state up to it, so the assertions are switched on
+after that edge. A watchdog expiry (each test sets its cycle limit) and an assertion fail the test.
 The APB driver changes its outputs on the falling edge, starts every access with a setup phase,
-randomizes PPROT and the unused PWDATA, and requires ``o_pready`` in the second access cycle and
-``o_pslverr`` low unless an error is expected.
+randomizes PPROT and the unused PWDATA, and requires ``o_pready`` in the second access cycle (the
+third for an access set up at the first clock edge after a reset) and ``o_pslverr`` low unless an
+error is expected.
 
 Memory and bus models
 ~~~~~~~~~~~~~~~~~~~~~
@@ -147,8 +150,9 @@ detection or precoding pass waits for its samples (or a Gram pass for its channe
 with every matrix slot taken and the fetches held by a full fetch table, and ``sq_tb_reach_mon.sv``
 the reads served from a landing queue of ``sq_hbuf``, the longest queue wait and terminations during
 a record's SINR read. ``sq_tb_reset_check.sv`` holds ``o_pready``, ``o_pslverr``, ``o_irq``, every
-address and write ``valid``, and ``bready`` and ``rready`` of all managers low in every cycle of a
-reset, its first cycle included.
+address and write ``valid``, and ``bready`` and ``rready`` of all managers low in the two cycles
+after every clock edge that samples ``i_rst_n`` low, which covers a reset from its first edge to two
+edges after it rises.
 
 Test plan
 ---------
@@ -171,7 +175,7 @@ Test                          What it checks                                    
 ============================  ==========================================================================  ==============
 ``smoke``                     N = 8, L = 2, G = 1, S = 1, two groups. JOB_CYCLES.                         ``cg_job``
 ``ul_full``                   64 x 8, 273 blocks, G = 1, S = 12, latency only. JOB_CYCLES within 110,592  reference job
-                              (101,365 at seed 1).
+                              (101,548 at seed 1).
 ``ul_full_backpressure``      The same under the default backpressure, not timed.                         ``cg_bus``
 ``ul_antennas``               N = 8, 16, 32 and 64 at L = 4, G = 2, S = 2.                                R3, ``cg_job``
 ``ul_layers``                 L = 1 to 8 at N = 16, ZF and MMSE in turn.                                  ``cg_job``
@@ -253,9 +257,9 @@ Test                          What it checks                                    
 ``dl_budget``                 DL ZF 64 x 16, 273 blocks, G = 4, latency only, costed with a retry of 80   D3, A2
                               array and 1,200 inversion cycles per group. S = 12 REFUSED (177,396 array
                               cycles), S = 11 DONE (164,340 and 165,600), JOB_CYCLES within SLOT_LEN
-                              (164,956 at seed 1).
+                              (165,095 at seed 1).
 ``dl_budget_backpressure``    The S = 11 job of ``dl_budget`` under the default backpressure. JOB_CYCLES  V19
-                              within SLOT_LEN (165,057 at seed 1), each sample manager at least 40 % of
+                              within SLOT_LEN (164,964 at seed 1), each sample manager at least 40 % of
                               the write beats.
 ``ul_retry_allowance``        RETRY_MAX 2, a ZF job with five failing groups and an all-zero group, then  A1
                               jobs with their own allowance. Denied groups get loading 0, zero outputs.
@@ -873,7 +877,9 @@ part of CI. Both first run ``make gate-netlists``, which synthesizes every unit 
 does, with ``sq_jobq``, ``sq_sched`` and ``sq_array`` (keeping its sub-units) at D = 4, and the
 logic of ``sq_top`` at D = 4 with the units as black boxes. The netlists are of the RTL without
 design review rows V8 and later and without the split of the operand staging and the coefficient
-store, which is proved equivalent (array chapter, Verification). The whole netlist has about 1.42 million cell and
+store, which is proved equivalent (array chapter, Verification). They have neither the reset stages
+of design review row V30 nor the check of ``sq_gate_x_tb.sv`` that follows them, and neither target
+was run again after that row. The whole netlist has about 1.42 million cell and
 macro instances, 624,254 of them in the array. Both simulators read the macro models of
 ``dv/gate/macros``, which have the ports of the LEF and Liberty views and the behaviour of the
 implementation chapter (RAMs), read data being unknown after a write or an idle cycle (one port) or
@@ -891,9 +897,9 @@ left out, and the top's ``GJ_LANES`` parameter is waived for the ``sq_gj`` and `
 as ``D`` is.
 Mixed Verilator builds took up to 71 minutes and 5.2 GB for a quarter of the cells. ``make gate-x``
 runs ``dv/gate/sq_gate_x_tb.sv`` in Icarus from X, with ``i_rst_n`` low from time 0 for one clock
-edge (the reset length of the interface chapter) and idle inputs with every AXI ready high. On every
+edge (a complete reset by the interface chapter) and idle inputs with every AXI ready high. On every
 falling edge the 18 control outputs (``o_pready``, ``o_pslverr``, ``o_irq``, and the three valids
-and two readies of each manager) must be known, and those gated with ``i_rst_n`` must be low while
+and two readies of each manager) must be known, and those closed by the reset must be low while
 it is low. An ID read in the first cycle after reset must return the ID with ``o_pslverr`` low, and
 the check runs for 200 more cycles. ``GATE_X_STUBS`` leaves units out as empty modules with floating
 outputs, so a pass also holds for their netlists, whereas a failure decides nothing.

@@ -69,7 +69,8 @@ Counters
 
 The counter inputs (array phase, busy Gauss-Jordan lanes, retry event, read starvation, output
 backpressure) and STATUS.BUSY are registered once before the counters, so each counter lags its
-event by two cycles. Every counter is a plain 32-bit incrementer that wraps. The lane-busy
+event by two cycles. The output backpressure arrives registered from ``sq_post``, so
+CNT_BACKPRESSURE lags by three. Every counter is a plain 32-bit incrementer that wraps. The lane-busy
 counter adds the number of busy lanes, from 0 to 4, every cycle.
 
 Assertions

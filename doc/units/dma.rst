@@ -499,15 +499,15 @@ figures below are from ``make test`` (suite tb) at seed 1.
      - Array waiting for symbols
      - CNT_STARVED
    * - 4
-     - 50,595
+     - 50,556
      - 53,508 and 82,992 (44,772 and 61,152)
-     - 1,777 cycles
+     - 1,761 cycles
      - 0 cycles
      - 0
    * - 8
-     - 79,144
+     - 78,917
      - 53,508 and 139,776 (44,772 and 96,096)
-     - 558 cycles
+     - 557 cycles
      - 0 cycles
      - 0
 

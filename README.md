@@ -64,7 +64,7 @@ Yices and Bitwuzla on the PATH, as on the reference machine image, and fails if 
 | `make mutants` | the 31 one-line RTL faults of `dv/mutants/table.tsv` (32 were drawn, and one row left the table when its line was removed). Each is applied to a copy of the tree and run against its unit's test, or proved equivalent with eqy where the table's `proof` column names a module. The target needs eqy, sby and Yices |
 | `make sinr`, `make sinr-rtl` | post-detection SINR against double-precision MMSE on the model and on the RTL, 1,000 draws per level. Not part of CI |
 | `make fpu-sweep`, `make gj-sweep` | the reciprocal and reciprocal square root over every normal input, and the Gauss-Jordan unit tests with 64 matrices per size, eight more stall seeds and two lanes (binary32 operators and Gauss-Jordan engine chapters). Not part of CI |
-| `make synth`, `make synth-unit`, `make synth-top`, `make pnr`, `make pnr-units` | the OpenROAD flow (implementation chapter). The whole top at D = 16 does not fit one synthesis run, so `make synth` synthesizes it as a split (every unit, the array as its sub-units and one quad counted four times) from the same config and SDC, synthesizes the logic of `sq_top` and `sq_array` with the runs as black boxes, and times the whole design in one OpenSTA run against a timing model of every run (the drain and the operand staging as netlists). It fails on negative setup slack of a run or of the whole design. `make synth-unit UNIT=<unit>` runs one unit, `make synth-top` the whole-design timing alone. `make pnr` runs the array at 4 by 4 from the same config and SDC, as the layout runs of the array below, `make pnr-units` lays out every other unit whole or by its sub-units, and `make pnr-unit-<run>` makes one run. None is part of CI |
+| `make synth`, `make synth-unit`, `make synth-top`, `make reset-tree`, `make pnr`, `make pnr-units` | the OpenROAD flow (implementation chapter). The whole top at D = 16 does not fit one synthesis run, so `make synth` synthesizes it as a split (every unit, the array as its sub-units and one quad counted four times) from the same config and SDC, synthesizes the logic of `sq_top` and `sq_array` with the runs as black boxes, and times the whole design in one OpenSTA run against a timing model of every run (the drain and the operand staging as netlists). It fails on negative setup slack of a run or of the whole design, and on a unit instance that the reset reaches through no timed path or with negative setup or hold slack. `make reset-tree` measures the wire delay of a buffered test net across a die of the design's size, which the whole-design timing charges to each reset stage. `make synth-unit UNIT=<unit>` runs one unit, `make synth-top` the whole-design timing alone. `make pnr` runs the array at 4 by 4 from the same config and SDC, as the layout runs of the array below, `make pnr-units` lays out every other unit whole or by its sub-units, and `make pnr-unit-<run>` makes one run. None is part of CI |
 | `make gate`, `make gate-x` | the synthesized netlists of the D = 4 build (verification chapter, Gate level): `gate_smoke` on the top-level testbench in Verilator, and the control outputs known from reset in Icarus starting from X. `make gate-netlists` runs the synthesis steps they read. `GATE_UNITS` takes only the named units as netlists in the RTL, `GATE_X_STUBS` leaves units out of the Icarus run. Neither is part of CI |
 
 A test or a surviving mutant listed in `dv/tests/known_issues.txt` is still run and reported but
@@ -100,12 +100,12 @@ Working and tested at the top level:
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,365 cycles (JOB_CYCLES, seed 1), with CNT_STARVED at 311 cycles and the array idle waiting for samples for 126 cycles | `make test` (suite tb, test `ul_full`) |
-| largest accepted downlink job (64 x 16, 273 RB, G = 4, S = 11, AXI latency up to 200) | within SLOT_LEN, 184,320 cycles | 164,956 cycles (JOB_CYCLES, seed 1) and 4.001 array cycles of precoding per resource element, with CNT_STARVED at 463 cycles and the array never idle waiting for symbols | `make test` (suite tb, test `dl_budget`) |
-| the same downlink job with every ready and valid line of both sample managers high 70 % of the cycles | within SLOT_LEN, 184,320 cycles | 165,057 cycles (JOB_CYCLES, seed 1), with CNT_BACKPRESSURE at 265 cycles and 73,824 write beats on m0 and 70,458 on m1 | `make test` (suite tb, test `dl_budget_backpressure`) |
+| reference uplink job (64 x 8, 273 RB, G = 1, S = 12, AXI latency up to 200) | 110,592 cycles | 101,548 cycles (JOB_CYCLES, seed 1), with CNT_STARVED at 278 cycles and the array idle waiting for samples for 128 cycles | `make test` (suite tb, test `ul_full`) |
+| largest accepted downlink job (64 x 16, 273 RB, G = 4, S = 11, AXI latency up to 200) | within SLOT_LEN, 184,320 cycles | 165,095 cycles (JOB_CYCLES, seed 1) and 4.001 array cycles of precoding per resource element, with CNT_STARVED at 506 cycles and the array never idle waiting for symbols | `make test` (suite tb, test `dl_budget`) |
+| the same downlink job with every ready and valid line of both sample managers high 70 % of the cycles | within SLOT_LEN, 184,320 cycles | 164,964 cycles (JOB_CYCLES, seed 1), with CNT_BACKPRESSURE at 300 cycles and 73,677 write beats on m0 and 70,605 on m1 | `make test` (suite tb, test `dl_budget_backpressure`) |
 | output writes offered at one beat per cycle, every ready and valid line of both sample managers high 70 % of the cycles | one beat per cycle, the rate of downlink precoding | 0.995 to 0.997 beats per cycle (seeds 1 to 5) | `make test` (suite dma, case write bandwidth) |
-| downlink 8 x 4, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 50,595 cycles (JOB_CYCLES, seed 1) against 53,508 array and 82,992 inversion cycles admitted (44,772 and 61,152 without the retry allowance), with CNT_STARVED at 0 and the array never idle waiting for symbols | `make test` (suite tb, test `dl_fetch_n8_l4`) |
-| downlink 8 x 8, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 79,144 cycles (JOB_CYCLES, seed 1) against 53,508 array and 139,776 inversion cycles admitted (44,772 and 96,096 without the retry allowance), with CNT_STARVED at 0 and the array never idle waiting for symbols | `make test` (suite tb, test `dl_fetch_n8_l8`) |
+| downlink 8 x 4, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 50,556 cycles (JOB_CYCLES, seed 1) against 53,508 array and 82,992 inversion cycles admitted (44,772 and 61,152 without the retry allowance), with CNT_STARVED at 0 and the array never idle waiting for symbols | `make test` (suite tb, test `dl_fetch_n8_l4`) |
+| downlink 8 x 8, 273 RB, G = 1, S = 14, AXI latency up to 200 | within SLOT_LEN, 184,320 cycles | 78,917 cycles (JOB_CYCLES, seed 1) against 53,508 array and 139,776 inversion cycles admitted (44,772 and 96,096 without the retry allowance), with CNT_STARVED at 0 and the array never idle waiting for symbols | `make test` (suite tb, test `dl_fetch_n8_l8`) |
 | 8 x 8 inverse, batch | 1 per 160 cycles | 1 per 143.1 cycles | `make -C dv/gj test` |
 | 16 x 16 inverse, batch | 1 per 1,200 cycles | 1 per 1,019.6 cycles | `make -C dv/gj test` |
 | worst `||XG - I||_F / sqrt(n)`, n = 1 to 16, condition number up to 100 | 2^-12 (2.4e-4) | 5.3e-6 | `make -C dv/gj test` |
@@ -114,16 +114,17 @@ Working and tested at the top level:
 | downlink ZF inter-layer leakage of `H^H W` on the bit-exact model, condition number up to 100, 200 draws per row | none stated | worst -57.4 dB (condition number 100) | `make -C dv/model test` |
 | downlink RZF column error against the closed-form precoder on the model, condition number up to 100 | none stated | worst -69.3 dB | `make -C dv/model test` |
 | reciprocal, reciprocal square root error over all normal inputs | none stated | 1.98 ulp, 2.16 ulp | `make fpu-sweep` |
-| setup slack of the whole full-size design at 368.64 MHz (2,712.7 ps), before placement, every path between units and the glue of `sq_top` and `sq_array` included | no negative slack at WC and BC | WC +392.6 ps, BC +986.7 ps, TNS 0. The worst path is inside `sq_array_drain`, and the worst path between two units (the job register of `sq_jobq` through `sq_post` and `sq_fpu` back into `sq_post`) has +594.1 ps | `make synth` |
+| setup slack of the whole full-size design at 368.64 MHz (2,712.7 ps), before placement, every path between units, the glue of `sq_top` and `sq_array` and the reset from its port to every unit included | no negative slack at WC and BC | WC +233.2 ps, BC +733.8 ps, TNS 0. The worst paths run from the reset copy of `sq_dma` to its outputs, with the wire delay of the reset charged (implementation chapter, Reset distribution). Between units the worst path is inside `sq_array_drain` (+392.6 ps) | `make synth` |
+| setup slack of the reset at D = 16, each stage charged the wire delay from the centre of the die to a corner (1,171.7 ps at WC, 743.7 ps at BC) | no negative slack at WC and BC | port to the first stage +708.7 / +1,148.3 ps, every unit instance reached, worst +233.2 / +733.8 ps (copy of `sq_dma` to its outputs) at WC / BC | `make synth`, `make reset-tree` |
 | setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +392.6 ps, `sq_array_drain` at WC) | `make synth` |
-| cells and area at D = 16 (split and glue) | none stated | 3,647,050 cells and 559,646 um2, of which 161 macros take 113,031 um2, the operand staging 42,237 um2 and the drain 30,076 um2 | `make synth` |
+| cells and area at D = 16 (split and glue) | none stated | 3,647,502 cells and 559,712 um2, of which 161 macros take 113,031 um2, the operand staging 42,237 um2 and the drain 30,076 um2 | `make synth` |
 | line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.8 % of lines (1,281 of 1,297), 98.1 % of branches (1,879 of 1,916), 247 of 247 cover bins | `make coverage` |
 | formal proofs at small sizes | ownership, admission, tag order | 20 proofs by k-induction (depth 2 to 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), the status report within 10 cycles of the job end (write channels that stall at most 2 cycles per handshake and answer within 4), a retry request served within 1,050 cycles at D = 4 and 90 at D = 16, the array share of a flush within 3,169 and 289 cycles of the termination, the `sq_cvt` share and the `sq_post` share but its writes within 33 cycles (operator responses within 33 cycles), the outstanding reads of a read manager within 397 cycles at 4 tags (ARREADY within 2 cycles, at most 4 cycles without RVALID between beats, landing writes taken within 8), the outstanding write bursts of the write path of `sq_dma` within 1,044 cycles at 2 tags per manager, 2 group entries, route depth 2 and the product's 16-beat W queues (AWREADY and WREADY within 2 cycles, at most 4 cycles without BVALID), the packer and record writer of `sq_post` idle within 45 cycles with an 8-entry beat queue (`sq_dma` taking a write request or beat within 2 cycles), and, with 8-entry fetch rings and 4 read tags, the held fetch taken once both read managers have been idle for 3 cycles and the termination has lasted 8, and the fetch path empty once they have been idle for 33, so that with the bounds of the read manager and write path proofs the held fetch is taken within 400 cycles and `o_idle` of `sq_dma` is high within 1,046 | `make formal` |
 
 CNT_STARVED counts the cycles in which a read burst waits for a free read tag. The cycles in
 which the array waits for samples are counted by the testbench: the array has no command queued
 or running, and the next detection or precoding pass has its filter but not its samples. In the
-reference uplink job the read tags run out for 311 cycles and the array waits 126 cycles for
+reference uplink job the read tags run out for 278 cycles and the array waits 128 cycles for
 samples, so waiting for samples, from the shortfall of the DMA testbench or from latency, costs
 that job at most 0.2 % of its cycles.
 
@@ -136,10 +137,7 @@ figures of the synthesized units and of the whole design are in the implementati
 The figures of `make test`, `make coverage` and `make formal` are of the RTL as delivered. The
 figures of `make sinr-rtl` and `make fpu-sweep` are of the RTL without design review rows V19 and
 later and the split of `sq_hbuf`, which change no arithmetic. The figures of `make synth` are of the
-RTL with design review rows up to V22. Rows V23 to V29 came later. They remove an unread counter,
-reset a few control registers, let the idle outputs of `sq_cvt` and `sq_post` wait for their
-pipelines and record writer, write the round-robin wrap of `sq_fpu` without a modulo (proved equivalent) and add
-assertions.
+RTL as delivered.
 
 ## Layout
 
@@ -209,16 +207,16 @@ and the gate-level test of the synthesized netlist, and neither is complete (row
 
 | item | reason |
 | --- | --- |
-| `make synth` figures without design review rows V23 to V29 | The `make synth` figures (Measured results and implementation chapter) are of the RTL with design review rows up to V22. Rows V23 to V29 change a counter, resets, two idle outputs and the round-robin wrap of `sq_fpu` and add assertions, and `make synth` was not run again after them. |
 | Downlink capacity at the reset value of RETRY_MAX | Admission charges a retry for every group by default, which doubles the inversion cycles of a 64 x 16 job. A 273-block 64 x 16 downlink job then fits a slot only at G = 4 (S up to 11), and at most 69 groups at G = 1. Software can lower RETRY_MAX to fit larger jobs, and a group that fails beyond the allowance is delivered singular with RETRY_DENIED (interface chapter, Admission). |
 | SINR misses below channel rms 2^-6.5 | At rms 2^-7 the worst draw is 0.24 dB below double-precision MMSE, and at 2^-8 it is 0.76 dB (the script of `make sinr` on the model with `--levels=-7,-8,-9`, verification chapter, Accuracy). A double-precision filter built from the same Q1.15 channel loses the same, so the loss is the input quantization. |
 | One waived mutant | M09 writes one entry past the end of a pipeline array, which the language drops, but its eqy proof stays undecided after 300 s on one partition, so it is waived as a survivor with that reason. 26 of the 31 are killed and 4 proved equivalent. M24 and M25 index past the end of an array, which slang refuses, so their copies are proved with that error demoted to a warning. |
-| `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. |
-| Gate-level test of the whole netlist not run | The whole D = 4 netlist (about 1.42 million cells) passes the check from X in Icarus (`make gate-x`, with every control output known from reset and the ID read in the first cycle after reset, compile 3:04 at 14.9 GB). `gate_smoke` is not run on the whole netlist in Verilator, and `sq_array` (624,254 cells at D = 4) is not simulated as a netlist with stimulus: the Verilator build of `make gate` with `GATE_UNITS=sq_array` was still in its front end after 88 minutes at 5.7 GB and was stopped. Every other unit's netlist passes `gate_smoke` in mixed runs (`make gate` with `GATE_UNITS`). The netlists are of the RTL without design review rows V8 and later and the splits into sub-units, older than that of the `make synth` figures (verification chapter, Gate level). |
+| `make synth` is a split | The whole top at D = 16 (about 3.6 million cells) does not fit one synthesis run, so every unit is synthesized on its own and the array as its sub-units and one quad counted four times. The whole design is timed from a timing model of every run, which has one setup and hold value per input with no dependence on slew, and from netlists of the drain and the operand staging. The netlists have no wires and ideal clocks. With the port delays of the SDC on both of its own ends, `sq_post` misses setup at WC on a path from `i_job` to `o_fac` (-43.3 ps, a chain of nine hold buffers that synthesis puts on the fanout), which the whole design, where `i_job` comes from a register of `sq_jobq`, meets (+1,030.5 ps). A run is judged on its register-to-register paths, so this does not fail `make synth`. |
+| Reset distribution rests on a wire budget and placement | The whole-design timing charges each reset stage the delay of a buffered test net from the centre of a die of 1,190 um to a corner (`make reset-tree`, 1,171.7 ps at WC), on the platform's average signal wire without blockages, macros or congestion. It holds only if the layout places the first reset stage at the centre of the die and each copy at its unit, and no layout of the whole design checks it (implementation chapter, Reset distribution). |
+| Gate-level test of the whole netlist not run | The whole D = 4 netlist (about 1.42 million cells) passes the check from X in Icarus (`make gate-x`, with every control output known from reset and the ID read in the first cycle after reset, compile 3:04 at 14.9 GB). `gate_smoke` is not run on the whole netlist in Verilator, and `sq_array` (624,254 cells at D = 4) is not simulated as a netlist with stimulus: the Verilator build of `make gate` with `GATE_UNITS=sq_array` was still in its front end after 88 minutes at 5.7 GB and was stopped. Every other unit's netlist passes `gate_smoke` in mixed runs (`make gate` with `GATE_UNITS`). The netlists are of the RTL without design review rows V8 and later and the splits into sub-units, older than that of the `make synth` figures (verification chapter, Gate level). Neither `make gate` nor `make gate-x` was run again after the reset stages of design review row V30, whose change to the gate-level check from X is therefore untested. |
 | `make pnr` incomplete | The array at D = 4 is about 343,000 cells, mostly because the operand staging keeps whole 16-antenna plane words whatever D is, so `make pnr` takes it as eleven runs. The cell macro, the quad, the sequencer, the sample transpose, filter transpose half 1 and the delay line of the staging pass with extracted parasitics. The coefficient bank passed under the earlier timing without wire parasitics (next row). The plane word builder (7,942 port bits on a die of 4 % utilization) has no result after two attempts: its detailed route ends the first iteration with 7,650 violations after 31:39 at 9.0 GB, and the run was not taken to its end. Not run: the drain, filter transpose half 0 and the Gram staging, and the glue of `sq_array`, `sq_array_stage` and `sq_array_coef` is not laid out. |
 | Layout runs timed without wire parasitics | Until this release's timing script, `sta.tcl` extracted parasitics into the routed database but did not read them into the timer, so every routed net was timed without wire parasitics. `sq_array_coef_bank_d4`, `sq_dma_rd`, `sq_fp_recip`, `sq_hbuf_land` and `sq_post_scale` passed only under that script and are not a pass until they are made again (`make pnr`, `make pnr-units`). Three routed databases timed both ways lost 127 to 257 ps of setup slack at WC with parasitics (`sq_dma_wr` +465.1 to +337.9 ps, `sq_array_quad_d4` +804.2 to +547.7 ps), and every run made again passes. |
 | `make pnr-units` incomplete | `sq_csr`, `sq_sched`, `sq_jobq`, `sq_dma_fetch_tab`, `sq_dma_gather`, `sq_dma_wr`, `sq_dma_wr_port`, `sq_fp_add`, `sq_fp_mul`, `sq_gj_rdout`, `sq_gj_mag2`, `sq_gj_slot`, `sq_hbuf_bank` and `sq_post_record` pass with extracted parasitics, `sq_hbuf_bank` with insertion delays of 200 ps at WC and 120 ps at BC within its clock arrival range after it stopped at the hold-buffer limit at figure 0 in two attempts. Four runs passed only under the earlier timing without wire parasitics (row above). Not run: `sq_fp_rsqrt`, `sq_cvt_load`, `sq_cvt_coef`, `sq_hbuf_read_channel`, `sq_hbuf_read_sample`, `sq_hbuf_select_channel`, `sq_hbuf_select_sample`, `sq_gj_store`, `sq_gj_pivot`, `sq_fp_cmsub`, `sq_post_factor` and `sq_post_round`. `sq_post_pack` has no result: its detailed route was stopped once to free memory for a CI run and once by the machine's memory limit at 8.0 GB with other runs beside it. The read ports and bank selects of `sq_hbuf` have 7,348 to 10,817 port bits each (a 512-bit word per bank) and are set to 3 or 4 % utilization so that the die edge takes them. The logic of a split unit outside its sub-units is not laid out (1,339 cells for `sq_hbuf`, mostly the output register of the filter store, 35,909 for `sq_gj`, 20,445 for `sq_post`). `sq_post_round` is a run at 4 of its 8 layers. |
 | Hold before clock-tree synthesis | `sq_cvt` (-2.8 ps) and `sq_post` (-1.7 ps) miss hold at BC on address pins of register-file macros driven straight from a flop. The macro models ask for 50 ps of hold at every corner and the clocks are ideal before clock-tree synthesis, after which the flow repairs hold. |
-| Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to a manager with a free write tag and, where both or neither have one, to the one with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.995 to 0.997 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (165,057 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
+| Output writes under random backpressure | Each sample manager queues 16 write beats, and each sample burst goes to a manager with a free write tag and, where both or neither have one, to the one with fewer beats owed (design review row V19). With every ready and valid line high 70 % of the cycles the two managers take the output writes at 0.995 to 0.997 beats per cycle (`make test`, suite dma, case write bandwidth), and the 64 x 16 reference job at G = 4 and S = 11 ends within SLOT_LEN (164,964 cycles, test `dl_budget_backpressure`). The packer delivers one beat stream, so the path never takes more than one beat per cycle, which is the rate at which downlink precoding writes, while two buses at 70 % could take 1.4. A bus that holds both managers below half a beat per cycle for longer than the W queues and the packer's 128-beat queue cover stalls the array, and admission charges array and inversion cycles only. |
 | Sample read bandwidth not shown at full rate | The DMA testbench reaches 1.55 to 1.61 read beats per cycle against the 1.73 of the budget (`make test`, suite dma, case read bandwidth). The reference uplink job meets its target all the same (`make test`, test `ul_full`). |
 | Formal proofs and coverage | Progress of a termination is proved from the end of its flush to the status report, and only with the write channel bounds of the proofs. The flush itself is proved for its array, `sq_gj`, `sq_cvt` and `sq_post` shares (the packer and record writer with the limits below), for the outstanding reads of a read manager of `sq_dma` (at 4 tags and under the slave bounds of the proof, 3,085 cycles at the product's 32 tags by the same count but not proved at that size), and the fetch register of `sq_sched` is shown to wait only for `sq_dma`. The outstanding write bursts of `sq_dma` are proved to complete only at 2 tags per manager, 2 group entries and route depth 2, with the product's 16-beat W queues, under the slave bounds of the proof and its assumptions on `sq_post` (1,656 cycles at the product's 16 tags, 16 group entries and route depth 4 by the same count, but not proved at that size). The packer and record writer of `sq_post` are proved only with an 8-entry beat queue and under the assumption that `sq_dma` takes every write request and beat within 2 cycles, which no proof shows (372 cycles at the product's 128-entry queue by the same count, not proved at that size). The fetch table and splitter of `sq_dma` are proved only at 8 channel and 8 sample entries and 4 read tags, and relative to the cycle in which both read managers are idle. A proof at 16 entries per ring needs about 170 s, more than a proof may take in CI, so it runs at 8. The acceptance of the held fetch and the idle output of `sq_dma` as a whole are bounded only by joining that proof with the read manager and write path proofs by hand (400 and 1,046 cycles at their sizes, 3,088 and 3,151 cycles at the product's sizes by the same counts, not proved), and the 8-cycle beat gap that the write path proof assumes of `sq_post` is not proved. Beyond these bounds a flush is bounded only by the testbench watchdog. Coverage exclusions are given by line and must be checked by hand when a listed RTL file changes. Unreached at the top level: a read served from a landing queue of `sq_hbuf`. A queued word reaches its bank after at most three write slots, and the array first reads a newly landed sample word eight cycles after the write that completes its fetch, in a read pattern that leaves the bank free in at least four of eight cycles (a written argument and an enumeration of models of the sequencer's read streams, checked against top-level traces, not a proof). The queue read stays, because it keeps a landed word visible from the next cycle whatever the read pattern, which the DMA testbench checks with reads that find their word in a queue. It is kept although no top-level test can reach it, rather than shown unreachable by an assertion and removed. |
