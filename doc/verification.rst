@@ -401,23 +401,23 @@ Test                          What it checks                                    
 ============================  ==========================================================================  ==============
 
 Each of these tests was run with ``SEEDS=... bash dv/tb/run.sh <tests>`` on the simulators built by
-``make -C dv/tb`` at D = 4 and D = 16, two simulations at a time. The times are the wall time of
-one simulation at seed 1.
+``make -C dv/tb`` at D = 4 and D = 16, two simulations at a time beside other jobs. The times are
+the wall time of one simulation at seed 1.
 
 =====================  =================================  =========================  ============
 Test                   D = 4, seeds                       D = 16, seeds              Time (s),
                                                                                      D = 4 / 16
 =====================  =================================  =========================  ============
-``mix_random``         1 to 12 pass                       1 to 5 pass                9 / 10
-``term_random``        1 to 12 pass                       1 to 5 pass                11 / 11
-``reset_random``       1 to 9 pass                        1 to 5 pass                6 / 6
-``reset_one_cycle``    1 to 9 pass                        1 to 5 pass                5 / 6
-``ring_corners``       1 to 9 pass                        1 to 5 pass                6 / 6
-``desc_fields``        1 to 9 pass                        1 to 5 pass                4 / 3
-``admission_edge``     1 to 9 pass                        1 to 5 pass                4 / 4
-``irq_clear_race``     1 to 9 pass                        1 to 5 pass                3 / 3
-``halt_rerun``         1 to 9 pass                        1 to 5 pass                1 / 1
-``addr_carry``         1 to 9 pass                        1 to 5 pass                2 / 1
+``mix_random``         1 to 12 pass                       1 to 5 pass                17 / 12
+``term_random``        1 to 12 pass                       1 to 5 pass                11 / 17
+``reset_random``       1 to 12 pass                       1 to 5 pass                5 / 14
+``reset_one_cycle``    1 to 12 pass                       1 to 5 pass                3 / 9
+``ring_corners``       1 to 12 pass                       1 to 5 pass                3 / 15
+``desc_fields``        1 to 12 pass                       1 to 5 pass                3 / 7
+``admission_edge``     1 to 12 pass                       1 to 5 pass                3 / 4
+``irq_clear_race``     1 to 12 pass                       1 to 5 pass                2 / 3
+``halt_rerun``         1 to 12 pass                       1 to 5 pass                0 / 1
+``addr_carry``         1 to 12 pass                       1 to 5 pass                1 / 1
 =====================  =================================  =========================  ============
 
 Unit suites

@@ -220,19 +220,19 @@ At the top level the reference job is the test ``ul_full`` (AXI latency up to 20
 throttling). ``dv/array/sq_sched_mon.sv`` can be bound into that build (``EXTRA_VFLAGS``) to split
 the issue slot by owner and the idle cycles by cause. In such a run at seed 1 (``make -C dv/tb
 EXTRA_VFLAGS=dv/array/sq_sched_mon.sv``, then ``bash dv/tb/run.sh ul_full``) the issue slot was
-owned for 8,736 Gram, 10,872 filter and 79,878 detection cycles and idle for 1,510, and the job took
-1,248 detection passes against 1,229 at the minimum.
+owned for 8,736 Gram, 10,880 filter and 79,814 detection cycles and idle for 1,786, and the job took
+1,247 detection passes against 1,229 at the minimum.
 
-The first detection pass starts 1,620 cycles after the job start, and 1,348 of the idle cycles fall
+The first detection pass starts 1,889 cycles after the job start, and 1,617 of the idle cycles fall
 before it, waiting for the first channel blocks and for the coefficients of group 0. A sample fetch
-of one symbol (48 words) takes 246 cycles on average from request to completion, so the 768-word
+of one symbol (48 words) takes 247 cycles on average from request to completion, so the 768-word
 sample ring runs only about 1.3 groups ahead of detection. The passes that end a group short are
 those whose next-group samples land after the array queue has drained. The filter cycles
-include the 2,136 cycles in which a filter plane waits for the drain of the preceding detection
+include the 2,144 cycles in which a filter plane waits for the drain of the preceding detection
 pass, which the admission cost bounds by its drain term (8 cycles per group at this shape).
 
 With 70 % ready and valid on every AXI channel as well (``ul_full_backpressure``, seed 1 of ``make
-test``) the job takes 125,675 cycles (JOB_CYCLES). The two read ports then carry at most 1.4 beats
+test``) the job takes 125,399 cycles (JOB_CYCLES). The two read ports then carry at most 1.4 beats
 per cycle, while the job reads about 166,000 beats (608 per group), so read bandwidth alone bounds
 it near 119,000 cycles.
 
