@@ -83,7 +83,7 @@ timing they stand only at the ports of ``sq_top``.
 The SDC has no timing exception, and the clock period is never changed. The configuration sets no
 constraint, as its hold margin (Layout) is only the target of the flow's hold repair. The timing
 scripts add the following exceptions. The reset has none, and the whole-design timing charges its
-nets with a wire delay (Reset distribution).
+nets with a wire delay, which the table lists with them.
 
 ===========================  =================================  ==================================================
 Exception                    Where                              Reason
@@ -91,6 +91,9 @@ Exception                    Where                              Reason
 ports of a run cut           ``sta.tcl``, after the models are  A run is judged on its internal paths, and its port
                              written                            paths are timed in the whole design.
 ports of ``sq_top`` cut      ``top.tcl``, second report only    It reports the paths between units on their own.
+wire delay on reset nets     ``top.tcl``, maximum delay only    Not an exception but an added delay. The netlists
+                                                                have no wires, and each reset stage spans up to
+                                                                half the die (Reset distribution).
 ===========================  =================================  ==================================================
 
 Clock insertion delay

@@ -497,8 +497,8 @@ read from a landing queue of ``sq_hbuf``, a retry header waiting for the operato
 =============  =========  =========================================================
 Figure         Target     ``make coverage``, ``tb`` and ``tb4`` merged, seed 1
 =============  =========  =========================================================
-Line points    90 %       1,281 of 1,297 (98.8 %)
-Branch points  90 %       1,879 of 1,916 (98.1 %)
+Line points    90 %       1,283 of 1,299 (98.8 %)
+Branch points  90 %       1,878 of 1,916 (98.0 %)
 Cover bins     every bin  247 of 247
 =============  =========  =========================================================
 
@@ -955,8 +955,9 @@ because of their peak memory (up to 12 GB for an elaboration), and ``coverage`` 
 for ``test``, whose files and compiler cache they read. ``TEST_PARALLEL`` (4) and
 ``MUTANT_PARALLEL`` (4) set the suites and rows run at once, and ``JOBS`` (3) the compile jobs per
 build and simulations per top-level run. On a clean clone, with an empty HOME and no standard
-input, ``.ci/run`` passes in 881 seconds on 8 cores, within the half-hour aim, with 177 test
-verdicts, 20 proofs and 31 mutant rows (measured beside two layout runs).
+input, ``.ci/run`` passes in 779 seconds on 8 cores, within the half-hour aim, with 177 test
+verdicts, 20 proofs and 31 mutant rows (measured beside two simulations of the top-level
+testbench).
 
 The elaboration check, ``scripts/elab.sh`` (``make elab-d16`` and ``make elab-d4``), reads
 ``rtl/sq_top.f`` or ``rtl/sq_top_d4.f`` with ``read_slang`` and fails on a latch cell after ``proc``

@@ -118,7 +118,7 @@ Working and tested at the top level:
 | setup slack of the reset at D = 16, each stage charged the wire delay from the centre of the die to a corner (1,171.7 ps at WC, 743.7 ps at BC) | no negative slack at WC and BC | port to the first stage +708.7 / +1,148.3 ps, every unit instance reached, worst +233.2 / +733.8 ps (copy of `sq_dma` to its outputs) at WC / BC | `make synth`, `make reset-tree` |
 | setup slack of every run of the split, register to register | no negative slack at WC and BC | met in all 14 runs (tightest +392.6 ps, `sq_array_drain` at WC) | `make synth` |
 | cells and area at D = 16 (split and glue) | none stated | 3,647,502 cells and 559,712 um2, of which 161 macros take 113,031 um2, the operand staging 42,237 um2 and the drain 30,076 um2 | `make synth` |
-| line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.8 % of lines (1,281 of 1,297), 98.1 % of branches (1,879 of 1,916), 247 of 247 cover bins | `make coverage` |
+| line and branch coverage of the RTL, top-level lists at D = 16 and D = 4 merged | 90 % each | 98.8 % of lines (1,283 of 1,299), 98.0 % of branches (1,878 of 1,916), 247 of 247 cover bins | `make coverage` |
 | formal proofs at small sizes | ownership, admission, tag order | 20 proofs by k-induction (depth 2 to 4): ownership with the owner in the running job's direction, admission, tag order, record order across an abort, the end of a terminated job within 11 R - 1 cycles of the end of its flush (R records left), the status report within 10 cycles of the job end (write channels that stall at most 2 cycles per handshake and answer within 4), a retry request served within 1,050 cycles at D = 4 and 90 at D = 16, the array share of a flush within 3,169 and 289 cycles of the termination, the `sq_cvt` share and the `sq_post` share but its writes within 33 cycles (operator responses within 33 cycles), the outstanding reads of a read manager within 397 cycles at 4 tags (ARREADY within 2 cycles, at most 4 cycles without RVALID between beats, landing writes taken within 8), the outstanding write bursts of the write path of `sq_dma` within 1,044 cycles at 2 tags per manager, 2 group entries, route depth 2 and the product's 16-beat W queues (AWREADY and WREADY within 2 cycles, at most 4 cycles without BVALID), the packer and record writer of `sq_post` idle within 45 cycles with an 8-entry beat queue (`sq_dma` taking a write request or beat within 2 cycles), and, with 8-entry fetch rings and 4 read tags, the held fetch taken once both read managers have been idle for 3 cycles and the termination has lasted 8, and the fetch path empty once they have been idle for 33, so that with the bounds of the read manager and write path proofs the held fetch is taken within 400 cycles and `o_idle` of `sq_dma` is high within 1,046 | `make formal` |
 
 CNT_STARVED counts the cycles in which a read burst waits for a free read tag. The cycles in
