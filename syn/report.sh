@@ -161,7 +161,7 @@ reset_checks() {
 # endpoints and worst slack of the reset, then its worst path through every unit instance
 reset_rows() {
   local corner file
-  echo "reset from i_rst_n with its distribution tree charged at the port (ps)"
+  echo "reset from i_rst_n, each stage charged with its wire delay (ps)"
   printf '%-6s %9s %10s %10s  %s\n' corner endpoints setup_wns hold_wns 'worst setup path'
   for corner in WC BC; do
     file=$1/reset_$corner.rpt
