@@ -151,8 +151,8 @@ with every matrix slot taken and the fetches held by a full fetch table, and ``s
 the reads served from a landing queue of ``sq_hbuf``, the longest queue wait and terminations during
 a record's SINR read. ``sq_tb_reset_check.sv`` holds ``o_pready``, ``o_pslverr``, ``o_irq``, every
 address and write ``valid``, and ``bready`` and ``rready`` of all managers low in the two cycles
-after every clock edge that samples ``i_rst_n`` low, which covers a reset from its first edge to two
-edges after it rises.
+after every clock edge that samples ``i_rst_n`` low, which covers a reset from its first edge to the
+edge after the first one that samples it high.
 
 Test plan
 ---------
