@@ -19,7 +19,7 @@ MEASURE = /usr/bin/time -v
 FLOW = env TMPDIR=/tmp TERM=$(FLOW_TERM) $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
        DESIGN_CONFIG=$(SYN_DIR)/config.mk SQ_RTL_DIR=$(RTL_DIR) NUM_CORES=$(NUM_CORES)
 
-.PHONY: synth synth-report synth-unit synth-units unit-timing synth-glue synth-top top-timing pnr pnr-run pnr-timing pnr-units check-flow clean \
+.PHONY: synth synth-report synth-unit synth-units unit-timing synth-glue synth-top top-timing pnr pnr-run pnr-timing pnr-units check-flow clean reset-tree \
         gate-netlists
 
 # The flow keeps its elaborated design when only the configuration has changed, so a copy older
@@ -274,7 +274,6 @@ pnr-units:
 # of a die RESET_TREE_SIDE um on a side, buffered by the resizer on estimated wires. Outside CI.
 RESET_TREE_SIDE ?= 1190
 RESET_TREE = $(BUILD)/reset_tree
-.PHONY: reset-tree
 reset-tree: check-flow
 	mkdir -p $(RESET_TREE)
 	rm -f $(RESET_TREE)/reset_tree.rpt
